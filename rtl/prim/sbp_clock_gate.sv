@@ -1,0 +1,32 @@
+// Clock gate wrapper
+
+`include "sbp_assert.svh"
+
+module sbp_clock_gate (
+  input  logic clk_i,
+  input  logic en_i,
+  input  logic test_en_i,
+  output logic clk_o
+);
+
+`ifdef SBP_ASAP7_MACROS
+  ICGx1_ASAP7_75t_R u_icg (
+    .CLK (clk_i),
+    .ENA (en_i),
+    .SE  (test_en_i),
+    .GCLK(clk_o)
+  );
+`else
+  // Latch the enable while the clock is low to avoid glitches
+  logic en_latch;
+
+  always_latch begin
+    if (!clk_i) begin
+      en_latch = en_i | test_en_i;
+    end
+  end
+
+  assign clk_o = clk_i & en_latch;
+`endif
+
+endmodule
