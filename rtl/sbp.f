@@ -1,0 +1,13 @@
++incdir+include
+pkg/sbp_pkg.sv
+prim/sbp_reset_sync.sv
+prim/sbp_clock_gate.sv
+prim/sbp_sram_sp.sv
+prim/sbp_rf_1r1w.sv
+-F fe.f
+-F ftq.f
+-F tbl.f
+-F upd.f
+-F vp.f
+-F pwr.f
+core/sbp_top.sv
