@@ -1,0 +1,1 @@
+pkg/sbp_hash_pkg.sv
