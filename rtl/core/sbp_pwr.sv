@@ -1,0 +1,297 @@
+// Registers, counters and power control
+
+`include "sbp_assert.svh"
+
+module sbp_pwr
+  import sbp_pkg::*;
+  import sbp_pwr_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  apb_req_t    apb_req_i,
+    output apb_rsp_t    apb_rsp_o,
+    input  perf_evt_t   perf_i,
+    input  sweep_busy_t sweep_busy_i,
+    input  logic        stall_i,
+    output cfg_t        cfg_o,
+    output logic        sweep_req_o
+);
+
+  // APB transfer state
+  logic                             captured_q;
+  reg_data_t                        rdata_q;
+  logic                             error_q;
+  logic                             capture;
+  logic                             complete;
+  logic                             write_done;
+
+  // Decode of the current address
+  logic                             is_id;
+  logic                             is_version;
+  logic                             is_ctrl;
+  logic                             is_status;
+  logic                             is_cmd;
+  logic                             is_counter;
+  logic                             counter_hi;
+  logic       [CounterIdxWidth-1:0] counter_idx;
+  logic                             mapped;
+  logic                             read_only;
+
+  // Register state
+  cfg_t                             ctrl_q;
+  logic                             sweep_req_q;
+  counter_t                         counter_q   [NumCounters];
+  counter_t                         counter_d   [NumCounters];
+  increment_t                       increment   [NumCounters];
+  logic       [    NumCounters-1:0] counter_en;
+  logic       [    NumCounters-1:0] counter_clk;
+  logic                             clear_all;
+  reg_data_t                        hi_latch_q;
+  logic       [CounterIdxWidth-1:0] hi_idx_q;
+  logic                             hi_valid_q;
+  reg_data_t                        ctrl_word;
+  reg_data_t                        ctrl_merged;
+  reg_data_t                        status_word;
+  reg_data_t                        read_word;
+  reg_data_t                        cmd_word;
+
+  // Protection and the byte offset are not used
+  logic                             unused_apb;
+  assign unused_apb = ^{apb_req_i.pprot, apb_req_i.paddr[1:0]};
+
+  // Decode the address
+  always_comb begin
+    is_id = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrId[ApbAddrWidth-1:2];
+    is_version = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrVersion[ApbAddrWidth-1:2];
+    is_ctrl = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrCtrl[ApbAddrWidth-1:2];
+    is_status = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrStatus[ApbAddrWidth-1:2];
+    is_cmd = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrCmd[ApbAddrWidth-1:2];
+    counter_idx = apb_req_i.paddr[CounterIdxWidth+2:3];
+    counter_hi = apb_req_i.paddr[2];
+    is_counter  = apb_req_i.paddr[ApbAddrWidth-1:CounterIdxWidth+3]
+                  == AddrCounterBase[ApbAddrWidth-1:CounterIdxWidth+3]
+                  && counter_idx < CounterIdxWidth'(NumCounters);
+    mapped = is_id | is_version | is_ctrl | is_status | is_cmd | is_counter;
+    read_only = is_id | is_version | is_status;
+  end
+
+  // Pack the control and status words
+  always_comb begin
+    ctrl_word                    = '0;
+    ctrl_word[CtrlUbtbBit]       = ctrl_q.en_ubtb;
+    ctrl_word[CtrlBtbBit]        = ctrl_q.en_btb;
+    ctrl_word[CtrlTageBit]       = ctrl_q.en_tage;
+    ctrl_word[CtrlIttageBit]     = ctrl_q.en_ittage;
+    ctrl_word[CtrlRasBit]        = ctrl_q.en_ras;
+    ctrl_word[CtrlVpBit]         = ctrl_q.en_vp;
+    ctrl_word[CtrlGateBit]       = ctrl_q.gate_en;
+
+    status_word                  = '0;
+    status_word[StatusBtbBit]    = sweep_busy_i.btb;
+    status_word[StatusBimBit]    = sweep_busy_i.bim;
+    status_word[StatusTageBit]   = sweep_busy_i.tage;
+    status_word[StatusIttageBit] = sweep_busy_i.ittage;
+    status_word[StatusVpBit]     = sweep_busy_i.vp;
+    status_word[StatusIdleBit]   = stall_i;
+  end
+
+  // Select the read data
+  always_comb begin
+    read_word = '0;
+    if (is_id) begin
+      read_word = IdValue;
+    end else if (is_version) begin
+      read_word = VersionValue;
+    end else if (is_ctrl) begin
+      read_word = ctrl_word;
+    end else if (is_status) begin
+      read_word = status_word;
+    end else if (is_counter && !counter_hi) begin
+      read_word = counter_q[counter_idx][ApbDataWidth-1:0];
+    end else if (is_counter && hi_valid_q && hi_idx_q == counter_idx) begin
+      read_word = hi_latch_q;
+    end else if (is_counter) begin
+      read_word = counter_q[counter_idx][CounterWidth-1:ApbDataWidth];
+    end
+  end
+
+  // Sequence the transfer
+  // Read data and the error are captured in the first cycle of a transfer, so
+  // a normal setup phase gives no wait state. An access phase that arrives
+  // without a captured setup (the setup fell into reset) takes one wait state.
+  assign capture    = apb_req_i.psel && !captured_q;
+  assign complete   = apb_req_i.psel && apb_req_i.penable && captured_q;
+  assign write_done = complete && apb_req_i.pwrite && !error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q <= 1'b0;
+      rdata_q    <= '0;
+      error_q    <= 1'b0;
+    end else begin
+      captured_q <= apb_req_i.psel && !complete;
+      if (capture) begin
+        rdata_q <= apb_req_i.pwrite ? '0 : read_word;
+        error_q <= !mapped || (apb_req_i.pwrite && read_only);
+      end
+    end
+  end
+
+  assign apb_rsp_o.pready  = complete;
+  assign apb_rsp_o.pslverr = complete && error_q;
+  assign apb_rsp_o.prdata  = rdata_q;
+
+  // Latch the high half on a low-half read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hi_latch_q <= '0;
+      hi_idx_q   <= '0;
+      hi_valid_q <= 1'b0;
+    end else if (capture && !apb_req_i.pwrite && is_counter && !counter_hi) begin
+      hi_latch_q <= counter_q[counter_idx][CounterWidth-1:ApbDataWidth];
+      hi_idx_q   <= counter_idx;
+      hi_valid_q <= 1'b1;
+    end else if (write_done && (is_counter || (is_cmd && cmd_word[CmdClearBit]))) begin
+      hi_valid_q <= 1'b0;
+    end
+  end
+
+  // Write the control register
+  assign ctrl_merged = apply_strobe(ctrl_word, apb_req_i.pwdata, apb_req_i.pstrb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q.en_ubtb   <= CtrlResetValue[CtrlUbtbBit];
+      ctrl_q.en_btb    <= CtrlResetValue[CtrlBtbBit];
+      ctrl_q.en_tage   <= CtrlResetValue[CtrlTageBit];
+      ctrl_q.en_ittage <= CtrlResetValue[CtrlIttageBit];
+      ctrl_q.en_ras    <= CtrlResetValue[CtrlRasBit];
+      ctrl_q.en_vp     <= CtrlResetValue[CtrlVpBit];
+      ctrl_q.gate_en   <= CtrlResetValue[CtrlGateBit];
+    end else if (write_done && is_ctrl) begin
+      ctrl_q.en_ubtb   <= ctrl_merged[CtrlUbtbBit];
+      ctrl_q.en_btb    <= ctrl_merged[CtrlBtbBit];
+      ctrl_q.en_tage   <= ctrl_merged[CtrlTageBit];
+      ctrl_q.en_ittage <= ctrl_merged[CtrlIttageBit];
+      ctrl_q.en_ras    <= ctrl_merged[CtrlRasBit];
+      ctrl_q.en_vp     <= ctrl_merged[CtrlVpBit];
+      ctrl_q.gate_en   <= ctrl_merged[CtrlGateBit];
+    end
+  end
+
+  assign cfg_o = ctrl_q;
+
+  // Decode the command register
+  assign cmd_word = apply_strobe('0, apb_req_i.pwdata, apb_req_i.pstrb);
+  assign clear_all = write_done && is_cmd && cmd_word[CmdClearBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_req_q <= 1'b0;
+    end else begin
+      sweep_req_q <= write_done && is_cmd && cmd_word[CmdSweepBit];
+    end
+  end
+
+  assign sweep_req_o = sweep_req_q;
+
+  // Collect the per-cycle increments
+  always_comb begin
+    increment[CNT_LOOKUP] = increment_t'(perf_i.lookup);
+    increment[CNT_OVERRIDE] = increment_t'(perf_i.override_s3);
+    increment[CNT_REDIRECT_BACKEND] = increment_t'(perf_i.redirect_backend);
+    increment[CNT_REDIRECT_PREDECODE] = increment_t'(perf_i.redirect_predecode);
+    increment[CNT_REDIRECT_IGNORED] = increment_t'(perf_i.redirect_ignored);
+    increment[CNT_MISPREDICT_COND] = increment_t'(perf_i.mispredict_cond);
+    increment[CNT_MISPREDICT_IND] = increment_t'(perf_i.mispredict_ind);
+    increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);
+    increment[CNT_SRAM_RD_BTB] = increment_t'(perf_i.sram_rd_btb);
+    increment[CNT_SRAM_RD_BIM] = increment_t'(perf_i.sram_rd_bim);
+    increment[CNT_SRAM_RD_TAGE] = increment_t'(perf_i.sram_rd_tage);
+    increment[CNT_SRAM_RD_ITTAGE] = increment_t'(perf_i.sram_rd_ittage);
+    increment[CNT_SRAM_RD_VP] = increment_t'(perf_i.sram_rd_vp);
+    increment[CNT_SRAM_RD_TOTAL]      = increment_t'(perf_i.sram_rd_btb)
+                                      + increment_t'(perf_i.sram_rd_bim)
+                                      + increment_t'(perf_i.sram_rd_tage)
+                                      + increment_t'(perf_i.sram_rd_ittage)
+                                      + increment_t'(perf_i.sram_rd_vp);
+    increment[CNT_UPDATE_DROP] = increment_t'(perf_i.update_drop);
+    increment[CNT_UPDATE_DISCARD] = increment_t'(perf_i.update_discard);
+    increment[CNT_TRAIN_DROP] = increment_t'(perf_i.train_drop);
+    increment[CNT_VP_USED] = increment_t'(perf_i.vp_used);
+    increment[CNT_VP_CORRECT] = increment_t'(perf_i.vp_correct);
+    increment[CNT_VP_FLUSH] = increment_t'(perf_i.vp_flush);
+    increment[CNT_COMMITTED] = increment_t'(perf_i.committed);
+    increment[CNT_IDLE] = increment_t'(stall_i);
+    increment[CNT_CYCLE] = increment_t'(1'b1);
+  end
+
+  // Update the counters
+  // Events of the cycle in which software writes a counter are added to the
+  // written value, so no event is lost to a clear.
+  for (genvar n = 0; n < NumCounters; n++) begin : g_counter
+    logic     write_lo;
+    logic     write_hi;
+    counter_t base;
+    counter_t value_q;
+
+    assign write_lo = write_done && is_counter && counter_idx == n && !counter_hi;
+    assign write_hi = write_done && is_counter && counter_idx == n && counter_hi;
+
+    always_comb begin
+      base = counter_q[n];
+      if (clear_all) begin
+        base = '0;
+      end
+      if (write_lo) begin
+        base[ApbDataWidth-1:0] =
+            apply_strobe(counter_q[n][ApbDataWidth-1:0], apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+      if (write_hi) begin
+        base[CounterWidth-1:ApbDataWidth] = apply_strobe(counter_q[n][CounterWidth-1:ApbDataWidth],
+                                                         apb_req_i.pwdata, apb_req_i.pstrb);
+      end
+      counter_d[n] = base + CounterWidth'(increment[n]);
+    end
+
+    assign counter_en[n] = (increment[n] != '0) || write_lo || write_hi || clear_all;
+
+    // Clock each counter only in cycles in which it changes
+    sbp_clock_gate u_clock_gate (
+        .clk_i    (clk_i),
+        .en_i     (counter_en[n]),
+        .test_en_i(1'b0),
+        .clk_o    (counter_clk[n])
+    );
+
+    always_ff @(posedge counter_clk[n] or negedge rst_ni) begin
+      if (!rst_ni) begin
+        value_q <= '0;
+      end else begin
+        value_q <= counter_d[n];
+      end
+    end
+
+    assign counter_q[n] = value_q;
+  end
+
+  // APB protocol
+  `SBP_ASSERT(ApbEnableWithSelect_A, apb_req_i.penable |-> apb_req_i.psel)
+  `SBP_ASSERT(ApbStableAddr_A, apb_req_i.psel && !complete |=> apb_req_i.psel && $stable
+                               (apb_req_i.paddr))
+  `SBP_ASSERT(ApbStableWrite_A, apb_req_i.psel && !complete |=> $stable(apb_req_i.pwrite)
+                                && $stable(apb_req_i.pwdata) && $stable(apb_req_i.pstrb))
+  `SBP_ASSERT(ApbOneWaitState_A, apb_req_i.psel && apb_req_i.penable && !complete |=> complete)
+  `SBP_ASSERT_KNOWN(ApbRspKnown_A, apb_rsp_o)
+  `SBP_ASSERT_KNOWN(PerfKnown_A, perf_i)
+  `SBP_ASSERT_KNOWN(StallKnown_A, stall_i)
+
+  // Outputs
+  `SBP_ASSERT_KNOWN(CfgKnown_A, cfg_o)
+  `SBP_ASSERT_NEVER(SweepReqTwice_A, sweep_req_q && $past(sweep_req_q))
+  `SBP_ASSERT(SweepReqFromCmd_A, sweep_req_q |-> $past(write_done && is_cmd))
+  `SBP_COVER(HiLatchUsed_C,
+             capture && is_counter && counter_hi && hi_valid_q && hi_idx_q == counter_idx)
+  `SBP_COVER(WaitState_C, apb_req_i.psel && apb_req_i.penable && !captured_q)
+
+endmodule

@@ -1,0 +1,2 @@
+core/sbp_pwr_pkg.sv
+core/sbp_pwr.sv
