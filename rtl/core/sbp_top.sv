@@ -62,10 +62,10 @@ module sbp_top
   hist_ckpt_t  hist_ckpt;
   logic        hist_s1_push_valid;
   hist_push_t  hist_s1_push;
-  va_t         hist_s1_target;
+  path_push_t  hist_s1_target;
   logic        hist_override;
   hist_push_t  hist_override_push;
-  va_t         hist_override_target;
+  path_push_t  hist_override_target;
 
   btb_rsp_t   btb_rsp;
   btb_meta_t  btb_meta;

@@ -335,6 +335,12 @@ package sbp_pkg;
 
   typedef logic [63:0] path_hist_t;
 
+  // Path-history entry of a block, pushed only when it ends in a taken CFI
+  typedef struct packed {
+    logic taken;
+    va_t  target;
+  } path_push_t;
+
   // Stage control from the pipeline to every unit that keeps stage state
   typedef struct packed {
     logic     s1_valid;
