@@ -1,1 +1,2 @@
 pkg/sbp_hash_pkg.sv
+core/sbp_btb.sv

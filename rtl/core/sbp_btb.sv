@@ -1,0 +1,379 @@
+// Main BTB and far-target table
+
+`include "sbp_assert.svh"
+
+module sbp_btb
+  import sbp_pkg::*;
+  import sbp_hash_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  cfg_t                                          cfg_i,
+    input  lookup_req_t                                   lookup_i,
+    input  pipe_ctrl_t                                    ctrl_i,
+    output btb_rsp_t                                      rsp_o,
+    output btb_meta_t                                     meta_o,
+    input  btb_bank_req_t [BtbBanks-1:0]                  bank_req_i,
+    output logic          [BtbBanks-1:0]                  bank_gnt_o,
+    output logic          [BtbBanks-1:0][BtbLineBits-1:0] bank_rdata_o,
+    input  tgt_bank_req_t [TgtBanks-1:0]                  tgt_bank_req_i,
+    output logic          [TgtBanks-1:0]                  tgt_bank_gnt_o,
+    output tgt_entry_t    [TgtBanks-1:0]                  tgt_bank_rdata_o,
+    input  logic                                          sweep_req_i,
+    output logic                                          sweep_busy_o,
+    output logic          [         2:0]                  perf_sram_rd_o
+);
+
+  localparam int unsigned UpperLsb = BtbNearWidth + 1;
+  localparam int unsigned UpperWidth = VaWidth - UpperLsb;
+  localparam int unsigned LowWidth = BtbNearWidth;
+  localparam int unsigned TgtMacroBits = 64;
+  localparam int unsigned TgtEntryBits = $bits(tgt_entry_t);
+
+  typedef logic [UpperWidth-1:0] upper_t;
+  typedef logic [LowWidth-1:0] low_t;
+
+  // Upper-bit choice of a near target
+  typedef enum logic [1:0] {
+    UPPER_SAME = 2'd0,
+    UPPER_INC  = 2'd1,
+    UPPER_DEC  = 2'd2
+  } upper_sel_e;
+
+  // Only the kill bits of the stage control and the BTB enable matter here
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i};
+
+  //--------------------------------------------------------------------------
+  // Sweep
+  //--------------------------------------------------------------------------
+
+  logic                   sweep_busy_q;
+  logic [BtbRowWidth-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else if (sweep_req_i) begin
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else if (sweep_busy_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == '1) begin
+        sweep_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sweep_busy_o = sweep_busy_q;
+
+  //--------------------------------------------------------------------------
+  // S1 lookup and bank ports
+  //--------------------------------------------------------------------------
+
+  logic                                      lookup_ce;
+  logic                                      tgt_lookup_ce;
+  btb_bank_t                                 lookup_bank;
+  btb_row_t                                  lookup_row;
+  tgt_row_t                                  lookup_tgt_row;
+  logic      [BtbBanks-1:0]                  lookup_rd;
+  logic      [BtbBanks-1:0][BtbLineBits-1:0] btb_rdata;
+
+  assign lookup_ce = lookup_i.valid && lookup_i.en.btb && cfg_i.en_btb && !sweep_busy_q;
+  assign tgt_lookup_ce = lookup_i.valid && lookup_i.en.tgt && cfg_i.en_btb && !sweep_busy_q;
+  assign lookup_bank = btb_bank(lookup_i.pc);
+  assign lookup_row = btb_row(lookup_i.pc);
+  assign lookup_tgt_row = tgt_row(lookup_i.pc);
+
+  for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_bank
+    logic                   ce;
+    logic                   we;
+    logic [BtbRowWidth-1:0] addr;
+    logic [BtbLineBits-1:0] wdata;
+
+    assign lookup_rd[b]  = lookup_ce && (lookup_bank == btb_bank_t'(b));
+    assign bank_gnt_o[b] = bank_req_i[b].valid && !lookup_rd[b] && !sweep_busy_q;
+
+    // Select sweep, lookup or update
+    always_comb begin
+      ce    = sweep_busy_q || lookup_rd[b] || bank_gnt_o[b];
+      we    = sweep_busy_q || (bank_gnt_o[b] && bank_req_i[b].write);
+      addr  = bank_req_i[b].row;
+      wdata = bank_req_i[b].wdata;
+      if (sweep_busy_q) begin
+        addr  = sweep_row_q;
+        wdata = '0;
+      end else if (lookup_rd[b]) begin
+        addr = lookup_row;
+      end
+    end
+
+    sbp_sram_sp #(
+        .Depth(BtbRows),
+        .Width(BtbLineBits)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .ce_i   (ce),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(btb_rdata[b])
+    );
+
+    assign bank_rdata_o[b] = btb_rdata[b];
+  end
+
+  tgt_entry_t [TgtBanks-1:0] tgt_rdata;
+
+  for (genvar s = 0; s < TgtBanks; s++) begin : g_tgt_bank
+    logic                    ce;
+    logic                    we;
+    logic [ TgtRowWidth-1:0] addr;
+    logic [TgtMacroBits-1:0] wdata;
+    logic [TgtMacroBits-1:0] rdata;
+    logic                    sweep_row_live;
+    logic                    unused_rdata;
+
+    assign sweep_row_live = sweep_busy_q && (sweep_row_q < BtbRowWidth'(TgtRows));
+    assign tgt_bank_gnt_o[s] = tgt_bank_req_i[s].valid && !tgt_lookup_ce && !sweep_busy_q;
+
+    // Select sweep, lookup or update
+    always_comb begin
+      ce    = sweep_row_live || tgt_lookup_ce || tgt_bank_gnt_o[s];
+      we    = sweep_row_live || (tgt_bank_gnt_o[s] && tgt_bank_req_i[s].write);
+      addr  = tgt_bank_req_i[s].row;
+      wdata = TgtMacroBits'(tgt_bank_req_i[s].wdata);
+      if (sweep_busy_q) begin
+        addr  = sweep_row_q[TgtRowWidth-1:0];
+        wdata = '0;
+      end else if (tgt_lookup_ce) begin
+        addr = lookup_tgt_row;
+      end
+    end
+
+    sbp_sram_sp #(
+        .Depth(TgtRows),
+        .Width(TgtMacroBits)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .ce_i   (ce),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(rdata)
+    );
+
+    // The top macro bit is spare
+    assign tgt_rdata[s] = rdata[TgtEntryBits-1:0];
+    assign unused_rdata = ^rdata[TgtMacroBits-1:TgtEntryBits];
+    assign tgt_bank_rdata_o[s] = tgt_rdata[s];
+  end
+
+  // Count lookup chip enables
+  assign perf_sram_rd_o = 3'(lookup_ce) + (tgt_lookup_ce ? 3'(TgtBanks) : 3'd0);
+
+  //--------------------------------------------------------------------------
+  // S2 macro access
+  //--------------------------------------------------------------------------
+
+  logic      s2_read_q;
+  logic      s2_tgt_read_q;
+  va_t       s2_pc_q;
+  btb_bank_t s2_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_read_q     <= 1'b0;
+      s2_tgt_read_q <= 1'b0;
+      s2_pc_q       <= '0;
+      s2_bank_q     <= '0;
+    end else begin
+      s2_read_q     <= lookup_ce && !ctrl_i.kill_s1;
+      s2_tgt_read_q <= tgt_lookup_ce && !ctrl_i.kill_s1;
+      if (lookup_ce || tgt_lookup_ce) begin
+        s2_pc_q   <= lookup_i.pc;
+        s2_bank_q <= lookup_bank;
+      end
+    end
+  end
+
+  // Prepare the upper target bits for every near offset
+  upper_t s2_upper;
+  upper_t s2_upper_inc;
+  upper_t s2_upper_dec;
+
+  assign s2_upper = s2_pc_q[VaWidth-1:UpperLsb];
+  assign s2_upper_inc = s2_upper + 1'b1;
+  assign s2_upper_dec = s2_upper - 1'b1;
+
+  //--------------------------------------------------------------------------
+  // S3 registers
+  //--------------------------------------------------------------------------
+
+  logic                      s3_read_q;
+  logic                      s3_tgt_read_q;
+  btb_way_t   [ BtbWays-1:0] s3_line_q;
+  tgt_entry_t [TgtBanks-1:0] s3_tgt_q;
+  va_t                       s3_pc_q;
+  btb_tag_t                  s3_tag_q;
+  tgt_tag_t                  s3_tgt_tag_q;
+  upper_t                    s3_upper_q;
+  upper_t                    s3_upper_inc_q;
+  upper_t                    s3_upper_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_read_q      <= 1'b0;
+      s3_tgt_read_q  <= 1'b0;
+      s3_line_q      <= '0;
+      s3_tgt_q       <= '0;
+      s3_pc_q        <= '0;
+      s3_tag_q       <= '0;
+      s3_tgt_tag_q   <= '0;
+      s3_upper_q     <= '0;
+      s3_upper_inc_q <= '0;
+      s3_upper_dec_q <= '0;
+    end else begin
+      s3_read_q     <= s2_read_q && !ctrl_i.kill_s2;
+      s3_tgt_read_q <= s2_tgt_read_q && !ctrl_i.kill_s2;
+      if (s2_read_q) begin
+        s3_line_q <= btb_rdata[s2_bank_q];
+      end
+      if (s2_tgt_read_q) begin
+        s3_tgt_q <= tgt_rdata;
+      end
+      if (s2_read_q || s2_tgt_read_q) begin
+        s3_pc_q        <= s2_pc_q;
+        s3_tag_q       <= btb_tag(s2_pc_q);
+        s3_tgt_tag_q   <= tgt_tag(s2_pc_q);
+        s3_upper_q     <= s2_upper;
+        s3_upper_inc_q <= s2_upper_inc;
+        s3_upper_dec_q <= s2_upper_dec;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // S3 tag match and target formation
+  //--------------------------------------------------------------------------
+
+  logic       [             BtbWays-1:0]               way_match;
+  logic       [             BtbWays-1:0]               way_first;
+  low_t       [             BtbWays-1:0][NumSlots-1:0] way_low;
+  upper_sel_e [             BtbWays-1:0][NumSlots-1:0] way_upper_sel;
+  logic       [LowWidth-OffsetWidth-1:0]               window_low;
+
+  assign window_low = s3_pc_q[UpperLsb-1:WindowLsb];
+
+  // Match tags and add the low target bits in every way
+  for (genvar w = 0; w < BtbWays; w++) begin : g_way
+    assign way_match[w] = s3_read_q && s3_line_q[w].valid && (s3_line_q[w].tag == s3_tag_q);
+
+    for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+      btb_near_t              near;
+      logic      [LowWidth:0] sum;
+
+      assign near = s3_line_q[w].slot[s].near;
+      assign sum = {1'b0, window_low, s3_line_q[w].slot[s].offset} + {1'b0, near};
+      assign way_low[w][s] = sum[LowWidth-1:0];
+
+      always_comb begin
+        way_upper_sel[w][s] = UPPER_SAME;
+        if (near[BtbNearWidth-1] && !sum[LowWidth]) begin
+          way_upper_sel[w][s] = UPPER_DEC;
+        end else if (!near[BtbNearWidth-1] && sum[LowWidth]) begin
+          way_upper_sel[w][s] = UPPER_INC;
+        end
+      end
+    end
+  end
+
+  // Keep the lowest matching way
+  assign way_first = way_match & ~(way_match - 1'b1);
+
+  btb_slot_t  [NumSlots-1:0] hit_slot;
+  hints_t                    hit_hints;
+  low_t       [NumSlots-1:0] hit_low;
+  upper_sel_e [NumSlots-1:0] hit_upper_sel;
+  logic       [         1:0] hit_way_idx;
+  logic                      hit;
+
+  assign hit = (|way_match) && !sweep_busy_q;
+
+  // Mux the matching way
+  always_comb begin
+    hit_slot      = '0;
+    hit_hints     = '0;
+    hit_low       = '0;
+    hit_upper_sel = {NumSlots{UPPER_SAME}};
+    hit_way_idx   = '0;
+    for (int unsigned w = 0; w < BtbWays; w++) begin
+      if (way_first[w]) begin
+        hit_slot      = s3_line_q[w].slot;
+        hit_hints     = s3_line_q[w].hints;
+        hit_low       = way_low[w];
+        hit_upper_sel = way_upper_sel[w];
+        hit_way_idx   = 2'(w);
+      end
+    end
+  end
+
+  // Form the answer
+  offset_t start_off;
+  assign start_off = offset_of(s3_pc_q);
+
+  always_comb begin
+    rsp_o.hit          = hit;
+    rsp_o.way          = hit_way_idx;
+    rsp_o.hints        = hit ? hit_hints : '0;
+    rsp_o.slot         = hit_slot;
+    rsp_o.target       = '0;
+    rsp_o.target_valid = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      logic   far_hit;
+      upper_t upper;
+
+      rsp_o.slot[s].valid = hit && hit_slot[s].valid && (hit_slot[s].offset >= start_off);
+
+      far_hit = s3_tgt_read_q && s3_tgt_q[s].valid && (s3_tgt_q[s].tag == s3_tgt_tag_q);
+
+      unique case (hit_upper_sel[s])
+        UPPER_INC: upper = s3_upper_inc_q;
+        UPPER_DEC: upper = s3_upper_dec_q;
+        default:   upper = s3_upper_q;
+      endcase
+
+      if (hit_slot[s].far) begin
+        rsp_o.target[s]       = {s3_tgt_q[s].target, 1'b0};
+        rsp_o.target_valid[s] = rsp_o.slot[s].valid && far_hit;
+      end else begin
+        rsp_o.target[s]       = {upper, hit_low[s], 1'b0};
+        rsp_o.target_valid[s] = rsp_o.slot[s].valid;
+      end
+    end
+  end
+
+  assign meta_o.hit = hit;
+  assign meta_o.way = hit_way_idx;
+
+  //--------------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------------
+
+  `SBP_ASSERT(WayMatchOneHot_A, $onehot0(way_match))
+  `SBP_ASSERT_NEVER(ReadWhenDisabled_A, !cfg_i.en_btb && ((|lookup_rd) || tgt_lookup_ce))
+  `SBP_ASSERT_NEVER(GrantOnLookupBank_A, |(bank_gnt_o & lookup_rd))
+  `SBP_ASSERT_NEVER(GrantDuringSweep_A, sweep_busy_q && ((|bank_gnt_o) || (|tgt_bank_gnt_o)))
+  `SBP_ASSERT_NEVER(HitDuringSweep_A, sweep_busy_q && rsp_o.hit)
+  `SBP_ASSERT(SweepProgress_A, sweep_busy_q && !sweep_req_i |=> sweep_row_q == $past(sweep_row_q)
+                               + 1'b1)
+  `SBP_ASSERT(SweepEnds_A, sweep_busy_q && !sweep_req_i && sweep_row_q == '1 |=> !sweep_busy_q)
+  `SBP_ASSERT_KNOWN(RspHitKnown_A, rsp_o.hit)
+  `SBP_ASSERT_KNOWN(GntKnown_A, {bank_gnt_o, tgt_bank_gnt_o})
+  `SBP_ASSERT(TargetKnown_A, rsp_o.target_valid[0] |-> !$isunknown(rsp_o.target[0]))
+
+  `SBP_COVER(FarTargetHit_C, rsp_o.target_valid[0] && rsp_o.slot[0].far)
+  `SBP_COVER(SweepRestart_C, sweep_busy_q && sweep_req_i)
+
+endmodule
