@@ -1,2 +1,3 @@
 pkg/sbp_hash_pkg.sv
 core/sbp_btb.sv
+core/sbp_tage.sv
