@@ -1,0 +1,242 @@
+// ITTAGE indirect target predictor
+
+`include "sbp_assert.svh"
+
+module sbp_ittage
+  import sbp_pkg::*;
+  import sbp_hash_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cfg_t                          cfg_i,
+    input  lookup_req_t                   lookup_i,
+    input  path_hist_t                    path_hist_i,
+    input  pipe_ctrl_t                    ctrl_i,
+    output itt_rsp_t                      rsp_o,
+    output itt_meta_t                     meta_o,
+    input  itt_bank_req_t [IttTables-1:0] bank_req_i,
+    output logic          [IttTables-1:0] bank_gnt_o,
+    output itt_entry_t    [IttTables-1:0] bank_rdata_o,
+    input  logic                          sweep_req_i,
+    output logic                          sweep_busy_o,
+    output logic          [          1:0] perf_sram_rd_o
+);
+
+  localparam int unsigned SweepRows = 256;
+  localparam int unsigned SweepRowWidth = 8;
+  localparam int unsigned IttRows[IttTables] = '{128, 128, 256};
+
+  typedef logic [1:0] table_id_t;
+
+  // Only the kill bits of the stage control and the ITTAGE enable matter here
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i};
+
+  //--------------------------------------------------------------------------
+  // Sweep
+  //--------------------------------------------------------------------------
+
+  logic                     sweep_busy_q;
+  logic [SweepRowWidth-1:0] sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else if (sweep_req_i) begin
+      sweep_busy_q <= 1'b1;
+      sweep_row_q  <= '0;
+    end else if (sweep_busy_q) begin
+      sweep_row_q <= sweep_row_q + 1'b1;
+      if (sweep_row_q == SweepRowWidth'(SweepRows - 1)) begin
+        sweep_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sweep_busy_o = sweep_busy_q;
+
+  //--------------------------------------------------------------------------
+  // S1 lookup and bank ports
+  //--------------------------------------------------------------------------
+
+  logic                       lookup_ce;
+  itt_idx_t   [IttTables-1:0] lookup_idx;
+  itt_tag_t   [IttTables-1:0] lookup_tag;
+  itt_entry_t [IttTables-1:0] itt_rdata;
+
+  assign lookup_ce = lookup_i.valid && lookup_i.en.ittage && cfg_i.en_ittage && !sweep_busy_q;
+
+  for (genvar t = 0; t < IttTables; t++) begin : g_table
+    localparam int unsigned RowWidth = IttRowWidth[t];
+
+    logic                      sweep_row_live;
+    logic                      ce;
+    logic                      we;
+    logic       [RowWidth-1:0] addr;
+    itt_entry_t                wdata;
+
+    assign lookup_idx[t] = itt_idx(t, lookup_i.pc, path_hist_i);
+    assign lookup_tag[t] = itt_tag(t, lookup_i.pc, path_hist_i);
+
+    // Sweep the smaller macros only once
+    if (IttRows[t] < SweepRows) begin : g_short_sweep
+      assign sweep_row_live = sweep_busy_q && (sweep_row_q < SweepRowWidth'(IttRows[t]));
+    end else begin : g_full_sweep
+      assign sweep_row_live = sweep_busy_q;
+    end
+    assign bank_gnt_o[t] = bank_req_i[t].valid && !lookup_ce && !sweep_busy_q;
+
+    // Select sweep, lookup or update
+    always_comb begin
+      ce    = sweep_row_live || lookup_ce || bank_gnt_o[t];
+      we    = sweep_row_live || (bank_gnt_o[t] && bank_req_i[t].write);
+      addr  = bank_req_i[t].row[RowWidth-1:0];
+      wdata = bank_req_i[t].wdata;
+      if (sweep_busy_q) begin
+        addr  = sweep_row_q[RowWidth-1:0];
+        wdata = '0;
+      end else if (lookup_ce) begin
+        addr = lookup_idx[t][RowWidth-1:0];
+      end
+    end
+
+    sbp_sram_sp #(
+        .Depth(IttRows[t]),
+        .Width(IttLineBits)
+    ) u_sram (
+        .clk_i  (clk_i),
+        .ce_i   (ce),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(itt_rdata[t])
+    );
+
+    assign bank_rdata_o[t] = itt_rdata[t];
+  end
+
+  // Count lookup chip enables
+  assign perf_sram_rd_o = lookup_ce ? 2'(IttTables) : 2'd0;
+
+  //--------------------------------------------------------------------------
+  // S2 macro access
+  //--------------------------------------------------------------------------
+
+  logic                     s2_read_q;
+  itt_idx_t [IttTables-1:0] s2_idx_q;
+  itt_tag_t [IttTables-1:0] s2_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_read_q <= 1'b0;
+      s2_idx_q  <= '0;
+      s2_tag_q  <= '0;
+    end else begin
+      s2_read_q <= lookup_ce && !ctrl_i.kill_s1;
+      if (lookup_i.valid) begin
+        s2_idx_q <= lookup_idx;
+        s2_tag_q <= lookup_tag;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // S3 registers
+  //--------------------------------------------------------------------------
+
+  logic                       s3_read_q;
+  itt_idx_t   [IttTables-1:0] s3_idx_q;
+  itt_tag_t   [IttTables-1:0] s3_tag_q;
+  itt_entry_t [IttTables-1:0] s3_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_read_q  <= 1'b0;
+      s3_idx_q   <= '0;
+      s3_tag_q   <= '0;
+      s3_entry_q <= '0;
+    end else begin
+      s3_read_q <= s2_read_q && !ctrl_i.kill_s2;
+      s3_idx_q  <= s2_idx_q;
+      s3_tag_q  <= s2_tag_q;
+      if (s2_read_q) begin
+        s3_entry_q <= itt_rdata;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // S3 provider and alternate
+  //--------------------------------------------------------------------------
+
+  logic [IttTables-1:0] table_hit;
+
+  for (genvar t = 0; t < IttTables; t++) begin : g_match
+    assign table_hit[t] = s3_read_q && !sweep_busy_q && s3_entry_q[t].valid &&
+        (s3_entry_q[t].tag == s3_tag_q[t]);
+  end
+
+  logic            provider_valid;
+  logic            alt_valid;
+  table_id_t       provider_id;
+  table_id_t       alt_id;
+  logic      [1:0] provider_conf;
+  logic            provider_useful;
+  va_t             provider_target;
+  va_t             alt_target;
+
+  // Walk from the shortest path up so the last hit is the provider
+  always_comb begin
+    provider_valid  = 1'b0;
+    alt_valid       = 1'b0;
+    provider_id     = '0;
+    alt_id          = '0;
+    provider_conf   = '0;
+    provider_useful = 1'b0;
+    provider_target = '0;
+    alt_target      = '0;
+    for (int unsigned t = 0; t < IttTables; t++) begin
+      if (table_hit[t]) begin
+        alt_valid       = provider_valid;
+        alt_id          = provider_id;
+        alt_target      = provider_target;
+        provider_valid  = 1'b1;
+        provider_id     = table_id_t'(t + 1);
+        provider_conf   = s3_entry_q[t].conf;
+        provider_useful = s3_entry_q[t].useful;
+        provider_target = {s3_entry_q[t].target, 1'b0};
+      end
+    end
+  end
+
+  // Fall back to the alternate while the provider has no confidence
+  assign rsp_o.hit = provider_valid;
+  assign rsp_o.target = (alt_valid && provider_conf == '0) ? alt_target : provider_target;
+
+  assign meta_o.provider = provider_id;
+  assign meta_o.alt = alt_id;
+  assign meta_o.hit = table_hit;
+  assign meta_o.provider_conf = provider_conf;
+  assign meta_o.provider_useful = provider_useful;
+  assign meta_o.idx = s3_idx_q;
+  assign meta_o.tag = s3_tag_q;
+
+  //--------------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------------
+
+  `SBP_ASSERT_NEVER(ReadWhenDisabled_A, !cfg_i.en_ittage && lookup_ce)
+  `SBP_ASSERT_NEVER(GrantOnLookup_A, lookup_ce && (|bank_gnt_o))
+  `SBP_ASSERT_NEVER(GrantDuringSweep_A, sweep_busy_q && (|bank_gnt_o))
+  `SBP_ASSERT_NEVER(HitDuringSweep_A, sweep_busy_q && rsp_o.hit)
+  `SBP_ASSERT(SweepProgress_A, sweep_busy_q && !sweep_req_i |=> sweep_row_q == $past(sweep_row_q)
+                               + 1'b1)
+  `SBP_ASSERT(SweepEnds_A, sweep_busy_q && !sweep_req_i && sweep_row_q == '1 |=> !sweep_busy_q)
+  `SBP_ASSERT(AltBelowProvider_A, alt_valid |-> provider_valid && alt_id < provider_id)
+  `SBP_ASSERT_KNOWN(HitKnown_A, rsp_o.hit)
+  `SBP_ASSERT(TargetKnown_A, rsp_o.hit |-> !$isunknown(rsp_o.target))
+
+  `SBP_COVER(AltTarget_C, rsp_o.hit && alt_valid && provider_conf == '0)
+
+endmodule
