@@ -566,6 +566,7 @@ package sbp_pkg;
     logic                      btb_hit;
     hints_t                    hints;
     logic                      has_value_load;
+    logic                      meta_valid;
     pred_meta_t                meta;
   } upd_record_t;
 
