@@ -1,0 +1,494 @@
+// Prediction pipeline and next-PC select
+
+`include "sbp_assert.svh"
+
+module sbp_pipe
+  import sbp_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  va_t           boot_addr_i,
+    // The micro-BTB and return stack apply their own enables
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t          cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ubtb_rsp_t     ubtb_rsp_i,
+    // The BTB way reaches the FTQ through the metadata
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  btb_rsp_t      btb_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  btb_meta_t     btb_meta_i,
+    // Whether a direction came from a tagged table does not change the block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tage_rsp_t     tage_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tage_meta_t    tage_meta_i,
+    input  itt_rsp_t      itt_rsp_i,
+    input  itt_meta_t     itt_meta_i,
+    input  logic          ras_top_valid_i,
+    input  va_t           ras_top_i,
+    input  ras_ckpt_t     ras_ckpt_i,
+    input  logic          ras_redirect_top_valid_i,
+    input  va_t           ras_redirect_top_i,
+    input  hist_ckpt_t    hist_ckpt_i,
+    input  logic          redirect_valid_i,
+    // The pipeline restarts from the target alone and lets each unit restore
+    // its own checkpoint
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  redirect_t     redirect_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          ftq_alloc_ready_i,
+    input  ftq_idx_t      ftq_tail_i,
+    output lookup_req_t   lookup_o,
+    output pipe_ctrl_t    ctrl_o,
+    output logic          ftq_alloc_valid_o,
+    output ftq_alloc_t    ftq_alloc_o,
+    output logic          ftq_s3_valid_o,
+    output logic          ftq_s3_override_o,
+    output ftq_s3_write_t ftq_s3_write_o,
+    output ubtb_train_t   ubtb_train_o,
+    output logic          hist_s1_push_valid_o,
+    output hist_push_t    hist_s1_push_o,
+    output path_push_t    hist_s1_target_o,
+    output logic          hist_override_o,
+    output hist_push_t    hist_override_push_o,
+    output path_push_t    hist_override_target_o,
+    output logic          ras_s3_push_o,
+    output logic          ras_s3_pop_o,
+    output va_t           ras_s3_push_addr_o,
+    output vp_stage_t     vp_s3_block_o,
+    output logic          stall_o,
+    output logic          perf_lookup_o,
+    output logic          perf_override_o
+);
+
+  localparam offset_t LastOffset = offset_t'(HalfwordsPerWindow - 1);
+
+  // Block state carried from S1 through S3
+  typedef struct packed {
+    ftq_idx_t                ftq_idx;
+    va_t                     start_pc;
+    block_pred_t             pred;
+    logic                    ubtb_hit;
+    logic [UbtbIdxWidth-1:0] ubtb_entry;
+    logic [TageTables-1:0]   tage_mask;
+    lookup_en_t              en;
+  } stage_t;
+
+  // S1
+  logic                         boot_q;
+  va_t                          s1_pc_q;
+  va_t                          s1_pc_d;
+  va_t                          s1_pc;
+  logic                         s1_load;
+  logic                         s1_valid;
+  logic                         s1_fire;
+  block_pred_t                  s1_pred;
+  logic                         gate;
+  lookup_en_t                   s1_en;
+  stage_t                       s1_stage;
+  va_t                          redirect_target;
+
+  // S2 and S3
+  logic                         s2_valid_q;
+  stage_t                       s2_q;
+  logic                         s3_valid_q;
+  stage_t                       s3_q;
+  logic                         s3_go;
+
+  // S4 and S5
+  logic                         s4_valid_q;
+  ftq_idx_t                     s4_idx_q;
+  logic                         s5_valid_q;
+  ftq_idx_t                     s5_idx_q;
+
+  // Kills
+  logic                         override;
+  logic                         kill_s1;
+  logic                         kill_s2;
+  logic                         kill_s3;
+  logic                         kill_s4;
+  logic                         kill_s5;
+
+  // S3 resolution
+  offset_t                      s3_start_off;
+  logic        [  NumSlots-1:0] slot_in_block;
+  logic        [  NumSlots-1:0] slot_cond;
+  logic        [  NumSlots-1:0] slot_taken;
+  logic        [  NumSlots-1:0] slot_target_known;
+  va_t         [  NumSlots-1:0] slot_target;
+  logic        [  NumSlots-1:0] slot_ends;
+  logic        [  NumSlots-1:0] slot_pushes;
+  logic        [  NumSlots-1:0] slot_straddles;
+  slot_pred_t  [  NumSlots-1:0] s3_slots;
+  block_pred_t                  s3_pred;
+  va_t                          s3_fall_through;
+  logic                         s3_differs;
+  logic        [TageTables-1:0] s3_tage_mask;
+  va_t                          s3_cfi_pc;
+
+  // Push with the bits past its count cleared, for comparison
+  function automatic hist_push_t push_normal(hist_push_t push);
+    hist_push_t result;
+    result = push;
+    if (push.count == 2'd0) begin
+      result.bits = 2'b00;
+    end else if (push.count == 2'd1) begin
+      result.bits[1] = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Younger than the redirected entry, measured towards the FTQ tail
+  function automatic logic younger(ftq_idx_t idx, ftq_idx_t redirect_idx, ftq_idx_t tail);
+    ftq_idx_t to_idx;
+    ftq_idx_t to_tail;
+    to_idx  = ftq_age(idx, redirect_idx);
+    to_tail = ftq_age(tail, redirect_idx);
+    return idx != redirect_idx && (to_tail == '0 || to_idx < to_tail);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // S1
+  //--------------------------------------------------------------------------
+
+  // Hold the boot address until the first PC is loaded
+  assign s1_pc    = boot_q ? boot_addr_i : s1_pc_q;
+  assign s1_valid = 1'b1;
+  assign s1_pred  = ubtb_rsp_i.pred;
+  assign s1_fire  = s1_valid && ftq_alloc_ready_i && !kill_s1;
+
+  // Gate table reads by the micro-BTB hints and tagged-table mask
+  assign gate = cfg_i.gate_en && ubtb_rsp_i.hit;
+
+  always_comb begin
+    s1_en.btb    = cfg_i.en_btb;
+    s1_en.tgt    = cfg_i.en_btb && (!gate || ubtb_rsp_i.hints.has_far);
+    s1_en.bim    = !gate || ubtb_rsp_i.hints.has_cond;
+    s1_en.tage   = {TageTables{cfg_i.en_tage}} & (gate ? ubtb_rsp_i.tage_mask : '1);
+    s1_en.ittage = cfg_i.en_ittage && (!gate || ubtb_rsp_i.hints.has_ind);
+    s1_en.vp     = cfg_i.en_vp && (!gate || ubtb_rsp_i.hints.has_load);
+  end
+
+  assign lookup_o = '{valid: s1_fire, pc: s1_pc, ftq_idx: ftq_tail_i, en: s1_en};
+
+  assign ftq_alloc_valid_o = s1_fire;
+  assign ftq_alloc_o = '{start_pc: s1_pc, pred: s1_pred, hist: hist_ckpt_i};
+
+  assign hist_s1_push_valid_o = s1_fire;
+  assign hist_s1_push_o = s1_pred.push;
+  assign hist_s1_target_o = '{taken: s1_pred.taken, target: s1_pred.target};
+
+  assign s1_stage = '{
+          ftq_idx: ftq_tail_i,
+          start_pc: s1_pc,
+          pred: s1_pred,
+          ubtb_hit: ubtb_rsp_i.hit,
+          ubtb_entry: ubtb_rsp_i.entry,
+          tage_mask: ubtb_rsp_i.tage_mask,
+          en: s1_en
+      };
+
+  // Take a predecode return's target from the restored return stack
+  assign redirect_target =
+      (redirect_i.src == SRC_PREDECODE && redirect_i.kind == CFI_RET && ras_redirect_top_valid_i)
+      ? ras_redirect_top_i : redirect_i.target;
+
+  // Select the next S1 PC
+  always_comb begin
+    s1_pc_d = s1_pc;
+    if (redirect_valid_i) begin
+      s1_pc_d = redirect_target;
+    end else if (override) begin
+      s1_pc_d = s3_pred.target;
+    end else if (s1_fire) begin
+      s1_pc_d = s1_pred.target;
+    end
+  end
+
+  // The PC register is an enable flop, so a held S1 does not toggle it
+  assign s1_load = boot_q || redirect_valid_i || override || s1_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q  <= 1'b1;
+      s1_pc_q <= '0;
+    end else begin
+      boot_q <= 1'b0;
+      if (s1_load) begin
+        s1_pc_q <= s1_pc_d;
+      end
+    end
+  end
+
+  assign stall_o = s1_valid && !ftq_alloc_ready_i && !kill_s1;
+  assign perf_lookup_o = s1_fire;
+
+  //--------------------------------------------------------------------------
+  // S2 and S3 registers
+  //--------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_fire;
+      s3_valid_q <= s2_valid_q && !kill_s2;
+      s4_valid_q <= s3_go;
+      s5_valid_q <= s4_valid_q && !kill_s4;
+    end
+  end
+
+  // Stage payloads load only behind a valid block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q     <= '0;
+      s3_q     <= '0;
+      s4_idx_q <= '0;
+      s5_idx_q <= '0;
+    end else begin
+      if (s1_fire) begin
+        s2_q <= s1_stage;
+      end
+      if (s2_valid_q) begin
+        s3_q <= s2_q;
+      end
+      if (s3_go) begin
+        s4_idx_q <= s3_q.ftq_idx;
+      end
+      if (s4_valid_q) begin
+        s5_idx_q <= s4_idx_q;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // S3 resolution
+  //--------------------------------------------------------------------------
+
+  assign s3_start_off = offset_of(s3_q.start_pc);
+
+  // Direction and target of each BTB slot
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      cfi_kind_e kind;
+      logic      direction;
+      kind = btb_rsp_i.slot[s].kind;
+      slot_in_block[s] = btb_rsp_i.hit && btb_rsp_i.slot[s].valid &&
+          btb_rsp_i.slot[s].offset >= s3_start_off;
+      slot_cond[s] = kind == CFI_COND;
+      direction = slot_cond[s] ? tage_rsp_i.taken[s] : kind != CFI_NONE;
+
+      slot_target[s] = btb_rsp_i.target[s];
+      slot_target_known[s] = btb_rsp_i.target_valid[s];
+      if (is_indirect(kind) && itt_rsp_i.hit) begin
+        slot_target[s] = itt_rsp_i.target;
+        slot_target_known[s] = 1'b1;
+      end else if (kind == CFI_RET && ras_top_valid_i) begin
+        slot_target[s] = ras_top_i;
+        slot_target_known[s] = 1'b1;
+      end
+
+      // A CFI without a known target is predicted to fall through
+      slot_taken[s] = slot_in_block[s] && direction && slot_target_known[s];
+      slot_straddles[s] = slot_in_block[s] && btb_rsp_i.slot[s].offset == LastOffset &&
+          !btb_rsp_i.slot[s].rvc;
+    end
+  end
+
+  // The first taken slot ends the block
+  always_comb begin
+    slot_ends   = '0;
+    slot_pushes = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      logic earlier_taken;
+      earlier_taken = 1'b0;
+      for (int e = 0; e < s; e++) begin
+        earlier_taken = earlier_taken || slot_taken[e];
+      end
+      slot_ends[s]   = slot_taken[s] && !earlier_taken;
+      slot_pushes[s] = slot_in_block[s] && slot_cond[s] && !earlier_taken;
+    end
+  end
+
+  assign s3_fall_through = {
+    s3_q.start_pc[VaWidth-1:WindowLsb] + 1'b1, 3'b000, |slot_straddles, 1'b0
+  };
+
+  // Form the final prediction
+  always_comb begin
+    s3_pred = '0;
+    s3_pred.end_off = LastOffset;
+    s3_pred.straddle = |slot_straddles;
+    s3_pred.cfi_kind = CFI_NONE;
+    s3_pred.target = s3_fall_through;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (slot_ends[s]) begin
+        s3_pred.taken    = 1'b1;
+        s3_pred.cfi_off  = btb_rsp_i.slot[s].offset;
+        s3_pred.cfi_kind = btb_rsp_i.slot[s].kind;
+        s3_pred.cfi_rvc  = btb_rsp_i.slot[s].rvc;
+        s3_pred.target   = slot_target[s];
+        s3_pred.straddle = slot_straddles[s];
+        s3_pred.end_off  = btb_rsp_i.slot[s].offset;
+        if (!btb_rsp_i.slot[s].rvc && btb_rsp_i.slot[s].offset != LastOffset) begin
+          s3_pred.end_off = btb_rsp_i.slot[s].offset + 1'b1;
+        end
+      end
+    end
+
+    // Push one bit per conditional slot up to the end, in slot order
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot_pushes[s]) begin
+        s3_pred.push.bits[s3_pred.push.count[0]] = slot_taken[s];
+        s3_pred.push.count = s3_pred.push.count + 1'b1;
+      end
+    end
+  end
+
+  // Slot predictions for the FTQ, up to and including the ending slot
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic earlier_ends;
+      earlier_ends = 1'b0;
+      for (int e = 0; e < s; e++) begin
+        earlier_ends = earlier_ends || slot_ends[e];
+      end
+      s3_slots[s] = '{
+          valid: slot_in_block[s] && !earlier_ends,
+          offset: btb_rsp_i.slot[s].offset,
+          kind: btb_rsp_i.slot[s].kind,
+          rvc: btb_rsp_i.slot[s].rvc,
+          taken: slot_ends[s]
+      };
+    end
+  end
+
+  // Compare with the S1 prediction the block carried
+  assign s3_differs = s3_pred.end_off != s3_q.pred.end_off ||
+      s3_pred.straddle != s3_q.pred.straddle || s3_pred.taken != s3_q.pred.taken ||
+      s3_pred.target != s3_q.pred.target ||
+      push_normal(
+      s3_pred.push
+  ) != push_normal(
+      s3_q.pred.push
+  );
+
+  // A redirect in the same cycle wins over the override
+  assign override = s3_valid_q && !redirect_valid_i && s3_differs;
+  assign s3_go = s3_valid_q && !kill_s3;
+
+  // Refresh the tagged-table mask from the tables this block read
+  always_comb begin
+    for (int t = 0; t < TageTables; t++) begin
+      if (s3_q.en.tage[t]) begin
+        s3_tage_mask[t] = tage_meta_i.hit[t];
+      end else begin
+        s3_tage_mask[t] = s3_q.ubtb_hit && s3_q.tage_mask[t];
+      end
+    end
+  end
+
+  // FTQ write
+  assign ftq_s3_valid_o = s3_go;
+  assign ftq_s3_override_o = override;
+  assign ftq_s3_write_o = '{
+          ftq_idx: s3_q.ftq_idx,
+          pred: s3_pred,
+          slot: s3_slots,
+          hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
+          btb_hit: btb_rsp_i.hit,
+          ras: ras_ckpt_i,
+          meta: '{btb: btb_meta_i, tage: tage_meta_i, itt: itt_meta_i}
+      };
+
+  // Return stack
+  assign s3_cfi_pc = {s3_q.start_pc[VaWidth-1:WindowLsb], s3_pred.cfi_off, 1'b0};
+  assign ras_s3_push_o = s3_go && s3_pred.taken && is_call(s3_pred.cfi_kind);
+  assign ras_s3_pop_o = s3_go && s3_pred.taken && s3_pred.cfi_kind == CFI_RET;
+  assign ras_s3_push_addr_o = s3_cfi_pc + (s3_pred.cfi_rvc ? VaWidth'(2) : VaWidth'(4));
+
+  // Micro-BTB training
+  assign ubtb_train_o = '{
+          valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
+          start_pc: s3_q.start_pc,
+          hit: s3_q.ubtb_hit,
+          entry: s3_q.ubtb_entry,
+          pred: s3_pred,
+          hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
+          tage_mask: s3_tage_mask
+      };
+
+  // History rebuild
+  assign hist_override_o = override;
+  assign hist_override_push_o = s3_pred.push;
+  assign hist_override_target_o = '{taken: s3_pred.taken, target: s3_pred.target};
+
+  // Value stages
+  assign vp_s3_block_o = '{
+          valid: s3_go,
+          ftq_idx: s3_q.ftq_idx,
+          start_pc: s3_q.start_pc,
+          end_off: s3_pred.end_off,
+          taken: s3_pred.taken
+      };
+
+  assign perf_override_o = override;
+
+  //--------------------------------------------------------------------------
+  // Stage control
+  //--------------------------------------------------------------------------
+
+  // A redirect squashes S1 to S3 and only value-stage blocks younger than it
+  assign kill_s1 = redirect_valid_i || override;
+  assign kill_s2 = redirect_valid_i || override;
+  assign kill_s3 = redirect_valid_i;
+  assign kill_s4 = redirect_valid_i && s4_valid_q && younger(
+      s4_idx_q, redirect_i.ftq_idx, ftq_tail_i
+  );
+  assign kill_s5 = redirect_valid_i && s5_valid_q && younger(
+      s5_idx_q, redirect_i.ftq_idx, ftq_tail_i
+  );
+
+  assign ctrl_o = '{
+          s1_valid: s1_valid,
+          s1_fire: s1_fire,
+          s1_idx: ftq_tail_i,
+          s2_valid: s2_valid_q,
+          s2_fire: s2_valid_q,
+          s2_idx: s2_q.ftq_idx,
+          s3_valid: s3_valid_q,
+          s3_fire: s3_valid_q,
+          s3_idx: s3_q.ftq_idx,
+          s4_valid: s4_valid_q,
+          s4_idx: s4_idx_q,
+          s5_valid: s5_valid_q,
+          s5_idx: s5_idx_q,
+          kill_s1: kill_s1,
+          kill_s2: kill_s2,
+          kill_s3: kill_s3,
+          kill_s4: kill_s4,
+          kill_s5: kill_s5
+      };
+
+  //--------------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------------
+
+  `SBP_ASSERT(AllocOnlyWhenReady_A, ftq_alloc_valid_o |-> ftq_alloc_ready_i)
+  `SBP_ASSERT(OverrideNeedsS3_A, override |-> s3_valid_q)
+  `SBP_ASSERT(OverrideTwoBubbles_A, override |=> !s3_valid_q ##1 !s3_valid_q)
+  `SBP_ASSERT(RedirectLoadsS1_A, redirect_valid_i |=> s1_pc == $past(redirect_target))
+  `SBP_ASSERT(HoldKeepsPc_A, stall_o |=> s1_pc == $past(s1_pc))
+  `SBP_ASSERT_NEVER(PushCount_A, s3_valid_q && s3_pred.push.count == 2'd3)
+  `SBP_ASSERT_NEVER(S1PushCount_A, s1_fire && s1_pred.push.count == 2'd3)
+  `SBP_ASSERT_KNOWN(LookupValidKnown_A, lookup_o.valid)
+  `SBP_ASSERT_KNOWN(CtrlKnown_A, ctrl_o)
+  `SBP_ASSERT(S1PcKnown_A, s1_fire |-> !$isunknown(s1_pc))
+  `SBP_COVER(Override_C, override)
+  `SBP_COVER(Stall_C, stall_o)
+
+endmodule

@@ -1,0 +1,3 @@
+core/sbp_pipe.sv
+core/sbp_ubtb.sv
+core/sbp_hist.sv
