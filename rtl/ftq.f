@@ -1,0 +1,2 @@
+core/sbp_ras.sv
+core/sbp_ftq.sv
