@@ -117,6 +117,7 @@ module sbp_top
   itt_bank_req_t  [IttTables-1:0]             itt_bank_req;
   logic           [IttTables-1:0]             itt_bank_gnt;
   itt_entry_t     [IttTables-1:0]             itt_bank_rdata;
+  upd_fwd_t       upd_fwd;
 
   vp_stage_t   vp_s3_block;
   vp_release_t [VpLoadsPerBlock-1:0] vp_release;
@@ -357,6 +358,7 @@ module sbp_top
     .itt_bank_req_o    (itt_bank_req),
     .itt_bank_gnt_i    (itt_bank_gnt),
     .itt_bank_rdata_i  (itt_bank_rdata),
+    .fwd_o             (upd_fwd),
     .ubtb_mask_set_o   (ubtb_mask_set),
     .perf_drop_o       (perf.update_drop),
     .perf_discard_o    (perf.update_discard)

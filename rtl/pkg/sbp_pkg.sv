@@ -616,6 +616,41 @@ package sbp_pkg;
     itt_entry_t wdata;
   } itt_bank_req_t;
 
+  // Write-back buffer rows of the update engine, which lookups take over the macro
+  localparam int unsigned UpdWbbEntries = 4;
+  localparam int unsigned BimKeyWidth = BimRowWidth + $clog2(BimBanks);
+
+  typedef struct packed {
+    logic                   valid;
+    logic [BtbSetWidth-1:0] set;
+    logic [BtbLineBits-1:0] line;
+  } btb_fwd_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [BimKeyWidth-1:0] key;
+    logic [BimLineBits-1:0] line;
+  } bim_fwd_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [TageIdxWidth-1:0] idx;
+    logic [TageLineBits-1:0] line;
+  } tage_fwd_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] idx;
+    itt_entry_t entry;
+  } itt_fwd_t;
+
+  typedef struct packed {
+    btb_fwd_t [UpdWbbEntries-1:0]                  btb;
+    bim_fwd_t [UpdWbbEntries-1:0]                  bim;
+    tage_fwd_t [TageTables-1:0][UpdWbbEntries-1:0] tage;
+    itt_fwd_t [IttTables-1:0][UpdWbbEntries-1:0]   itt;
+  } upd_fwd_t;
+
   //--------------------------------------------------------------------------
   // Value prediction
   //--------------------------------------------------------------------------

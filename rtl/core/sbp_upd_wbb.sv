@@ -1,0 +1,300 @@
+// Update write-back buffer
+
+`include "sbp_assert.svh"
+
+module sbp_upd_wbb #(
+    parameter int unsigned Entries = 4,
+    parameter int unsigned Banks = 4,
+    parameter int unsigned KeyWidth = 10,
+    parameter int unsigned DataWidth = 256,
+    localparam int unsigned BankShift = (Banks > 1) ? $clog2(Banks) : 0,
+    localparam int unsigned RowWidth = KeyWidth - BankShift,
+    localparam int unsigned RankWidth = (Entries > 1) ? $clog2(Entries) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // Oldest operation of the lane
+    input  logic                 op_valid_i,
+    input  logic [ KeyWidth-1:0] op_key_i,
+    input  logic                 op_ready_i,
+    output logic                 op_hit_o,
+    output logic [DataWidth-1:0] op_line_o,
+    input  logic [DataWidth-1:0] op_line_i,
+    output logic                 op_done_o,
+
+    // Bank ports
+    output logic [Banks-1:0]                req_valid_o,
+    output logic [Banks-1:0]                req_write_o,
+    output logic [Banks-1:0][ RowWidth-1:0] req_row_o,
+    output logic [Banks-1:0][DataWidth-1:0] req_wdata_o,
+    input  logic [Banks-1:0]                gnt_i,
+    input  logic [Banks-1:0][DataWidth-1:0] rdata_i,
+
+    // Rows that lookups take over the macro
+    output logic [Entries-1:0]                fwd_valid_o,
+    output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
+    output logic [Entries-1:0][DataWidth-1:0] fwd_line_o
+);
+
+  typedef enum logic [1:0] {
+    ROW_EMPTY = 2'd0,
+    ROW_READ  = 2'd1,
+    ROW_WAIT  = 2'd2,
+    ROW_VALID = 2'd3
+  } row_state_e;
+
+  typedef logic [RankWidth-1:0] rank_t;
+  typedef rank_t [Entries-1:0] rank_vec_t;
+
+  row_state_e [Entries-1:0]                state_q;
+  row_state_e [Entries-1:0]                state_d;
+  logic       [Entries-1:0]                dirty_q;
+  logic       [Entries-1:0]                dirty_d;
+  logic       [Entries-1:0]                evict_q;
+  logic       [Entries-1:0]                evict_d;
+  rank_vec_t                               rank_q;
+  rank_vec_t                               rank_d;
+  logic       [Entries-1:0][ KeyWidth-1:0] key_q;
+  logic       [Entries-1:0][ KeyWidth-1:0] key_d;
+  logic       [Entries-1:0][DataWidth-1:0] line_q;
+  logic       [Entries-1:0][DataWidth-1:0] line_d;
+
+  function automatic int unsigned bank_of(logic [KeyWidth-1:0] key);
+    return int'(key) & (Banks - 1);
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Match the oldest operation
+  //--------------------------------------------------------------------------
+
+  logic [Entries-1:0] key_match;
+  logic [Entries-1:0] row_hit;
+  logic [Entries-1:0] row_empty;
+  logic [Entries-1:0] row_busy;
+  logic               fill_busy;
+  logic               evict_busy;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_match
+    assign key_match[e] = (state_q[e] != ROW_EMPTY) && (key_q[e] == op_key_i);
+    assign row_hit[e]   = key_match[e] && (state_q[e] == ROW_VALID);
+    assign row_empty[e] = state_q[e] == ROW_EMPTY;
+    assign row_busy[e]  = (state_q[e] == ROW_READ) || (state_q[e] == ROW_WAIT);
+  end
+
+  assign fill_busy  = |row_busy;
+  assign evict_busy = |evict_q;
+
+  always_comb begin
+    op_line_o = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (row_hit[e]) begin
+        op_line_o = line_q[e];
+      end
+    end
+  end
+
+  assign op_hit_o  = op_valid_i && (|row_hit) && !flush_i;
+  assign op_done_o = op_hit_o && op_ready_i;
+
+  //--------------------------------------------------------------------------
+  // Pick a row for a miss
+  //--------------------------------------------------------------------------
+
+  logic                 miss;
+  logic                 any_empty;
+  logic [RankWidth-1:0] first_empty;
+  logic [RankWidth-1:0] oldest;
+
+  assign miss = op_valid_i && !(|key_match) && !flush_i && !fill_busy;
+
+  always_comb begin
+    any_empty   = 1'b0;
+    first_empty = '0;
+    oldest      = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (row_empty[e]) begin
+        any_empty   = 1'b1;
+        first_empty = RankWidth'(e);
+      end
+      if (rank_q[e] == rank_t'(Entries - 1)) begin
+        oldest = RankWidth'(e);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Bank requests, write-back ahead of the fill read
+  //--------------------------------------------------------------------------
+
+  logic [Banks-1:0]                req_is_write;
+  logic [Banks-1:0][RankWidth-1:0] req_entry;
+
+  always_comb begin
+    req_valid_o  = '0;
+    req_is_write = '0;
+    req_entry    = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state_q[e] == ROW_READ && !flush_i) begin
+        req_valid_o[bank_of(key_q[e])] = 1'b1;
+        req_entry[bank_of(key_q[e])]   = RankWidth'(e);
+      end
+    end
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (evict_q[e] && !flush_i) begin
+        req_valid_o[bank_of(key_q[e])]  = 1'b1;
+        req_is_write[bank_of(key_q[e])] = 1'b1;
+        req_entry[bank_of(key_q[e])]    = RankWidth'(e);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_req
+    assign req_write_o[b] = req_is_write[b];
+    assign req_row_o[b]   = RowWidth'(key_q[req_entry[b]] >> BankShift);
+    assign req_wdata_o[b] = line_q[req_entry[b]];
+  end
+
+  //--------------------------------------------------------------------------
+  // Next state
+  //--------------------------------------------------------------------------
+
+  // Move one entry to the front of the replacement order
+  function automatic rank_vec_t touch(rank_vec_t rank, int unsigned entry);
+    rank_vec_t result;
+    result = rank;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (rank[e] < rank[entry]) begin
+        result[e] = rank[e] + 1'b1;
+      end
+    end
+    result[entry] = '0;
+    return result;
+  endfunction
+
+  always_comb begin
+    state_d = state_q;
+    dirty_d = dirty_q;
+    evict_d = evict_q;
+    rank_d  = rank_q;
+    key_d   = key_q;
+    line_d  = line_q;
+
+    // Install read data a cycle after the grant
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (state_q[e] == ROW_WAIT) begin
+        state_d[e] = ROW_VALID;
+        dirty_d[e] = 1'b0;
+        line_d[e] = rdata_i[bank_of(key_q[e])];
+        rank_d = touch(rank_d, e);
+      end
+    end
+
+    // Grants
+    for (int unsigned b = 0; b < Banks; b++) begin
+      if (req_valid_o[b] && gnt_i[b]) begin
+        if (req_is_write[b]) begin
+          evict_d[req_entry[b]] = 1'b0;
+          dirty_d[req_entry[b]] = 1'b0;
+        end else begin
+          state_d[req_entry[b]] = ROW_WAIT;
+        end
+      end
+    end
+
+    // Apply in place; a change in the write-back cycle keeps the row dirty
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (op_done_o && row_hit[e]) begin
+        line_d[e] = op_line_i;
+        if (op_line_i != line_q[e]) begin
+          dirty_d[e] = 1'b1;
+        end
+        rank_d = touch(rank_d, e);
+      end
+    end
+
+    // Start a fill, or write back a dirty victim first
+    if (miss) begin
+      if (any_empty) begin
+        state_d[first_empty] = ROW_READ;
+        key_d[first_empty]   = op_key_i;
+      end else if (!dirty_q[oldest]) begin
+        state_d[oldest] = ROW_READ;
+        key_d[oldest]   = op_key_i;
+      end else if (!evict_busy) begin
+        evict_d[oldest] = 1'b1;
+      end
+    end
+
+    if (flush_i) begin
+      state_d = {Entries{ROW_EMPTY}};
+      dirty_d = '0;
+      evict_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {Entries{ROW_EMPTY}};
+      dirty_q <= '0;
+      evict_q <= '0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        rank_q[e] <= rank_t'(e);
+      end
+    end else begin
+      state_q <= state_d;
+      dirty_q <= dirty_d;
+      evict_q <= evict_d;
+      rank_q  <= rank_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    key_q  <= key_d;
+    line_q <= line_d;
+  end
+
+  //--------------------------------------------------------------------------
+  // Forwarding
+  //--------------------------------------------------------------------------
+
+  for (genvar e = 0; e < Entries; e++) begin : g_fwd
+    assign fwd_valid_o[e] = state_q[e] == ROW_VALID;
+    assign fwd_key_o[e]   = key_q[e];
+    assign fwd_line_o[e]  = line_q[e];
+  end
+
+  //--------------------------------------------------------------------------
+  // Assertions
+  //--------------------------------------------------------------------------
+
+`ifdef SBP_ASSERT_ON
+  logic [Entries-1:0] fill_onehot;
+  logic               keys_unique;
+
+  assign fill_onehot = row_busy;
+
+  always_comb begin
+    keys_unique = 1'b1;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = i + 1; j < Entries; j++) begin
+        if (state_q[i] != ROW_EMPTY && state_q[j] != ROW_EMPTY && key_q[i] == key_q[j]) begin
+          keys_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+`endif
+
+  `SBP_ASSERT(KeysUnique_A, keys_unique)
+  `SBP_ASSERT(OneFill_A, $onehot0(fill_onehot))
+  `SBP_ASSERT(OneEvict_A, $onehot0(evict_q))
+  `SBP_ASSERT(EvictOnlyDirty_A, (evict_q & ~dirty_q) == '0)
+  `SBP_ASSERT(EvictValid_A, evict_q == (evict_q & fwd_valid_o))
+  `SBP_ASSERT_KNOWN(ReqValidKnown_A, req_valid_o)
+  `SBP_ASSERT(DoneNeedsHit_A, op_done_o |-> op_valid_i && (|row_hit))
+  `SBP_COVER(Evict_C, |(req_valid_o & req_write_o & gnt_i))
+
+endmodule
