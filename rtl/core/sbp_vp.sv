@@ -1,0 +1,436 @@
+// Load value predictor
+
+`include "sbp_assert.svh"
+
+module sbp_vp
+  import sbp_pkg::*;
+  import sbp_vp_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Shared stage and redirect structs; the predictor uses a few fields of each.
+    input  cfg_t                               cfg_i,
+    input  lookup_req_t                        lookup_i,
+    input  pipe_ctrl_t                         ctrl_i,
+    input  vp_stage_t                          s3_block_i,
+    input  commit_lane_t [    CommitLanes-1:0] commit_i,
+    input  logic                               redirect_valid_i,
+    input  redirect_t                          redirect_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                               retire_valid_i,
+    input  ftq_idx_t                           retire_idx_i,
+    input  ftq_idx_t                           ftq_head_i,
+    input  vp_verdict_t  [ WritebackPorts-1:0] verdict_i,
+    output vp_release_t  [VpLoadsPerBlock-1:0] release_o,
+    input  logic                               sweep_req_i,
+    output logic                               sweep_busy_o,
+    output logic         [                2:0] perf_sram_rd_o,
+    output logic                               perf_train_drop_o
+);
+
+  typedef struct packed {
+    logic                     valid;
+    logic                     release_ok;
+    offset_t                  offset;
+    logic [VpWayWidth-1:0]    way;
+    value_t                   last;
+    logic [VpStrideWidth-1:0] stride;
+    vp_count_t                count;
+  } s4_lane_t;
+
+  typedef struct packed {
+    logic                  valid;
+    offset_t               offset;
+    logic [VpWayWidth-1:0] way;
+    value_t                value;
+  } s5_lane_t;
+
+  logic        sweep_busy;
+  logic        sweep_start;
+  logic        hold_q;
+  logic        hold_d;
+  logic        stale_q;
+  logic        stale_d;
+  logic        enable_q;
+
+  // S1: decide whether the block reads the tables
+  logic        s1_look;
+  vp_set_idx_t s1_set;
+  vp_tag_t     s1_tag;
+
+  assign s1_look = lookup_i.valid && lookup_i.en.vp && cfg_i.en_vp && !sweep_busy;
+  assign s1_set  = vp_set_of(lookup_i.pc);
+  assign s1_tag  = vp_tag_of(lookup_i.pc);
+
+  // S2 and S3 block state
+  logic        s2_valid_q;
+  logic        s2_look_q;
+  vp_set_idx_t s2_set_q;
+  vp_tag_t     s2_tag_q;
+  ftq_idx_t    s2_idx_q;
+  logic        s3_valid_q;
+  logic        s3_look_q;
+  vp_set_idx_t s3_set_q;
+  vp_tag_t     s3_tag_q;
+  ftq_idx_t    s3_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_look_q  <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s3_look_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= lookup_i.valid && !ctrl_i.kill_s1;
+      s2_look_q  <= s1_look && !ctrl_i.kill_s1;
+      s3_valid_q <= s2_valid_q && !ctrl_i.kill_s2;
+      s3_look_q  <= s2_look_q && !ctrl_i.kill_s2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_set_q <= s1_set;
+    s2_tag_q <= s1_tag;
+    s2_idx_q <= lookup_i.ftq_idx;
+    s3_set_q <= s2_set_q;
+    s3_tag_q <= s2_tag_q;
+    s3_idx_q <= s2_idx_q;
+  end
+
+  // Training queue head and value store
+  logic      head_valid;
+  vp_train_t head;
+  logic      head_pop;
+  logic      head_discard;
+  vp_row_t   s3_row;
+
+  sbp_vp_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (cfg_i.en_vp),
+      .s1_look_i     (s1_look),
+      .s1_set_i      (s1_set),
+      .s2_look_i     (s2_look_q),
+      .s2_set_i      (s2_set_q),
+      .s3_look_i     (s3_look_q),
+      .s3_set_i      (s3_set_q),
+      .s3_row_o      (s3_row),
+      .head_valid_i  (head_valid),
+      .head_i        (head),
+      .head_pop_o    (head_pop),
+      .head_discard_o(head_discard),
+      .sweep_start_i (sweep_start),
+      .sweep_busy_o  (sweep_busy),
+      .perf_sram_rd_o(perf_sram_rd_o)
+  );
+
+  // S3: match the ways inside the final block range
+  offset_t                s3_start;
+  offset_t                s3_end;
+  vp_entry_t [VpWays-1:0] s3_way;
+  offset_t   [VpWays-1:0] s3_way_off;
+  logic      [VpWays-1:0] s3_match;
+  logic      [VpWays-1:0] s3_candidate;
+
+  assign s3_start = offset_of(s3_block_i.start_pc);
+  assign s3_end   = s3_block_i.end_off;
+
+  always_comb begin
+    for (int w = 0; w < VpWays; w++) begin
+      s3_way[w] = vp_way_entry(s3_row, VpWayWidth'(w));
+      s3_way_off[w] = s3_way[w].meta.offset;
+      s3_match[w] = s3_look_q && s3_way[w].meta.valid && s3_way[w].meta.tag == s3_tag_q;
+      s3_candidate[w] = s3_match[w] && s3_way_off[w] >= s3_start && s3_way_off[w] <= s3_end;
+    end
+  end
+
+  // S3: in-flight counts of all four ways
+  vp_count_t [         VpWays-1:0]                 record_count;
+  logic      [         VpWays-1:0]                 record_uncounted;
+  vp_count_t [         VpWays-1:0]                 queue_count;
+  logic      [         VpWays-1:0]                 queue_blocked;
+
+  // S3: pick the first two candidates in offset order
+  logic      [VpLoadsPerBlock-1:0]                 pick_valid;
+  logic      [VpLoadsPerBlock-1:0][VpWayWidth-1:0] pick_way;
+
+  always_comb begin
+    pick_valid = '0;
+    pick_way   = '0;
+    for (int w = 0; w < VpWays; w++) begin
+      int unsigned ahead;
+      ahead = 0;
+      for (int v = 0; v < VpWays; v++) begin
+        if (s3_candidate[v] && s3_way_off[v] < s3_way_off[w]) begin
+          ahead++;
+        end
+      end
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        if (s3_candidate[w] && ahead == l) begin
+          pick_valid[l] = 1'b1;
+          pick_way[l]   = VpWayWidth'(w);
+        end
+      end
+    end
+  end
+
+  // S3: record the block and the instances it counts
+  logic       redirect_here;
+  logic       record_write;
+  vp_record_t record_new;
+
+  assign redirect_here = redirect_valid_i && redirect_i.ftq_idx == s3_idx_q;
+  assign record_write  = s3_valid_q && (!ctrl_i.kill_s3 || redirect_here);
+
+  always_comb begin
+    record_new.valid = 1'b1;
+    record_new.set = s3_set_q;
+    record_new.tag = s3_tag_q;
+    record_new.start_off = s3_start;
+    record_new.end_off = s3_end;
+    if (redirect_here && redirect_i.offset < s3_end) begin
+      record_new.end_off = redirect_i.offset;
+    end
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      record_new.slot_valid[l] = pick_valid[l] &&
+          !(redirect_here && s3_way_off[pick_way[l]] > redirect_i.offset);
+      record_new.slot_off[l] = s3_way_off[pick_way[l]];
+    end
+  end
+
+  // Commit: hand each load over to the training queue
+  logic        [CommitLanes-1:0] commit_known;
+  vp_set_idx_t [CommitLanes-1:0] commit_set;
+  vp_tag_t     [CommitLanes-1:0] commit_tag;
+  logic        [CommitLanes-1:0] commit_owned;
+
+  sbp_vp_record u_record (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .write_i          (record_write),
+      .write_idx_i      (s3_idx_q),
+      .write_rec_i      (record_new),
+      .commit_i         (commit_i),
+      .commit_known_o   (commit_known),
+      .commit_set_o     (commit_set),
+      .commit_tag_o     (commit_tag),
+      .commit_owned_o   (commit_owned),
+      .redirect_valid_i (redirect_valid_i),
+      .redirect_idx_i   (redirect_i.ftq_idx),
+      .redirect_off_i   (redirect_i.offset),
+      .retire_valid_i   (retire_valid_i),
+      .retire_idx_i     (retire_idx_i),
+      .ftq_head_i       (ftq_head_i),
+      .query_set_i      (s3_set_q),
+      .query_tag_i      (s3_tag_q),
+      .query_off_i      (s3_way_off),
+      .query_count_o    (record_count),
+      .query_uncounted_o(record_uncounted)
+  );
+
+  logic      [VpEnqueuePorts-1:0] enq_valid;
+  vp_train_t [VpEnqueuePorts-1:0] enq;
+  logic                           accepting;
+  logic      [   CommitLanes-1:0] commit_load;
+  logic      [               2:0] drop_count;
+  logic                           overflow;
+
+  assign accepting = cfg_i.en_vp && !sweep_busy;
+
+  always_comb begin
+    for (int l = 0; l < CommitLanes; l++) begin
+      commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];
+      enq_valid[l] = commit_load[l] && accepting;
+      enq[l].op = OP_TRAIN;
+      enq[l].set = commit_set[l];
+      enq[l].tag = commit_tag[l];
+      enq[l].offset = commit_i[l].offset;
+      enq[l].way = '0;
+      enq[l].value = commit_i[l].value;
+      enq[l].owned = commit_owned[l];
+      enq[l].mark = 1'b0;
+    end
+    for (int p = 0; p < VpResetPorts; p++) begin
+      enq_valid[CommitLanes+p] = verdict_i[p].valid && !verdict_i[p].correct && accepting;
+      enq[CommitLanes+p].op = OP_RESET;
+      enq[CommitLanes+p].set = verdict_i[p].entry.set;
+      enq[CommitLanes+p].tag = '0;
+      enq[CommitLanes+p].offset = '0;
+      enq[CommitLanes+p].way = verdict_i[p].entry.way;
+      enq[CommitLanes+p].value = '0;
+      enq[CommitLanes+p].owned = 1'b0;
+      enq[CommitLanes+p].mark = 1'b0;
+    end
+  end
+
+  sbp_vp_trainq u_trainq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (sweep_start),
+      .enq_valid_i    (enq_valid),
+      .enq_i          (enq),
+      .drop_count_o   (drop_count),
+      .overflow_o     (overflow),
+      .head_valid_o   (head_valid),
+      .head_o         (head),
+      .pop_i          (head_pop),
+      .query_set_i    (s3_set_q),
+      .query_tag_i    (s3_tag_q),
+      .query_off_i    (s3_way_off),
+      .query_count_o  (queue_count),
+      .query_blocked_o(queue_blocked)
+  );
+
+  // S3: form each pick's count and release condition
+  s4_lane_t [VpLoadsPerBlock-1:0] s4_lane_d;
+  s4_lane_t [VpLoadsPerBlock-1:0] s4_lane_q;
+  logic                           s4_valid_q;
+  ftq_idx_t                       s4_idx_q;
+
+  always_comb begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      vp_entry_t way;
+      way = s3_way[pick_way[l]];
+      s4_lane_d[l].valid = pick_valid[l];
+      s4_lane_d[l].release_ok = way.meta.conf == VpConfMax &&
+          way.meta.state == STRIDE_STEADY && !record_uncounted[pick_way[l]] &&
+          !queue_blocked[pick_way[l]] && !hold_q && !sweep_busy;
+      s4_lane_d[l].offset = s3_way_off[pick_way[l]];
+      s4_lane_d[l].way = pick_way[l];
+      s4_lane_d[l].last = vp_last_value(way);
+      s4_lane_d[l].stride = way.meta.stride;
+      s4_lane_d[l].count = record_count[pick_way[l]] + queue_count[pick_way[l]];
+    end
+  end
+
+  // S4: last value plus (count + 1) times the stride
+  s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_d;
+  s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_q;
+  logic                              s5_valid_q;
+  ftq_idx_t                          s5_idx_q;
+  vp_set_idx_t                       s4_set_q;
+  vp_set_idx_t                       s5_set_q;
+
+  always_comb begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      logic signed [VpCountWidth+VpStrideWidth:0] product;
+      product = $signed({1'b0, s4_lane_q[l].count + 1'b1}) * $signed(s4_lane_q[l].stride);
+      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].release_ok &&
+          !(redirect_valid_i && redirect_i.ftq_idx == s4_idx_q &&
+            s4_lane_q[l].offset > redirect_i.offset);
+      s5_lane_d[l].offset = s4_lane_q[l].offset;
+      s5_lane_d[l].way = s4_lane_q[l].way;
+      s5_lane_d[l].value = s4_lane_q[l].last + value_t'(product);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      s4_lane_q  <= '0;
+      s5_lane_q  <= '0;
+    end else begin
+      s4_valid_q <= s3_valid_q && !ctrl_i.kill_s3;
+      s5_valid_q <= s4_valid_q && !ctrl_i.kill_s4;
+      s4_lane_q  <= s4_lane_d;
+      s5_lane_q  <= s5_lane_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_idx_q <= s3_idx_q;
+    s4_set_q <= s3_set_q;
+    s5_idx_q <= s4_idx_q;
+    s5_set_q <= s4_set_q;
+  end
+
+  // S5: release to the tracker
+  always_comb begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      release_o[l].valid = s5_valid_q && !ctrl_i.kill_s5 && s5_lane_q[l].valid &&
+          !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
+            s5_lane_q[l].offset > redirect_i.offset);
+      release_o[l].ftq_idx = s5_idx_q;
+      release_o[l].offset = s5_lane_q[l].offset;
+      release_o[l].value = s5_lane_q[l].value;
+      release_o[l].entry.set = s5_set_q;
+      release_o[l].entry.way = s5_lane_q[l].way;
+    end
+  end
+
+  // Resweep after a lost mark or after trainings were discarded while disabled
+  assign sweep_start = sweep_req_i || overflow || (cfg_i.en_vp && !enable_q && stale_q);
+
+  always_comb begin
+    hold_d  = hold_q;
+    stale_d = stale_q;
+    if (overflow) begin
+      hold_d = 1'b1;
+    end else if (!sweep_busy && !sweep_start) begin
+      hold_d = 1'b0;
+    end
+    if (!cfg_i.en_vp && (|commit_load || head_discard)) begin
+      stale_d = 1'b1;
+    end else if (sweep_start) begin
+      stale_d = 1'b0;
+    end
+  end
+
+  // Report one lost training a cycle
+  logic [VpDropCountWidth-1:0] drop_backlog_q;
+  logic [VpDropCountWidth-1:0] drop_backlog_d;
+  logic [  VpDropCountWidth:0] drop_sum;
+  logic [                 3:0] discarded;
+
+  always_comb begin
+    discarded = '0;
+    for (int l = 0; l < CommitLanes; l++) begin
+      if (commit_load[l] && cfg_i.en_vp && !accepting) begin
+        discarded = discarded + 1'b1;
+      end
+    end
+    drop_sum = {1'b0, drop_backlog_q} + (VpDropCountWidth + 1)'(drop_count) +
+        (VpDropCountWidth + 1)'(discarded);
+    if (drop_sum != '0) begin
+      drop_sum = drop_sum - 1'b1;
+    end
+    drop_backlog_d = drop_sum[VpDropCountWidth] ? '1 : drop_sum[VpDropCountWidth-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      stale_q <= 1'b0;
+      enable_q <= 1'b1;
+      drop_backlog_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      stale_q <= stale_d;
+      enable_q <= cfg_i.en_vp;
+      drop_backlog_q <= drop_backlog_d;
+    end
+  end
+
+  assign perf_train_drop_o = drop_backlog_q != '0 || drop_count != '0 || discarded != '0;
+  assign sweep_busy_o = sweep_busy;
+
+  // Exclusive allocation: one way per load
+  for (genvar w = 0; w < VpWays; w++) begin : g_exclusive
+    for (genvar v = w + 1; v < VpWays; v++) begin : g_pair
+      `SBP_ASSERT_NEVER(TwoWaysOneLoad_A,
+                        s3_match[w] && s3_match[v] && s3_way_off[w] == s3_way_off[v])
+    end
+  end
+
+  `SBP_ASSERT(S3BlockAligned_A, s3_valid_q |-> s3_block_i.valid && s3_block_i.ftq_idx == s3_idx_q)
+  `SBP_ASSERT(S3WindowAligned_A, s3_valid_q |-> vp_set_of(s3_block_i.start_pc) == s3_set_q)
+  `SBP_ASSERT_KNOWN(ReleaseValidKnown_A, {release_o[0].valid, release_o[1].valid})
+  `SBP_ASSERT_NEVER(
+      ReleaseSameLoad_A,
+      release_o[0].valid && release_o[1].valid && release_o[0].offset == release_o[1].offset)
+  `SBP_ASSERT_NEVER(DiscardOutsideSweep_A,
+                    head_discard && cfg_i.en_vp && !sweep_busy && !sweep_start)
+
+endmodule

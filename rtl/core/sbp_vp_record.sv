@@ -1,0 +1,139 @@
+// Value in-flight record
+
+`include "sbp_assert.svh"
+
+module sbp_vp_record
+  import sbp_pkg::*;
+  import sbp_vp_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           write_i,
+    input  ftq_idx_t                       write_idx_i,
+    input  vp_record_t                     write_rec_i,
+    input  commit_lane_t [CommitLanes-1:0] commit_i,
+    output logic         [CommitLanes-1:0] commit_known_o,
+    output vp_set_idx_t  [CommitLanes-1:0] commit_set_o,
+    output vp_tag_t      [CommitLanes-1:0] commit_tag_o,
+    output logic         [CommitLanes-1:0] commit_owned_o,
+    input  logic                           redirect_valid_i,
+    input  ftq_idx_t                       redirect_idx_i,
+    input  offset_t                        redirect_off_i,
+    input  logic                           retire_valid_i,
+    input  ftq_idx_t                       retire_idx_i,
+    input  ftq_idx_t                       ftq_head_i,
+    input  vp_set_idx_t                    query_set_i,
+    input  vp_tag_t                        query_tag_i,
+    input  offset_t      [     VpWays-1:0] query_off_i,
+    output vp_count_t    [     VpWays-1:0] query_count_o,
+    output logic         [     VpWays-1:0] query_uncounted_o
+);
+
+  vp_record_t [FtqDepth-1:0] rec_q;
+  vp_record_t [FtqDepth-1:0] rec_d;
+
+  // Read the record of each committing load
+  always_comb begin
+    for (int l = 0; l < CommitLanes; l++) begin
+      commit_known_o[l] = rec_q[commit_i[l].ftq_idx].valid;
+      commit_set_o[l]   = rec_q[commit_i[l].ftq_idx].set;
+      commit_tag_o[l]   = rec_q[commit_i[l].ftq_idx].tag;
+      commit_owned_o[l] = 1'b0;
+      for (int s = 0; s < VpLoadsPerBlock; s++) begin
+        if (rec_q[commit_i[l].ftq_idx].slot_valid[s] &&
+            rec_q[commit_i[l].ftq_idx].slot_off[s] == commit_i[l].offset) begin
+          commit_owned_o[l] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count older instances of each way and find uncounted ones
+  logic [FtqDepth-1:0] same_window;
+
+  always_comb begin
+    for (int e = 0; e < FtqDepth; e++) begin
+      same_window[e] = rec_q[e].valid && rec_q[e].set == query_set_i && rec_q[e].tag == query_tag_i;
+    end
+    for (int w = 0; w < VpWays; w++) begin
+      query_count_o[w] = '0;
+      query_uncounted_o[w] = 1'b0;
+      for (int e = 0; e < FtqDepth; e++) begin
+        logic owned;
+        owned = 1'b0;
+        for (int s = 0; s < VpLoadsPerBlock; s++) begin
+          if (rec_q[e].slot_valid[s] && rec_q[e].slot_off[s] == query_off_i[w]) begin
+            owned = 1'b1;
+          end
+        end
+        if (same_window[e] && owned) begin
+          query_count_o[w] = query_count_o[w] + 1'b1;
+        end
+        if (same_window[e] && !owned && query_off_i[w] >= rec_q[e].start_off &&
+            query_off_i[w] <= rec_q[e].end_off) begin
+          query_uncounted_o[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Apply commits, then the redirect, then retire, then the S3 write
+  ftq_idx_t redirect_age;
+
+  always_comb begin
+    rec_d = rec_q;
+    redirect_age = ftq_age(redirect_idx_i, ftq_head_i);
+
+    for (int l = 0; l < CommitLanes; l++) begin
+      if (commit_i[l].valid && commit_i[l].is_load) begin
+        for (int s = 0; s < VpLoadsPerBlock; s++) begin
+          if (rec_q[commit_i[l].ftq_idx].slot_off[s] == commit_i[l].offset) begin
+            rec_d[commit_i[l].ftq_idx].slot_valid[s] = 1'b0;
+          end
+        end
+      end
+    end
+
+    if (redirect_valid_i) begin
+      for (int e = 0; e < FtqDepth; e++) begin
+        if (ftq_age(ftq_idx_t'(e), ftq_head_i) > redirect_age) begin
+          rec_d[e].valid = 1'b0;
+        end
+      end
+      for (int s = 0; s < VpLoadsPerBlock; s++) begin
+        if (rec_q[redirect_idx_i].slot_off[s] > redirect_off_i) begin
+          rec_d[redirect_idx_i].slot_valid[s] = 1'b0;
+        end
+      end
+      if (rec_q[redirect_idx_i].end_off > redirect_off_i) begin
+        rec_d[redirect_idx_i].end_off = redirect_off_i;
+      end
+    end
+
+    if (retire_valid_i) begin
+      rec_d[retire_idx_i].valid = 1'b0;
+    end
+
+    if (write_i) begin
+      rec_d[write_idx_i] = write_rec_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_q <= '0;
+    end else begin
+      rec_q <= rec_d;
+    end
+  end
+
+  `SBP_ASSERT_NEVER(
+      WriteOverLive_A,
+      write_i && rec_q[write_idx_i].valid && !(retire_valid_i && retire_idx_i == write_idx_i))
+  `SBP_ASSERT_NEVER(WriteOutOfRange_A, write_i && write_idx_i >= ftq_idx_t'(FtqDepth))
+  for (genvar l = 0; l < CommitLanes; l++) begin : g_commit_check
+    `SBP_ASSERT_NEVER(LoadCommitUnknown_A,
+                      commit_i[l].valid && commit_i[l].is_load && !commit_known_o[l])
+  end
+
+endmodule

@@ -1,0 +1,219 @@
+// Value training queue
+
+`include "sbp_assert.svh"
+
+module sbp_vp_trainq
+  import sbp_pkg::*;
+  import sbp_vp_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             flush_i,
+    input  logic        [VpEnqueuePorts-1:0] enq_valid_i,
+    input  vp_train_t   [VpEnqueuePorts-1:0] enq_i,
+    output logic        [               2:0] drop_count_o,
+    output logic                             overflow_o,
+    output logic                             head_valid_o,
+    output vp_train_t                        head_o,
+    input  logic                             pop_i,
+    input  vp_set_idx_t                      query_set_i,
+    input  vp_tag_t                          query_tag_i,
+    input  offset_t     [        VpWays-1:0] query_off_i,
+    output vp_count_t   [        VpWays-1:0] query_count_o,
+    output logic        [        VpWays-1:0] query_blocked_o
+);
+
+  typedef struct packed {
+    logic        valid;
+    vp_set_idx_t set;
+    vp_tag_t     tag;
+    offset_t     offset;
+  } drop_mark_t;
+
+  vp_train_t  [   VpTrainDepth-1:0] queue_q;
+  logic       [   VpTrainDepth-1:0] live_q;
+  logic       [   VpTrainDepth-1:0] live_d;
+  logic       [VpTrainPtrWidth-1:0] head_q;
+  logic       [VpTrainPtrWidth-1:0] head_d;
+  logic       [VpTrainPtrWidth-1:0] tail_q;
+  logic       [VpTrainPtrWidth-1:0] tail_d;
+  logic       [  VpTrainPtrWidth:0] level_q;
+  logic       [  VpTrainPtrWidth:0] level_d;
+  drop_mark_t [    VpDropMarks-1:0] marks_q;
+  drop_mark_t [    VpDropMarks-1:0] marks_d;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the load's identity is compared, not its value.
+  function automatic logic same_load(vp_train_t op, drop_mark_t mark);
+    return mark.valid && op.op == OP_TRAIN && mark.set == op.set && mark.tag == op.tag &&
+        mark.offset == op.offset;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Accept in port order while space lasts
+  logic      [VpEnqueuePorts-1:0] accept;
+  vp_train_t [VpEnqueuePorts-1:0] entry;
+  logic      [ VpTrainPtrWidth:0] free;
+  logic      [ VpTrainPtrWidth:0] taken;
+  logic      [               2:0] drops;
+  logic                           overflow;
+  logic                           known;
+  logic                           placed;
+
+  always_comb begin
+    free = (VpTrainPtrWidth + 1)'(VpTrainDepth) - level_q;
+    taken = '0;
+    drops = '0;
+    overflow = 1'b0;
+    known = 1'b0;
+    placed = 1'b0;
+    marks_d = marks_q;
+
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      entry[k]  = enq_i[k];
+      accept[k] = enq_valid_i[k] && taken < free;
+      if (accept[k]) begin
+        taken = taken + 1'b1;
+      end
+    end
+
+    // A later training of a dropped load takes over its mark
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      for (int m = 0; m < VpDropMarks; m++) begin
+        if (accept[k] && same_load(enq_i[k], marks_q[m])) begin
+          entry[k].mark = 1'b1;
+          marks_d[m].valid = 1'b0;
+        end
+      end
+    end
+
+    // Record every drop, and leave a mark for a dropped training
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      if (enq_valid_i[k] && !accept[k]) begin
+        drops  = drops + 1'b1;
+        known  = enq_i[k].op != OP_TRAIN;
+        placed = 1'b0;
+        for (int m = 0; m < VpDropMarks; m++) begin
+          if (same_load(enq_i[k], marks_d[m])) begin
+            known = 1'b1;
+          end
+        end
+        for (int m = 0; m < VpDropMarks; m++) begin
+          if (!known && !placed && !marks_d[m].valid) begin
+            marks_d[m].valid = 1'b1;
+            marks_d[m].set = enq_i[k].set;
+            marks_d[m].tag = enq_i[k].tag;
+            marks_d[m].offset = enq_i[k].offset;
+            placed = 1'b1;
+          end
+        end
+        if (!known && !placed) begin
+          overflow = 1'b1;
+        end
+      end
+    end
+
+    if (flush_i) begin
+      marks_d = '0;
+    end
+  end
+
+  // Place accepted entries at consecutive slots
+  logic [VpEnqueuePorts-1:0][VpTrainPtrWidth-1:0] write_slot;
+
+  logic [VpTrainPtrWidth-1:0] next_slot;
+
+  always_comb begin
+    next_slot = tail_q;
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      write_slot[k] = next_slot;
+      next_slot = next_slot + VpTrainPtrWidth'(accept[k]);
+    end
+  end
+
+  // Move the pointers
+  always_comb begin
+    live_d  = live_q;
+    head_d  = head_q;
+    tail_d  = tail_q + VpTrainPtrWidth'(taken);
+    level_d = level_q + taken;
+    if (pop_i && level_q != '0) begin
+      live_d[head_q] = 1'b0;
+      head_d = head_q + 1'b1;
+      level_d = level_d - 1'b1;
+    end
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      if (accept[k]) begin
+        live_d[write_slot[k]] = 1'b1;
+      end
+    end
+    if (flush_i) begin
+      live_d  = '0;
+      head_d  = '0;
+      tail_d  = '0;
+      level_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      if (accept[k]) begin
+        queue_q[write_slot[k]] <= entry[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q  <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      level_q <= '0;
+      marks_q <= '0;
+    end else begin
+      live_q  <= live_d;
+      head_q  <= head_d;
+      tail_q  <= tail_d;
+      level_q <= level_d;
+      marks_q <= marks_d;
+    end
+  end
+
+  // Count owned trainings and find unowned or marked ones
+  always_comb begin
+    for (int w = 0; w < VpWays; w++) begin
+      query_count_o[w]   = '0;
+      query_blocked_o[w] = 1'b0;
+      for (int e = 0; e < VpTrainDepth; e++) begin
+        if (live_q[e] && queue_q[e].op == OP_TRAIN && queue_q[e].set == query_set_i &&
+            queue_q[e].tag == query_tag_i && queue_q[e].offset == query_off_i[w]) begin
+          if (queue_q[e].owned) begin
+            query_count_o[w] = query_count_o[w] + 1'b1;
+          end
+          if (!queue_q[e].owned || queue_q[e].mark) begin
+            query_blocked_o[w] = 1'b1;
+          end
+        end
+      end
+      for (int m = 0; m < VpDropMarks; m++) begin
+        if (marks_q[m].valid && marks_q[m].set == query_set_i && marks_q[m].tag == query_tag_i &&
+            marks_q[m].offset == query_off_i[w]) begin
+          query_blocked_o[w] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign head_valid_o = level_q != '0;
+  assign head_o = queue_q[head_q];
+  assign drop_count_o = drops;
+  assign overflow_o = overflow;
+
+  `SBP_ASSERT(LevelBound_A, level_q <= (VpTrainPtrWidth + 1)'(VpTrainDepth))
+  `SBP_ASSERT(LiveMatchesLevel_A, $countones(live_q) == int'(level_q))
+  `SBP_ASSERT_NEVER(PopEmpty_A, pop_i && level_q == '0)
+  for (genvar k = 1; k < VpEnqueuePorts; k++) begin : g_order_check
+    `SBP_ASSERT_NEVER(AcceptAfterDrop_A, accept[k] && enq_valid_i[k-1] && !accept[k-1])
+  end
+
+endmodule

@@ -1,0 +1,287 @@
+// Value validation tracker
+
+`include "sbp_assert.svh"
+
+module sbp_vpv
+  import sbp_pkg::*;
+(
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // The tracker drains released predictions whatever the enables say.
+    input  cfg_t                               cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  vp_release_t  [VpLoadsPerBlock-1:0] release_i,
+    input  rename_req_t  [    RenameLanes-1:0] rename_req_i,
+    output rename_rsp_t  [    RenameLanes-1:0] rename_rsp_o,
+    input  load_wb_t     [ WritebackPorts-1:0] load_wb_i,
+    output logic                               vflush_valid_o,
+    output value_flush_t                       vflush_o,
+    output logic                               vflush_pending_o,
+    output ftq_idx_t                           vflush_pending_idx_o,
+    input  logic                               redirect_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the redirect point is used.
+    input  redirect_t                          redirect_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                               retire_valid_i,
+    input  ftq_idx_t                           retire_idx_i,
+    input  ftq_idx_t                           ftq_head_i,
+    output vp_verdict_t  [ WritebackPorts-1:0] verdict_o,
+    output logic         [                1:0] perf_used_o,
+    output logic         [                1:0] perf_correct_o,
+    output logic                               perf_flush_o
+);
+
+  localparam int unsigned Depth = VpTrackerDepth;
+  localparam int unsigned SlotWidth = VpTrackerTagWidth;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // Tags and values are kept in separate arrays
+  typedef struct packed {
+    ftq_idx_t     ftq_idx;
+    offset_t      offset;
+    vp_entry_id_t entry;
+  } track_tag_t;
+
+  logic       [Depth-1:0] valid_q;
+  logic       [Depth-1:0] valid_d;
+  track_tag_t [Depth-1:0] tag_q;
+  value_t     [Depth-1:0] value_q;
+
+  // Age of a load against a redirect point
+  ftq_idx_t               redirect_age;
+
+  function automatic logic younger_than_redirect(ftq_idx_t idx, offset_t offset);
+    ftq_idx_t age;
+    age = ftq_age(idx, ftq_head_i);
+    return age > redirect_age || (idx == redirect_i.ftq_idx && offset > redirect_i.offset);
+  endfunction
+
+  assign redirect_age = ftq_age(redirect_i.ftq_idx, ftq_head_i);
+
+  logic [Depth-1:0] squash;
+  logic [Depth-1:0] retiring;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      squash[e]   = redirect_valid_i && younger_than_redirect(tag_q[e].ftq_idx, tag_q[e].offset);
+      retiring[e] = retire_valid_i && tag_q[e].ftq_idx == retire_idx_i;
+    end
+  end
+
+  // Insert released predictions into the first free slots
+  logic  [VpLoadsPerBlock-1:0] insert;
+  slot_t [VpLoadsPerBlock-1:0] insert_slot;
+
+  always_comb begin
+    logic [Depth-1:0] free;
+    free = ~valid_q;
+    insert = '0;
+    insert_slot = '0;
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      logic found;
+      found = 1'b0;
+      for (int e = 0; e < Depth; e++) begin
+        if (!found && free[e]) begin
+          found = 1'b1;
+          insert_slot[l] = slot_t'(e);
+        end
+      end
+      insert[l] = release_i[l].valid && found &&
+          !(redirect_valid_i && younger_than_redirect(release_i[l].ftq_idx, release_i[l].offset));
+      if (insert[l]) begin
+        free[insert_slot[l]] = 1'b0;
+      end
+    end
+  end
+
+  // Validate writebacks
+  logic [WritebackPorts-1:0] wb_live;
+  logic [WritebackPorts-1:0] wb_match;
+  logic [WritebackPorts-1:0] wb_flush;
+  logic                      request;
+  logic [WritebackPorts-1:0] request_port;
+
+  function automatic logic [FtqIdxWidth+OffsetWidth-1:0] age_key(ftq_idx_t idx, offset_t offset);
+    return {ftq_age(idx, ftq_head_i), offset};
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < WritebackPorts; p++) begin
+      wb_live[p] = load_wb_i[p].valid && valid_q[load_wb_i[p].tag];
+      wb_match[p] = wb_live[p] && value_q[load_wb_i[p].tag] == load_wb_i[p].value;
+      wb_flush[p] = wb_live[p] && !wb_match[p] && !squash[load_wb_i[p].tag];
+      verdict_o[p].valid = wb_live[p];
+      verdict_o[p].correct = wb_match[p];
+      verdict_o[p].entry = tag_q[load_wb_i[p].tag].entry;
+    end
+  end
+
+  // Pick the oldest mismatch, and only raise it ahead of an older pending request
+  logic     pending_q;
+  logic     pending_d;
+  ftq_idx_t pending_idx_q;
+  ftq_idx_t pending_idx_d;
+  offset_t  pending_off_q;
+  offset_t  pending_off_d;
+  logic     pending_kept;
+
+  always_comb begin
+    logic [FtqIdxWidth+OffsetWidth-1:0] best_key;
+    logic                               found;
+    request_port = '0;
+    found = 1'b0;
+    best_key = '1;
+    for (int p = 0; p < WritebackPorts; p++) begin
+      logic [FtqIdxWidth+OffsetWidth-1:0] key;
+      key = age_key(tag_q[load_wb_i[p].tag].ftq_idx, tag_q[load_wb_i[p].tag].offset);
+      if (wb_flush[p] && (!found || key < best_key)) begin
+        found = 1'b1;
+        best_key = key;
+        request_port = '0;
+        request_port[p] = 1'b1;
+      end
+    end
+
+    pending_kept = pending_q &&
+        !(redirect_valid_i &&
+          (redirect_age < ftq_age(pending_idx_q, ftq_head_i) ||
+           (redirect_i.ftq_idx == pending_idx_q && redirect_i.offset <= pending_off_q)));
+    request = found && (!pending_kept || best_key < age_key(pending_idx_q, pending_off_q));
+
+    pending_d = pending_kept;
+    pending_idx_d = pending_idx_q;
+    pending_off_d = pending_off_q;
+    if (request) begin
+      pending_d = 1'b1;
+      for (int p = 0; p < WritebackPorts; p++) begin
+        if (request_port[p]) begin
+          pending_idx_d = tag_q[load_wb_i[p].tag].ftq_idx;
+          pending_off_d = tag_q[load_wb_i[p].tag].offset;
+        end
+      end
+    end
+  end
+
+  value_flush_t flush_d;
+
+  always_comb begin
+    flush_d = '0;
+    for (int p = 0; p < WritebackPorts; p++) begin
+      if (request_port[p]) begin
+        flush_d.ftq_idx = tag_q[load_wb_i[p].tag].ftq_idx;
+        flush_d.offset  = tag_q[load_wb_i[p].tag].offset;
+        flush_d.value   = load_wb_i[p].value;
+      end
+    end
+  end
+
+  // Free validated, squashed and retired entries, then insert
+  always_comb begin
+    valid_d = valid_q & ~squash & ~retiring;
+    for (int p = 0; p < WritebackPorts; p++) begin
+      if (wb_live[p]) begin
+        valid_d[load_wb_i[p].tag] = 1'b0;
+      end
+    end
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      if (insert[l]) begin
+        valid_d[insert_slot[l]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      if (insert[l]) begin
+        tag_q[insert_slot[l]].ftq_idx <= release_i[l].ftq_idx;
+        tag_q[insert_slot[l]].offset <= release_i[l].offset;
+        tag_q[insert_slot[l]].entry <= release_i[l].entry;
+        value_q[insert_slot[l]] <= release_i[l].value;
+      end
+    end
+  end
+
+  // Answer rename in the next cycle
+  logic  [RenameLanes-1:0] rsp_hit_q;
+  slot_t [RenameLanes-1:0] rsp_slot_q;
+  logic  [RenameLanes-1:0] rsp_hit_d;
+  slot_t [RenameLanes-1:0] rsp_slot_d;
+
+  always_comb begin
+    for (int r = 0; r < RenameLanes; r++) begin
+      rsp_hit_d[r]  = 1'b0;
+      rsp_slot_d[r] = '0;
+      for (int e = 0; e < Depth; e++) begin
+        if (rename_req_i[r].valid && valid_q[e] && !squash[e] && !retiring[e] &&
+            tag_q[e].ftq_idx == rename_req_i[r].ftq_idx &&
+            tag_q[e].offset == rename_req_i[r].offset) begin
+          rsp_hit_d[r]  = 1'b1;
+          rsp_slot_d[r] = slot_t'(e);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      pending_q <= 1'b0;
+      pending_idx_q <= '0;
+      pending_off_q <= '0;
+      vflush_valid_o <= 1'b0;
+      vflush_o <= '0;
+      rsp_hit_q <= '0;
+      rsp_slot_q <= '0;
+      perf_correct_o <= '0;
+    end else begin
+      valid_q <= valid_d;
+      pending_q <= pending_d;
+      pending_idx_q <= pending_idx_d;
+      pending_off_q <= pending_off_d;
+      vflush_valid_o <= request;
+      vflush_o <= flush_d;
+      rsp_hit_q <= rsp_hit_d;
+      rsp_slot_q <= rsp_slot_d;
+      perf_correct_o <= 2'($countones(wb_match));
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RenameLanes; r++) begin
+      rename_rsp_o[r].hit   = rsp_hit_q[r];
+      rename_rsp_o[r].value = value_q[rsp_slot_q[r]];
+      rename_rsp_o[r].tag   = rsp_slot_q[r];
+    end
+  end
+
+  assign vflush_pending_o = pending_q;
+  assign vflush_pending_idx_o = pending_idx_q;
+  assign perf_used_o = 2'($countones(rsp_hit_q));
+  assign perf_flush_o = vflush_valid_o;
+
+  // One entry per released load
+  for (genvar l = 0; l < VpLoadsPerBlock; l++) begin : g_release_check
+    for (genvar e = 0; e < Depth; e++) begin : g_entry
+      `SBP_ASSERT_NEVER(ReleaseTwice_A,
+                        release_i[l].valid && valid_q[e] &&
+                        tag_q[e].ftq_idx == release_i[l].ftq_idx &&
+                        tag_q[e].offset == release_i[l].offset)
+    end
+  end
+
+  for (genvar p = 0; p < WritebackPorts; p++) begin : g_wb_check
+    for (genvar q = p + 1; q < WritebackPorts; q++) begin : g_pair
+      `SBP_ASSERT_NEVER(
+          WritebackSameTag_A,
+          load_wb_i[p].valid && load_wb_i[q].valid && load_wb_i[p].tag == load_wb_i[q].tag)
+    end
+  end
+
+  `SBP_ASSERT(FlushOneCycle_A, vflush_valid_o |-> $past(|wb_flush))
+  `SBP_ASSERT_KNOWN(FlushValidKnown_A, vflush_valid_o)
+  `SBP_ASSERT(PendingWithFlush_A, vflush_valid_o |-> vflush_pending_o)
+
+endmodule
