@@ -1,0 +1,22 @@
+# Power unit testbench
+
+PWR_TB_DIR   := build/infra/unit_pwr
+PWR_TB_SEEDS := 1 2 3
+PWR_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_pwr_pkg.sv \
+                rtl/core/sbp_pwr.sv dv/unit/pwr/tb_sbp_pwr.sv
+
+TESTS += unit_pwr
+
+.PHONY: test-unit_pwr
+test-unit_pwr:
+	@echo "unit_pwr: building in $(PWR_TB_DIR)"
+	@mkdir -p $(PWR_TB_DIR)
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
+	  -Irtl/include lint/sbp.vlt $(PWR_TB_SRCS) --top-module tb_sbp_pwr \
+	  --Mdir $(PWR_TB_DIR) -o Vtb_sbp_pwr > $(PWR_TB_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
+	@for seed in $(PWR_TB_SEEDS); do \
+	  echo "unit_pwr: seed $$seed"; \
+	  $(PWR_TB_DIR)/Vtb_sbp_pwr +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+	done
