@@ -8,7 +8,11 @@ WORKLOAD_CC      ?= riscv64-unknown-elf-gcc
 WORKLOAD_QEMU    ?= qemu-riscv64
 WORKLOAD_OBJDUMP ?= riscv64-unknown-elf-objdump
 
-WORKLOADS := pointer_chase
+WORKLOADS := pointer_chase jump_table recursion strided_sum hash_probe counter_loop \
+  narrow_wide window_straddle ubtb_loop many_functions
+
+WORKLOAD_OPT_hash_probe     := -Os
+WORKLOAD_OPT_many_functions := -Os
 
 WORKLOAD_CFLAGS := -march=rv64gc -mabi=lp64d -static -nostdlib -nostartfiles \
   -ffreestanding -Wall -Wextra -Werror
@@ -17,9 +21,10 @@ WORKLOAD_OPT    := -O2
 WORKLOAD_ELFS := $(WORKLOADS:%=$(WORKLOAD_BUILD)/%.elf)
 TRACES        := $(WORKLOADS:%=$(TRACE_DIR)/%.trace)
 
+TESTS        += traces_selfcheck
 TEST_PREREQS += traces
 
-.PHONY: traces workload-tools
+.PHONY: traces workload-tools test-traces_selfcheck
 .SECONDARY: $(WORKLOAD_ELFS)
 
 # Build every program and convert its run
@@ -45,3 +50,8 @@ $(WORKLOAD_BUILD)/%.elf: $(WORKLOAD_SRC)/%.S $(WORKLOAD_DIR)/crt0.S $(WORKLOAD_D
 $(TRACE_DIR)/%.trace: $(WORKLOAD_BUILD)/%.elf $(WORKLOAD_DIR)/qemu_to_trace.py | workload-tools
 	@mkdir -p $(@D)
 	$(PYTHON) $(WORKLOAD_DIR)/qemu_to_trace.py --qemu $(WORKLOAD_QEMU) $< $@
+
+# Check every trace against its program
+test-traces_selfcheck: traces
+	$(PYTHON) $(WORKLOAD_DIR)/check_traces.py --elf-dir $(WORKLOAD_BUILD) --trace-dir $(TRACE_DIR) \
+	  --objdump $(WORKLOAD_OBJDUMP) --qemu $(WORKLOAD_QEMU) $(WORKLOADS)
