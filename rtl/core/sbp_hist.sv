@@ -129,19 +129,15 @@ module sbp_hist
     return rotated[HistWindow-1:0];
   endfunction
 
-  // Fold every table's history length onto its index and tag widths
-  function automatic tage_folds_t fold_window(hist_window_t bits);
-    tage_folds_t folds;
-    folds = '0;
-    for (int t = 0; t < TageTables; t++) begin
-      for (int i = 0; i < HistWindow; i++) begin
-        if (i < TageHistLen[t]) begin
-          folds.idx[t][i%TageIdxWidth] ^= bits[i];
-          folds.tag[t][i%TageTagWidth] ^= bits[i];
-        end
-      end
+  // History bits that land on one fold bit
+  function automatic hist_window_t fold_mask(int unsigned length, int unsigned width,
+                                             int unsigned position);
+    hist_window_t mask;
+    mask = '0;
+    for (int i = 0; i < HistWindow; i++) begin
+      mask[i] = i < length && i % width == position;
     end
-    return folds;
+    return mask;
   endfunction
 
   // Shift one bit into a fold and cancel the bit that leaves its length
@@ -212,7 +208,16 @@ module sbp_hist
 
   // Recompute the folds at a restored position
   assign restore_window = ghist_window(ghist_q, redirect_i.hist.ghist_ptr);
-  assign restore_base = fold_window(restore_window);
+  for (genvar t = 0; t < TageTables; t++) begin : g_restore
+    for (genvar j = 0; j < TageIdxWidth; j++) begin : g_idx
+      localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageIdxWidth, j);
+      assign restore_base.idx[t][j] = ^(restore_window & Mask);
+    end
+    for (genvar j = 0; j < TageTagWidth; j++) begin : g_tag
+      localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageTagWidth, j);
+      assign restore_base.tag[t][j] = ^(restore_window & Mask);
+    end
+  end
 
   always_comb begin
     for (int t = 0; t < TageTables; t++) begin
@@ -340,8 +345,20 @@ module sbp_hist
 
 `ifdef SBP_ASSERT_ON
   // Compare the incremental folds with a full recompute every cycle
-  tage_folds_t folds_check;
-  assign folds_check = fold_window(ghist_window(ghist_q, ghist_ptr_q));
+  tage_folds_t  folds_check;
+  hist_window_t check_window;
+  assign check_window = ghist_window(ghist_q, ghist_ptr_q);
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_check
+    for (genvar j = 0; j < TageIdxWidth; j++) begin : g_idx
+      localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageIdxWidth, j);
+      assign folds_check.idx[t][j] = ^(check_window & Mask);
+    end
+    for (genvar j = 0; j < TageTagWidth; j++) begin : g_tag
+      localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageTagWidth, j);
+      assign folds_check.tag[t][j] = ^(check_window & Mask);
+    end
+  end
   `SBP_ASSERT(FoldsMatchRecompute_A, folds_q == folds_check)
 `endif
 
