@@ -137,8 +137,8 @@ The sources are in ``dv/tests/cases/workloads/``. Programs written in C are buil
      - 142,143
    * - ``ubtb_loop``
      - assembly
-     - A loop nest with a data-dependent branch and a leaf call, whose whole run uses 12 distinct fetch blocks, which fits the 64-entry micro-BTB. It is the trace for the blocks-per-cycle measurement.
-     - 41,423
+     - A 1,000-iteration loop of two fetch blocks (a load, a sign branch that is never taken and a jump, then the loop branch), run 8 times with a leaf call between runs. The whole run uses 10 distinct fetch blocks, which fits the 64-entry micro-BTB, and almost every branch repeats its last outcome. It is the trace for the blocks-per-cycle measurement.
+     - 72,122
    * - ``many_functions``
      - C, ``-Os``
      - 256 small functions, each called directly and through a table of function pointers, which spreads the run over 744 distinct fetch blocks. It is the trace for the gating measurement on code that does not fit the micro-BTB.
