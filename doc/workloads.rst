@@ -187,4 +187,4 @@ The value of a full 64-bit load is checked against an expected value only for th
 
 The kind rules are applied by both the converter and the self-check, so a rule that is wrong in the same way in both would not be found. No program uses a ``jal`` that links to a register other than ``ra`` or ``t0``, or a ``jalr`` that links and also reads a link register, so those two rules are not exercised.
 
-QEMU runs each instruction as its own translation block with logging on, which costs about 40 µs per instruction. All ten programs convert in about one minute on one core when measured with ``make traces``.
+QEMU runs each instruction as its own translation block with logging on, which costs about 40 µs per instruction. ``make traces`` converts three programs at a time (set ``WORKLOAD_JOBS`` to change it), and the whole set took under a minute.

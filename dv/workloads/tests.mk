@@ -7,6 +7,7 @@ TRACE_DIR        := build/traces
 WORKLOAD_CC      ?= riscv64-unknown-elf-gcc
 WORKLOAD_QEMU    ?= qemu-riscv64
 WORKLOAD_OBJDUMP ?= riscv64-unknown-elf-objdump
+WORKLOAD_JOBS    ?= 3
 
 WORKLOADS := pointer_chase jump_table recursion strided_sum hash_probe counter_loop \
   narrow_wide window_straddle ubtb_loop many_functions
@@ -24,12 +25,15 @@ TRACES        := $(WORKLOADS:%=$(TRACE_DIR)/%.trace)
 TESTS        += traces_selfcheck
 TEST_PREREQS += traces
 
-.PHONY: traces workload-tools test-traces_selfcheck
+.PHONY: traces workload-traces workload-tools test-traces_selfcheck
 .SECONDARY: $(WORKLOAD_ELFS)
 
-# Build every program and convert its run
-traces: $(TRACES)
+# Build every program and convert its run, a few at a time
+traces:
+	@$(MAKE) --no-print-directory -j$(WORKLOAD_JOBS) workload-traces
 	@echo "traces: $(words $(TRACES)) traces in $(TRACE_DIR)"
+
+workload-traces: $(TRACES)
 
 # Fail at once when a tool is missing
 workload-tools:
