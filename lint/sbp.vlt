@@ -13,3 +13,7 @@ lint_off -rule SYMRSVDWORD -file "*pkg/sbp_pkg.sv" -match "*'far'*"
 // Assertion macros sample the reset in 'disable iff', which Verilator sees as
 // a synchronous use of the reset port that also clears flops asynchronously
 lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and async: 'rst_ni'*"
+
+// The synchronizer shifts its stages synchronously and its last stage resets
+// the design asynchronously, which is the purpose of the wrapper
+lint_off -rule SYNCASYNCNET -file "*prim/sbp_reset_sync.sv" -match "*sync_q*"

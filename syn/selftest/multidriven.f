@@ -1,0 +1,3 @@
++incdir+../../rtl/include
+../../rtl/prim/sbp_clock_gate.sv
+multidriven.sv
