@@ -153,10 +153,13 @@ module sbp_pipe
   //--------------------------------------------------------------------------
 
   // Hold the boot address until the first PC is loaded
-  assign s1_pc    = boot_q ? boot_addr_i : s1_pc_q;
-  assign s1_valid = 1'b1;
-  assign s1_pred  = ubtb_rsp_i.pred;
-  assign s1_fire  = s1_valid && ftq_alloc_ready_i && !kill_s1;
+  assign s1_pc = boot_q ? boot_addr_i : s1_pc_q;
+
+  // S1 holds a block in every cycle out of reset. The reset is released
+  // synchronously, so it qualifies the valid directly to keep S1 quiet in reset.
+  assign s1_valid = rst_ni;
+  assign s1_pred = ubtb_rsp_i.pred;
+  assign s1_fire = s1_valid && ftq_alloc_ready_i && !kill_s1;
 
   // Gate table reads by the micro-BTB hints and tagged-table mask
   assign gate = cfg_i.gate_en && ubtb_rsp_i.hit;
