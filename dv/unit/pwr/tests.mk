@@ -9,6 +9,8 @@ TESTS += unit_pwr
 
 .PHONY: test-unit_pwr
 test-unit_pwr:
+	@echo "unit_pwr: comparing sw/sbp_regs.h with the register package"
+	$(PYTHON) dv/unit/pwr/check_regs.py
 	@echo "unit_pwr: building in $(PWR_TB_DIR)"
 	@mkdir -p $(PWR_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \

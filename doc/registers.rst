@@ -1,0 +1,309 @@
+Registers
+=========
+
+You configure Starboard-BPU and read its counters through the APB4 slave of ``sbp_pwr``. Every register is 32 bits wide and word aligned in a 4 KiB space (``paddr[11:0]``). Address bits 1 and 0 are ignored, so a byte address inside a word selects the whole word. ``pprot`` is ignored. The C header ``sw/sbp_regs.h`` gives the same offsets and fields.
+
+APB transfers
+-------------
+
+``sbp_pwr`` decodes the address and captures the read data and the error response at the end of the first cycle of a transfer, which is normally the setup phase. The access phase that follows then completes with ``pready`` high in its first cycle, so a transfer that starts with a setup phase takes no wait state. If an access phase arrives without a setup phase seen by ``sbp_pwr`` (the setup phase fell into reset), the capture is made in that cycle and ``pready`` rises one cycle later. No transfer takes more than one wait state. ``pready`` is low throughout reset.
+
+A read returns the register as it was at the end of the capture cycle. A counter value therefore contains every event up to the cycle before the capture cycle. A write takes effect at the end of the cycle in which ``pready`` is high, and the new value is visible to a transfer that starts in the next cycle.
+
+``pslverr`` is asserted together with ``pready`` in these cases, and the transfer then changes nothing:
+
+* any access to an address that is not in the register map,
+* a write to a read-only register (``ID``, ``VERSION``, ``STATUS``), whatever the strobes.
+
+``pstrb`` selects the bytes that a write changes. A write with ``pstrb`` all zero completes without error and changes nothing. A bit of ``CMD`` acts only when the strobe of its byte is set. ``prdata`` is zero during a write transfer.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 10 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5342_5055
+     - Block identifier (ASCII "SBPU").
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major version in bits 31:16, minor version in bits 15:0.
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0x0000_013F
+     - Component enables and the gating enable.
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - see fields
+     - Sweep progress per table class and the idle state.
+   * - 0x018
+     - ``CMD``
+     - WO
+     - 0x0000_0000
+     - Commands. Reads return zero without error.
+   * - 0x100 to 0x1B4
+     - ``COUNTER_LO/HI[n]``
+     - RW
+     - 0
+     - Performance counter *n* (0 to 22), low word at 0x100 + 8n, high word at 0x104 + 8n.
+
+Every other offset is unmapped and answers with ``pslverr``. Reserved bits of mapped registers read as zero and ignore writes.
+
+CTRL
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bit
+     - Field
+     - Reset
+     - Effect when set
+   * - 0
+     - ``UBTB_EN``
+     - 1
+     - The micro-BTB answers in S1. When clear, S1 predicts the next line.
+   * - 1
+     - ``BTB_EN``
+     - 1
+     - The BTB and the far-target table are read and can hit.
+   * - 2
+     - ``TAGE_EN``
+     - 1
+     - The bimodal and tagged tables are read and predict.
+   * - 3
+     - ``ITTAGE_EN``
+     - 1
+     - The indirect-target tables are read and predict.
+   * - 4
+     - ``RAS_EN``
+     - 1
+     - Returns are predicted from the return stack.
+   * - 5
+     - ``VP_EN``
+     - 1
+     - The value tables are read and predictions are released.
+   * - 8
+     - ``GATE_EN``
+     - 1
+     - On a micro-BTB hit, SRAM chip enables are gated by the hit's hints and tagged-table mask. When clear, every enabled table is read for every block that fires in S1.
+
+``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep what they read. Clearing an enable also discards that component's updates from the next cycle. To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions.
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Bit
+     - Field
+     - Meaning
+   * - 0
+     - ``BTB_SWEEP``
+     - The BTB and far-target tables are being cleared.
+   * - 1
+     - ``BIM_SWEEP``
+     - The bimodal table is being cleared.
+   * - 2
+     - ``TAGE_SWEEP``
+     - The tagged TAGE tables are being cleared.
+   * - 3
+     - ``ITTAGE_SWEEP``
+     - The ITTAGE tables are being cleared.
+   * - 4
+     - ``VP_SWEEP``
+     - The value tables are being cleared.
+   * - 8
+     - ``IDLE``
+     - Fetch is stalled in this cycle (S1 holds because the FTQ is full).
+
+The sweep bits are high after reset until each table has been cleared, one row per bank per cycle. While a bit is high, lookups of that table miss and its updates are discarded and counted.
+
+CMD
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bit
+     - Field
+     - Action on writing 1
+   * - 0
+     - ``SWEEP``
+     - ``sweep_req_o`` pulses for one cycle, the cycle after the write completes, and every table restarts its sweep from the first row.
+   * - 1
+     - ``CLEAR``
+     - Every counter is loaded with zero at the end of the write cycle.
+
+Writing 0 to a bit does nothing. Both bits can be written in one transfer.
+
+Performance counters
+--------------------
+
+Each counter is 64 bits wide and adds the per-cycle increment of its event in every cycle out of reset. The counters wrap at 2\ :sup:`64`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 24 58
+
+   * - n
+     - Low word
+     - Name
+     - Increment per cycle
+   * - 0
+     - 0x100
+     - ``LOOKUP``
+     - 1 when a block fires in S1 (``perf.lookup``).
+   * - 1
+     - 0x108
+     - ``OVERRIDE``
+     - 1 when S3 overrides the S1 prediction.
+   * - 2
+     - 0x110
+     - ``REDIRECT_BACKEND``
+     - 1 for an accepted backend redirect.
+   * - 3
+     - 0x118
+     - ``REDIRECT_PREDECODE``
+     - 1 for an accepted predecode correction.
+   * - 4
+     - 0x120
+     - ``REDIRECT_IGNORED``
+     - 1 for a redirect or correction that is ignored because its index is not in flight.
+   * - 5
+     - 0x128
+     - ``MISPREDICT_COND``
+     - 1 when a backend redirect corrects a conditional branch.
+   * - 6
+     - 0x130
+     - ``MISPREDICT_IND``
+     - 1 when a backend redirect corrects an indirect jump.
+   * - 7
+     - 0x138
+     - ``MISPREDICT_RET``
+     - 1 when a backend redirect corrects a return.
+   * - 8
+     - 0x140
+     - ``SRAM_RD_BTB``
+     - Chip enables of BTB and far-target macros for lookups (0 to 7).
+   * - 9
+     - 0x148
+     - ``SRAM_RD_BIM``
+     - Chip enables of bimodal macros for lookups (0 to 3).
+   * - 10
+     - 0x150
+     - ``SRAM_RD_TAGE``
+     - Chip enables of tagged TAGE macros for lookups (0 to 15).
+   * - 11
+     - 0x158
+     - ``SRAM_RD_ITTAGE``
+     - Chip enables of ITTAGE macros for lookups (0 to 3).
+   * - 12
+     - 0x160
+     - ``SRAM_RD_VP``
+     - Chip enables of value-table macros for lookups (0 to 7).
+   * - 13
+     - 0x168
+     - ``SRAM_RD_TOTAL``
+     - Sum of counters 8 to 12 in the same cycle.
+   * - 14
+     - 0x170
+     - ``UPDATE_DROP``
+     - 1 when a retire record is dropped because the update queue is full.
+   * - 15
+     - 0x178
+     - ``UPDATE_DISCARD``
+     - 1 when a retire record is discarded for a table that is disabled or sweeping.
+   * - 16
+     - 0x180
+     - ``TRAIN_DROP``
+     - 1 when a value training is dropped because the training queue is full.
+   * - 17
+     - 0x188
+     - ``VP_USED``
+     - Rename lanes that received a value prediction (0 to 2).
+   * - 18
+     - 0x190
+     - ``VP_CORRECT``
+     - Writebacks that matched their predicted value (0 to 3).
+   * - 19
+     - 0x198
+     - ``VP_FLUSH``
+     - 1 when a value flush request is raised.
+   * - 20
+     - 0x1A0
+     - ``COMMITTED``
+     - Committed instructions (``commit_count_i``, 0 to 8).
+   * - 21
+     - 0x1A8
+     - ``IDLE``
+     - 1 while fetch stalls (``stall_i``).
+   * - 22
+     - 0x1B0
+     - ``CYCLE``
+     - 1 in every cycle.
+
+The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event.
+
+Reading 64-bit values
+~~~~~~~~~~~~~~~~~~~~~
+
+A read of a low word also copies the high word of the same counter, sampled at the same instant, into a shared latch. A read of a high word returns the latch when the latest low-word read was of the same counter, and the live high word otherwise. To read a consistent 64-bit value, you read the low word first and then the high word of the same counter. A write to any counter, or ``CMD.CLEAR``, empties the latch, so a high-word read after it returns the live value.
+
+Writing counters
+~~~~~~~~~~~~~~~~
+
+A write loads the selected bytes of the addressed word and leaves the other word unchanged. The events of the write cycle are added to the loaded value, so an event is never lost. For example, a write of zero to both words in a cycle with two ``COMMITTED`` instructions leaves ``COMMITTED`` at 2. ``CMD.CLEAR`` behaves in the same way for every counter. You can preset a counter near a wrap to test the carry into the high word.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - In one cycle
+     - Outcome
+   * - Write to ``CTRL`` while blocks are in flight
+     - Lookups in S1 use the new value from the next cycle. Blocks past S1 keep what they read.
+   * - Write to a counter and an event of that counter
+     - The written bytes are loaded and the event is added.
+   * - ``CMD.CLEAR`` and events
+     - Every counter is loaded with zero and the events of the cycle are added.
+   * - ``CMD.SWEEP`` while a sweep is in progress
+     - Every table restarts its sweep from the first row. ``STATUS`` stays busy until the restarted sweep ends.
+   * - ``CMD.SWEEP`` with lookups or updates in flight
+     - From the cycle of the pulse, lookups of each table miss and its updates are discarded and counted until its sweep ends.
+   * - Reset during a transfer
+     - The transfer is lost. A write in its access phase has no effect. If the master holds the access phase through reset, it completes with one wait state after reset and then takes effect.
+   * - Access in the first cycle after reset
+     - A setup phase in that cycle completes without a wait state. An access phase without a setup phase completes with one wait state.
+
+Clock gating
+------------
+
+Each counter has its own clock gate (``sbp_clock_gate``), enabled only in a cycle in which the counter has a non-zero increment, is written, or is cleared. While fetch stalls, the lookup and SRAM read counters receive no increment, so their clocks stop. ``IDLE`` counts those cycles and ``CYCLE`` runs in every cycle. The S1 registers of the prediction pipeline and the SRAM chip enables of every table are held off by the pipeline during a stall (no block fires, so ``lookup.valid`` is low). The configuration, status and APB flops of ``sbp_pwr`` are not gated.
+
+The clock-gate wrapper contains the only latch in the design. It latches the enable while the clock is low.
+
+Reset
+-----
+
+``sbp_pwr`` is reset by the synchronized block reset. Every register returns to the value in the register map, the counters are cleared, the 64-bit read latch is emptied and ``sweep_req_o`` is low. The tables start their sweep by themselves after reset, so you do not need to write ``CMD.SWEEP`` at start-up.
