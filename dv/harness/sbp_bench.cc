@@ -1,0 +1,734 @@
+// Top-level tests
+
+#include "sbp_bench.h"
+
+#include <dirent.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <random>
+
+#include "sbp_apb.h"
+
+namespace sbp {
+
+uint32_t RegMap::counter_addr(const std::string &name) const {
+  auto found = counters.find(name);
+  if (found == counters.end()) return unmapped;
+  return counter_base + 8 * static_cast<uint32_t>(found->second);
+}
+
+RegMap register_map() {
+  RegMap map;
+  static const char *names[] = {
+      "lookup",          "override",        "redirect_backend", "redirect_predecode",
+      "redirect_ignored", "mispredict_cond", "mispredict_ind",   "mispredict_ret",
+      "sram_rd_btb",     "sram_rd_bim",     "sram_rd_tage",     "sram_rd_ittage",
+      "sram_rd_vp",      "sram_rd_total",   "update_drop",      "update_discard",
+      "train_drop",      "vp_used",         "vp_correct",       "vp_flush",
+      "committed",       "idle",
+  };
+  for (int i = 0; i < static_cast<int>(sizeof(names) / sizeof(names[0])); i++) map.counters[names[i]] = i;
+  return map;
+}
+
+namespace {
+
+using Stats = std::map<std::string, double>;
+
+struct PhaseResult {
+  Stats stats;
+  std::map<std::string, uint64_t> counters;
+  bool finished = false;
+};
+
+class Phase {
+ public:
+  Phase(Dut &dut, const Trace &trace, const TestSpec &spec, Log &log, const RegMap &regs,
+        bool gate_on, uint64_t seed)
+      : dut_(dut),
+        trace_(trace),
+        spec_(spec),
+        log_(log),
+        regs_(regs),
+        gate_on_(gate_on),
+        model_(log),
+        core_(trace, spec.core, seed, log, model_),
+        apb_(log),
+        rng_(seed ^ 0x9e3779b97f4a7c15ull) {
+    model_.next_line_only = spec.predictors_off;
+  }
+
+  PhaseResult run();
+
+ private:
+  void reset_cycles(int low_cycles);
+  void tick();
+  void idle_tick();
+  void configure();
+  void read_counters();
+  void apb_checks();
+  void inject_ignored(PortsIn &in);
+  void full_ftq_step(PortsIn &in);
+
+  Dut &dut_;
+  const Trace &trace_;
+  const TestSpec &spec_;
+  Log &log_;
+  const RegMap &regs_;
+  bool gate_on_;
+  PortModel model_;
+  Core core_;
+  ApbMaster apb_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  bool first_cycle_ = false;
+  int resets_done_ = 0;
+  int first_cycle_ok_ = 0;
+  size_t next_reset_ = 0;
+  uint64_t ignored_sent_ = 0;
+  int full_state_ = 0;
+  uint64_t full_wait_ = 0;
+  uint64_t youngest_second_ = 0;
+  std::map<std::string, uint64_t> counters_;
+  int apb_checks_done_ = 0;
+  bool verbose_ = getenv("SBP_VERBOSE") != nullptr;
+  void print_cycle(const PortsIn &in, const PortsOut &out);
+};
+
+void Phase::print_cycle(const PortsIn &in, const PortsOut &out) {
+  printf("[%" PRIu64 "]", cycle_);
+  if (out.fetch_valid) {
+    printf(" fetch%s %d %s end %d%s%s", in.fetch_ready ? "" : "(stall)", out.fetch.ftq_idx,
+           hex(out.fetch.start_pc).c_str(), out.fetch.end_off, out.fetch.straddle ? " straddle" : "",
+           out.fetch.taken ? (" taken@" + std::to_string(out.fetch.cfi_off)).c_str() : "");
+  }
+  if (out.flush_valid) printf(" FLUSH %d", out.flush_idx);
+  if (in.be_valid) printf(" BE %d@%d ->%s%s", in.be.ftq_idx, in.be.offset, hex(in.be.target).c_str(), in.be.replay ? " replay" : "");
+  if (in.pd_valid) printf(" PD %d %s@%d ->%s", in.pd.ftq_idx, in.pd.cfi_valid ? "cfi" : "none", in.pd.offset, hex(in.pd.target).c_str());
+  for (const CommitLane &lane : in.commit) {
+    if (lane.valid) printf(" C%d@%d%s", lane.ftq_idx, lane.offset, lane.last ? "L" : "");
+  }
+  if (in.commit_count) printf(" n%d", in.commit_count);
+  for (const RenameReq &req : in.rename) {
+    if (req.valid) printf(" R%d@%d", req.ftq_idx, req.offset);
+  }
+  for (const RenameRsp &rsp : out.rename) {
+    if (rsp.hit) printf(" H%s/%d", hex(rsp.value).c_str(), rsp.tag);
+  }
+  for (const LoadWb &wb : in.wb) {
+    if (wb.valid) printf(" W%d=%s", wb.tag, hex(wb.value).c_str());
+  }
+  if (out.vflush_valid) printf(" VFLUSH %d@%d=%s", out.vflush.ftq_idx, out.vflush.offset, hex(out.vflush.value).c_str());
+  printf("\n");
+}
+
+void Phase::reset_cycles(int low_cycles) {
+  model_.reset();
+  core_.reset();
+  apb_.reset();
+
+  // Hold reset, then two cycles for the synchronizer
+  for (int i = 0; i < low_cycles + 2; i++) {
+    PortsIn in;
+    in.rst_n = i >= low_cycles;
+    in.boot_addr = core_.boot_addr();
+    if (spec_.junk_in_reset) {
+      in.fetch_ready = rng_() & 1;
+      in.be_valid = rng_() & 1;
+      in.be.ftq_idx = static_cast<int>(rng_() % kFtqDepth);
+      in.be.target = rng_() & kVaMask & ~1ull;
+      in.pd_valid = rng_() & 1;
+      in.pd.ftq_idx = static_cast<int>(rng_() % kFtqDepth);
+      in.commit[0].valid = rng_() & 1;
+      in.commit[0].ftq_idx = static_cast<int>(rng_() % kFtqDepth);
+      in.commit[0].last = true;
+      in.commit_count = in.commit[0].valid ? 1 : 0;
+      in.rename[0] = RenameReq{true, static_cast<int>(rng_() % kFtqDepth), 0};
+      in.wb[0] = LoadWb{true, static_cast<int>(rng_() % 64), rng_()};
+      in.apb.psel = true;
+      in.apb.penable = i & 1;
+    }
+    PortsOut out;
+    dut_.drive(in, out);
+    if (out.fetch_valid || out.flush_valid || out.vflush_valid || out.apb.pready) {
+      log_.error(cycle_, "an output is active while the block is in reset");
+    }
+    dut_.clock();
+    cycle_++;
+  }
+  model_.boot_known = true;
+  model_.boot_addr = core_.boot_addr();
+  first_cycle_ = true;
+}
+
+void Phase::configure() {
+  uint32_t ctrl = regs_.ctrl_reset;
+  if (spec_.predictors_off) ctrl &= ~regs_.ctrl_predictors;
+  if (!gate_on_) ctrl &= ~regs_.ctrl_gate;
+  if (ctrl == regs_.ctrl_reset) return;
+  core_.hold_commits = true;
+  apb_.write(regs_.ctrl, ctrl, [this](uint32_t, bool error) {
+    if (error) log_.error(cycle_, "CTRL write answered with PSLVERR");
+    core_.hold_commits = false;
+  });
+}
+
+void Phase::inject_ignored(PortsIn &in) {
+  if (in.be_valid || in.pd_valid || cycle_ % 97 != 0 || core_.live_blocks() > 24) return;
+  if (!model_.awaiting_redirect()) {
+    int idx = -1;
+    for (int tries = 0; tries < 8 && idx < 0; tries++) {
+      int candidate = static_cast<int>(rng_() % kFtqDepth);
+      if (model_.not_in_flight(candidate)) idx = candidate;
+    }
+    if (idx < 0) return;
+    if (rng_() & 1) {
+      in.be_valid = true;
+      in.be = BeRedirect{};
+      in.be.ftq_idx = idx;
+      in.be.target = 0x40;
+    } else {
+      in.pd_valid = true;
+      in.pd = PdRedirect{};
+      in.pd.ftq_idx = idx;
+    }
+    ignored_sent_++;
+  }
+}
+
+void Phase::full_ftq_step(PortsIn &in) {
+  // Fill the FTQ by holding commits, redirect to the youngest block twice, then drain
+  switch (full_state_) {
+    case 0:
+      if (cycle_ % 2000 == 1000) {
+        core_.hold_commits = true;
+        full_state_ = 1;
+        full_wait_ = cycle_;
+      }
+      break;
+    case 1:
+      if (model_.in_flight() >= kFtqAllocLimit && !model_.awaiting_redirect()) {
+        if (core_.redirect_youngest(cycle_, in)) {
+          full_state_ = 2;
+          full_wait_ = cycle_;
+        }
+      } else if (cycle_ > full_wait_ + 3000) {
+        full_state_ = 3;
+      }
+      break;
+    case 2:
+      if (cycle_ > full_wait_ + 4 && !model_.awaiting_redirect()) {
+        if (core_.redirect_youngest(cycle_, in)) youngest_second_++;
+        full_state_ = 3;
+        full_wait_ = cycle_;
+      }
+      break;
+    default:
+      if (cycle_ > full_wait_ + 6) {
+        core_.hold_commits = false;
+        full_state_ = 0;
+      }
+      break;
+  }
+}
+
+void Phase::tick() {
+  PortsIn in;
+  in.rst_n = true;
+  in.boot_addr = core_.boot_addr();
+  bool full_active = spec_.full_ftq && full_state_ >= 1 && full_state_ <= 2;
+  core_.no_redirects = full_active || first_cycle_;
+  core_.decide(cycle_, in);
+  if (spec_.full_ftq) full_ftq_step(in);
+  if (spec_.ignored) inject_ignored(in);
+  apb_.drive(in.apb);
+
+  PortsOut out;
+  if (first_cycle_) {
+    dut_.drive(in, out);
+    if (!out.fetch_valid) {
+      log_.error(cycle_, "no block on the fetch port in the first cycle after reset");
+    } else if (spec_.first_cycle) {
+      core_.first_cycle_accesses(cycle_, out, in);
+      first_cycle_ok_++;
+    }
+  }
+  dut_.drive(in, out);
+  if (verbose_) print_cycle(in, out);
+  model_.step(cycle_, in, out);
+  core_.observe(cycle_, in, out);
+  apb_.sample(cycle_, out.apb);
+  dut_.clock();
+  cycle_++;
+  first_cycle_ = false;
+}
+
+void Phase::read_counters() {
+  for (const auto &[name, index] : regs_.counters) {
+    std::string key = name;
+    uint32_t addr = regs_.counter_addr(name);
+    apb_.read(addr, [this, key](uint32_t low, bool error) {
+      if (error) log_.error(cycle_, "counter " + key + " read answered with PSLVERR");
+      counters_[key] = low;
+    });
+    apb_.read(addr + 4, [this, key](uint32_t high, bool error) {
+      if (error) log_.error(cycle_, "counter " + key + " high word answered with PSLVERR");
+      counters_[key] |= static_cast<uint64_t>(high) << 32;
+    });
+  }
+}
+
+void Phase::apb_checks() {
+  auto expect = [this](uint32_t addr, uint32_t want, bool want_error, const std::string &what) {
+    apb_.read(addr, [this, want, want_error, what](uint32_t data, bool error) {
+      apb_checks_done_++;
+      if (error != want_error) log_.error(cycle_, what + ": PSLVERR " + std::to_string(error));
+      if (!want_error && data != want) {
+        log_.error(cycle_, what + ": read " + hex(data) + ", expected " + hex(want));
+      }
+    });
+  };
+  auto write = [this](uint32_t addr, uint32_t data, uint32_t strb, bool want_error, const std::string &what) {
+    apb_.write(addr, data, [this, want_error, what](uint32_t, bool error) {
+      apb_checks_done_++;
+      if (error != want_error) log_.error(cycle_, what + ": PSLVERR " + std::to_string(error));
+    }, strb);
+  };
+  expect(regs_.id, regs_.id_value, false, "ID");
+  expect(regs_.ctrl, regs_.ctrl_reset, false, "CTRL reset value");
+  write(regs_.ctrl, regs_.ctrl_reset & ~regs_.ctrl_vp, 0xf, false, "CTRL write");
+  expect(regs_.ctrl, regs_.ctrl_reset & ~regs_.ctrl_vp, false, "CTRL read back");
+  write(regs_.ctrl, 0, 0x2, false, "CTRL byte write");
+  expect(regs_.ctrl, regs_.ctrl_reset & ~regs_.ctrl_vp & 0xff, false, "CTRL after byte write");
+  write(regs_.ctrl, regs_.ctrl_reset, 0xf, false, "CTRL restore");
+  expect(regs_.unmapped, 0, true, "unmapped read");
+  write(regs_.id, 0, 0xf, true, "ID write");
+}
+
+PhaseResult Phase::run() {
+  PhaseResult result;
+  reset_cycles(4);
+  if (spec_.first_cycle) apb_.read(regs_.id, [this](uint32_t data, bool error) {
+    if (error || data != regs_.id_value) log_.error(cycle_, "ID read in the first cycle after reset failed");
+  });
+  if (spec_.apb) apb_checks();
+  configure();
+
+  uint64_t start = cycle_;
+  uint64_t limit = spec_.max_cycles;
+  while (!core_.finished()) {
+    if (next_reset_ < spec_.resets.size() && cycle_ - start == spec_.resets[next_reset_]) {
+      next_reset_++;
+      resets_done_++;
+      printf("  reset asserted at cycle %" PRIu64 " after %zu instructions\n", cycle_, core_.commit_pos());
+      reset_cycles(3);
+      if (spec_.first_cycle) apb_.read(regs_.id, [this](uint32_t data, bool error) {
+        if (error || data != regs_.id_value) log_.error(cycle_, "ID read in the first cycle after reset failed");
+      });
+      configure();
+    }
+    tick();
+    if (core_.hung(cycle_)) {
+      log_.error(cycle_, "watchdog: no instruction committed for " + std::to_string(spec_.core.watchdog) +
+                             " cycles (committed " + std::to_string(core_.commit_pos()) + " of " +
+                             std::to_string(trace_.insts.size()) + ")");
+      break;
+    }
+    if (cycle_ - start > limit) {
+      log_.error(cycle_, "cycle limit reached");
+      break;
+    }
+    if (dut_.failed()) {
+      log_.error(cycle_, "the simulation stopped on an assertion");
+      break;
+    }
+    if ((cycle_ - start) % 50000 == 0) {
+      printf("  cycle %" PRIu64 ": %zu of %zu instructions committed\n", cycle_ - start,
+             core_.commit_pos(), trace_.insts.size());
+      fflush(stdout);
+    }
+  }
+  result.finished = core_.finished();
+
+  // Drain, then read the counters
+  for (int i = 0; i < 64; i++) tick();
+  read_counters();
+  uint64_t guard = cycle_ + 4000;
+  while (!apb_.idle() && cycle_ < guard) tick();
+  if (!apb_.idle()) log_.error(cycle_, "APB reads did not finish");
+
+  const CoreStats &c = core_.stats();
+  const PortStats &p = model_.stats();
+  Stats &s = result.stats;
+  s["cycles"] = static_cast<double>(cycle_ - start);
+  s["committed"] = static_cast<double>(c.committed);
+  s["committed_blocks"] = static_cast<double>(c.committed_blocks);
+  s["committed_loads"] = static_cast<double>(c.committed_loads);
+  s["used_committed"] = static_cast<double>(c.used_committed);
+  s["validated"] = static_cast<double>(c.validated);
+  s["validated_correct"] = static_cast<double>(c.validated_correct);
+  s["replays"] = static_cast<double>(c.replays);
+  s["replay_after_commit"] = static_cast<double>(c.replay_after_commit);
+  s["replay_after_last"] = static_cast<double>(c.replay_after_last);
+  s["mispredict_cond"] = static_cast<double>(c.mispredict_cond);
+  s["mispredict_other"] = static_cast<double>(c.mispredict_other);
+  s["extra_redirects"] = static_cast<double>(c.extra_redirects);
+  s["pd_sent"] = static_cast<double>(c.pd_sent);
+  s["be_sent"] = static_cast<double>(c.be_sent);
+  s["wrong_path_blocks"] = static_cast<double>(c.wrong_path_blocks);
+  s["straddle_blocks"] = static_cast<double>(c.straddle_blocks);
+  s["wb_squash_collisions"] = static_cast<double>(c.wb_squash_collisions);
+  s["max_outstanding"] = static_cast<double>(c.max_outstanding);
+  s["youngest_redirects"] = static_cast<double>(c.youngest_redirects);
+  s["youngest_second"] = static_cast<double>(youngest_second_);
+  s["override_flushes"] = static_cast<double>(p.override_flushes);
+  s["redirects_checked"] = static_cast<double>(p.redirects_checked);
+  s["redirects_uncertain"] = static_cast<double>(p.redirects_uncertain);
+  s["ignored_expected"] = static_cast<double>(p.redirects_expected_ignored + p.uncertain_ignored);
+  s["ignored_sent"] = static_cast<double>(ignored_sent_);
+  s["pd_be_collisions"] = static_cast<double>(p.pd_be_collisions);
+  s["latency_samples"] = static_cast<double>(p.latency_samples);
+  s["latency_max"] = static_cast<double>(p.latency_max);
+  s["latency_mean"] = p.latency_samples ? static_cast<double>(p.latency_sum) / static_cast<double>(p.latency_samples) : 0;
+  s["latency_exempt"] = static_cast<double>(p.latency_exempt);
+  s["full_ftq_redirects"] = static_cast<double>(p.full_ftq_redirects);
+  s["vflush_seen"] = static_cast<double>(p.vflush_seen);
+  s["vflush_multi"] = static_cast<double>(p.vflush_multi);
+  s["rename_repeats"] = static_cast<double>(p.rename_repeats);
+  s["resets"] = resets_done_;
+  s["first_cycle_ok"] = first_cycle_ok_;
+  s["apb_checks"] = apb_checks_done_;
+  s["window_unstalled"] = static_cast<double>(c.window_unstalled);
+  s["window_blocks"] = static_cast<double>(c.window_blocks);
+  s["window_transfers"] = static_cast<double>(c.window_transfers);
+  s["throughput"] = c.window_unstalled ? static_cast<double>(c.window_blocks) / static_cast<double>(c.window_unstalled) : 0;
+  s["transfer_rate"] = c.window_unstalled ? static_cast<double>(c.window_transfers) / static_cast<double>(c.window_unstalled) : 0;
+  uint64_t max_ret_miss = 0;
+  for (const auto &[pc, count] : c.target_miss_by_pc) {
+    const StaticInst *code = trace_.lookup(pc);
+    if (code && code->kind == Kind::Ret) max_ret_miss = std::max(max_ret_miss, count);
+  }
+  s["max_return_misses_one_pc"] = static_cast<double>(max_ret_miss);
+  result.counters = counters_;
+  return result;
+}
+
+bool load_program(const std::string &program, uint64_t seed, uint64_t max_insts, Trace &trace) {
+  std::string error;
+  if (program.find('/') != std::string::npos || program.find(".trace") != std::string::npos) {
+    trace.name = program.substr(program.find_last_of('/') + 1);
+    if (!trace.load(program, error)) {
+      printf("ERROR %s\n", error.c_str());
+      return false;
+    }
+  } else if (!make_synthetic(program, seed, trace)) {
+    printf("ERROR unknown program %s\n", program.c_str());
+    return false;
+  }
+  if (max_insts && trace.insts.size() > max_insts) trace.insts.resize(max_insts);
+  return true;
+}
+
+std::vector<std::string> workload_traces(const std::string &dir) {
+  std::vector<std::string> found;
+  DIR *handle = opendir(dir.c_str());
+  if (!handle) return found;
+  while (dirent *entry = readdir(handle)) {
+    std::string name = entry->d_name;
+    if (name.size() > 6 && name.substr(name.size() - 6) == ".trace") found.push_back(dir + "/" + name);
+  }
+  closedir(handle);
+  std::sort(found.begin(), found.end());
+  return found;
+}
+
+double per_thousand(double count, double base) { return base > 0 ? 1000.0 * count / base : 0; }
+
+}  // namespace
+
+int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
+  Log log;
+  RegMap regs = register_map();
+  int failures = 0;
+  auto fail = [&failures](const std::string &text) {
+    printf("FAIL %s\n", text.c_str());
+    failures++;
+  };
+
+  std::vector<std::string> programs = spec.programs;
+  if (programs.size() == 1 && programs[0] == "workloads") {
+    programs = workload_traces(trace_dir);
+    if (programs.empty()) {
+      fail("no traces in " + trace_dir + " (run make traces)");
+      return failures;
+    }
+  }
+
+  Stats totals;
+  uint64_t program_seed = spec.seed;
+  for (const std::string &program : programs) {
+    Trace trace;
+    if (!load_program(program, program_seed++, spec.max_insts, trace)) {
+      fail("cannot load " + program);
+      continue;
+    }
+    printf("%s: program %s, %zu instructions\n", spec.name.c_str(), trace.name.c_str(), trace.insts.size());
+    fflush(stdout);
+
+    std::vector<bool> gates = spec.gate_compare ? std::vector<bool>{true, false} : std::vector<bool>{true};
+    std::vector<PhaseResult> results;
+    for (bool gate : gates) {
+      int errors_before = log.errors();
+      Phase phase(dut, trace, spec, log, regs, gate, spec.seed * 7919 + program_seed);
+      PhaseResult result = phase.run();
+      const Stats &s = result.stats;
+      printf("  %s gating %s: %.0f cycles, %.0f instructions, %.0f blocks, errors %d\n", trace.name.c_str(),
+             gate ? "on" : "off", s.at("cycles"), s.at("committed"), s.at("committed_blocks"),
+             log.errors() - errors_before);
+      printf("    redirects: backend %.0f (cond %.0f, other %.0f, extra %.0f, replay %.0f), predecode %.0f, "
+             "override flushes %.0f, collisions %.0f\n",
+             s.at("be_sent"), s.at("mispredict_cond"), s.at("mispredict_other"), s.at("extra_redirects"),
+             s.at("replays"), s.at("pd_sent"), s.at("override_flushes"), s.at("pd_be_collisions"));
+      printf("    redirect latency: %.0f samples, mean %.2f, max %.0f, exempt %.0f\n", s.at("latency_samples"),
+             s.at("latency_mean"), s.at("latency_max"), s.at("latency_exempt"));
+      printf("    values: %.0f loads committed, %.0f used (coverage %.2f%%), %.0f validated, %.0f correct "
+             "(accuracy %.3f%%), flush requests %.0f\n",
+             s.at("committed_loads"), s.at("used_committed"),
+             s.at("committed_loads") > 0 ? 100.0 * s.at("used_committed") / s.at("committed_loads") : 0,
+             s.at("validated"), s.at("validated_correct"),
+             s.at("validated") > 0 ? 100.0 * s.at("validated_correct") / s.at("validated") : 0,
+             s.at("vflush_seen"));
+      printf("    fetch: %.3f committed blocks and %.3f transfers per unstalled cycle\n", s.at("throughput"),
+             s.at("transfer_rate"));
+      if (!result.counters.empty()) {
+        printf("    counters:");
+        for (const auto &[name, value] : result.counters) printf(" %s=%" PRIu64, name.c_str(), value);
+        printf("\n");
+      }
+      if (!result.finished) fail(trace.name + ": did not commit the whole trace");
+      results.push_back(result);
+      for (const auto &[name, value] : s) {
+        bool peak = name.find("max") != std::string::npos;
+        totals[name] = peak ? std::max(totals[name], value) : totals[name] + value;
+      }
+      fflush(stdout);
+    }
+
+    // Counter cross-checks
+    const PhaseResult &first = results.front();
+    auto counter = [&first](const std::string &name) -> double {
+      auto found = first.counters.find(name);
+      return found == first.counters.end() ? -1 : static_cast<double>(found->second);
+    };
+    if (spec.resets.empty()) {
+      double ignored = counter("redirect_ignored");
+      if (ignored != first.stats.at("ignored_expected")) {
+        fail(trace.name + ": ignored-redirect counter " + std::to_string(ignored) + ", expected " +
+             std::to_string(first.stats.at("ignored_expected")));
+      }
+      double committed = counter("committed");
+      if (committed != first.stats.at("committed")) {
+        fail(trace.name + ": committed-instruction counter " + std::to_string(committed) + ", harness committed " +
+             std::to_string(first.stats.at("committed")));
+      }
+    }
+
+    // Gating measurements
+    if (spec.gate_compare && results.size() == 2) {
+      auto sram = [](const PhaseResult &r) {
+        auto found = r.counters.find("sram_rd_total");
+        return found == r.counters.end() ? -1.0 : per_thousand(static_cast<double>(found->second), r.stats.at("committed"));
+      };
+      double on = sram(results[0]);
+      double off = sram(results[1]);
+      double ratio = off > 0 ? on / off : -1;
+      double miss_on = per_thousand(results[0].stats.at("mispredict_cond"), results[0].stats.at("committed"));
+      double miss_off = per_thousand(results[1].stats.at("mispredict_cond"), results[1].stats.at("committed"));
+      double rise = miss_off > 0 ? (miss_on - miss_off) / miss_off : (miss_on > 0 ? 1.0 : 0.0);
+      auto drops = [](const PhaseResult &r) {
+        auto found = r.counters.find("update_drop");
+        return found == r.counters.end() ? -1.0 : per_thousand(static_cast<double>(found->second), r.stats.at("committed_blocks"));
+      };
+      printf("  %s: SRAM reads per 1000 instructions %.1f gated, %.1f ungated, ratio %.3f (limit 0.5)\n",
+             trace.name.c_str(), on, off, ratio);
+      printf("  %s: conditional mispredictions per 1000 instructions %.3f gated, %.3f ungated, rise %.2f%% (limit 1%%)\n",
+             trace.name.c_str(), miss_on, miss_off, 100.0 * rise);
+      printf("  %s: dropped updates per 1000 blocks %.2f gated, %.2f ungated\n", trace.name.c_str(),
+             drops(results[0]), drops(results[1]));
+      if (on < 0 || off <= 0) fail(trace.name + ": SRAM read counters missing or zero");
+      else if (ratio > 0.5) fail(trace.name + ": gated SRAM reads are above 50% of ungated");
+      if (rise > 0.01) fail(trace.name + ": conditional mispredictions rise by more than 1% with gating");
+    }
+  }
+
+  // Required figures and cover points
+  auto value = [&totals](const std::string &name) {
+    auto found = totals.find(name);
+    return found == totals.end() ? -1.0 : found->second;
+  };
+  if (spec.check_latency && value("latency_max") > 2) fail("redirect latency above two cycles");
+  if (spec.check_latency && value("latency_samples") <= 0) fail("no redirect latency was measured");
+  if (spec.min_throughput > 0) {
+    double rate = value("window_unstalled") > 0 ? value("window_blocks") / value("window_unstalled") : 0;
+    printf("%s: %.3f fetch blocks per unstalled cycle (limit %.2f)\n", spec.name.c_str(), rate, spec.min_throughput);
+    if (rate < spec.min_throughput) fail("fetch blocks per unstalled cycle below the limit");
+  }
+  if (spec.check_value_accuracy) {
+    double validated = value("validated");
+    double accuracy = validated > 0 ? value("validated_correct") / validated : 0;
+    printf("%s: value accuracy %.3f%% over %.0f used predictions (limit 99.5%%)\n", spec.name.c_str(),
+           100.0 * accuracy, validated);
+    if (validated <= 0) fail("no value prediction was used");
+    else if (accuracy < 0.995) fail("value accuracy below 99.5%");
+  }
+  for (const auto &[name, least] : spec.covers) {
+    double seen = value(name);
+    printf("%s: cover %s = %.0f (at least %" PRIu64 ")\n", spec.name.c_str(), name.c_str(), seen, least);
+    if (seen < static_cast<double>(least)) fail("cover point " + name + " not reached");
+  }
+  for (const auto &[name, most] : spec.bounds) {
+    double seen = value(name);
+    printf("%s: %s = %.2f (at most %.2f)\n", spec.name.c_str(), name.c_str(), seen, most);
+    if (seen < 0 || seen > most) fail("bound " + name + " exceeded");
+  }
+  if (log.errors() > 0) fail(std::to_string(log.errors()) + " checker errors");
+  printf("%s: %s\n", spec.name.c_str(), failures ? "FAILED" : "PASSED");
+  return failures;
+}
+
+//----------------------------------------------------------------------------
+// Test list
+//----------------------------------------------------------------------------
+
+std::vector<std::string> test_names() {
+  return {"top_zero_bubble", "top_override",  "top_redirects",   "top_latency_full",
+          "top_ras",         "top_history",   "top_straddle",    "top_reset",
+          "top_value_stride", "top_value_dr7", "top_value_tracker_full", "top_value_squash",
+          "top_apb",         "top_ignored",   "top_predictors_off", "top_workloads"};
+}
+
+bool find_test(const std::string &name, TestSpec &spec) {
+  spec = TestSpec{};
+  spec.name = name;
+  CoreConfig &core = spec.core;
+  if (name == "top_zero_bubble") {
+    spec.programs = {"loop"};
+    spec.seed = 11;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0;
+    core.extra_redirect = 0;
+    core.resolve_min = 3;
+    core.resolve_max = 3;
+    core.pd_min = core.pd_max = 1;
+    core.rename_min = core.rename_max = 3;
+    core.wb_min = core.wb_max = 1;
+    core.measure_from = 4000;
+    spec.min_throughput = 0.95;
+  } else if (name == "top_override") {
+    spec.programs = {"mixed", "jumptable"};
+    spec.seed = 12;
+    spec.max_insts = 60000;
+    spec.covers = {{"override_flushes", 20}};
+  } else if (name == "top_redirects") {
+    spec.programs = {"mixed", "stride"};
+    spec.seed = 13;
+    spec.max_insts = 50000;
+    core.force_pd_be = true;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"pd_sent", 20}, {"be_sent", 20}, {"pd_be_collisions", 3}, {"override_flushes", 1}, {"replays", 1}};
+  } else if (name == "top_latency_full") {
+    spec.programs = {"loop"};
+    spec.seed = 14;
+    spec.max_insts = 60000;
+    spec.full_ftq = true;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"youngest_redirects", 3}, {"youngest_second", 1}};
+  } else if (name == "top_ras") {
+    spec.programs = {"calls", "recursion"};
+    spec.seed = 15;
+    core.extra_redirect = 0.02;
+    spec.bounds = {{"max_return_misses_one_pc", 2}};
+  } else if (name == "top_history") {
+    spec.programs = {"mixed"};
+    spec.seed = 16;
+    spec.max_insts = 60000;
+    core.extra_redirect = 0.2;
+    core.fetch_ready = 0.7;
+    spec.covers = {{"extra_redirects", 200}};
+  } else if (name == "top_straddle") {
+    spec.programs = {"straddle"};
+    spec.seed = 17;
+    spec.covers = {{"straddle_blocks", 20}};
+  } else if (name == "top_reset") {
+    spec.programs = {"mixed"};
+    spec.seed = 18;
+    spec.max_insts = 40000;
+    spec.resets = {3000, 11000, 19000};
+    spec.first_cycle = true;
+    spec.junk_in_reset = true;
+    spec.covers = {{"resets", 3}, {"first_cycle_ok", 4}};
+  } else if (name == "top_value_stride") {
+    spec.programs = {"stride"};
+    spec.seed = 19;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"used_committed", 1000}, {"vflush_seen", 1}};
+  } else if (name == "top_value_dr7") {
+    spec.programs = {"stride"};
+    spec.seed = 20;
+    core.replay_min = 3;
+    core.replay_max = 30;
+    core.wb_min = 1;
+    core.wb_max = 3;
+    spec.covers = {{"replays", 5}, {"replay_after_commit", 1}, {"replay_after_last", 1}};
+  } else if (name == "top_value_tracker_full") {
+    spec.programs = {"stride"};
+    spec.seed = 21;
+    spec.max_insts = 60000;
+    core.wb_min = 40;
+    core.wb_max = 90;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"max_outstanding", 64}};
+  } else if (name == "top_value_squash") {
+    spec.programs = {"stride"};
+    spec.seed = 22;
+    spec.max_insts = 60000;
+    core.extra_redirect = 0.1;
+    core.wb_min = 4;
+    core.wb_max = 20;
+    core.wb_squash_collide = 0.5;
+    spec.covers = {{"wb_squash_collisions", 5}};
+  } else if (name == "top_apb") {
+    spec.programs = {"loop"};
+    spec.seed = 23;
+    spec.max_insts = 5000;
+    spec.apb = true;
+    spec.covers = {{"apb_checks", 9}};
+  } else if (name == "top_ignored") {
+    spec.programs = {"mixed"};
+    spec.seed = 24;
+    spec.max_insts = 40000;
+    spec.ignored = true;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"ignored_sent", 20}};
+  } else if (name == "top_predictors_off") {
+    spec.programs = {"mixed", "straddle"};
+    spec.seed = 25;
+    spec.max_insts = 30000;
+    spec.predictors_off = true;
+  } else if (name == "top_workloads") {
+    spec.programs = {"workloads"};
+    spec.seed = 26;
+    spec.gate_compare = true;
+    spec.check_value_accuracy = true;
+    spec.max_cycles = 2000000;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace sbp

@@ -1,0 +1,749 @@
+// Core model around the block
+
+#include "sbp_core.h"
+
+#include <algorithm>
+
+namespace sbp {
+
+Core::Core(const Trace &trace, const CoreConfig &config, uint64_t seed, Log &log,
+           PortModel &model)
+    : trace_(trace), config_(config), rng_(seed), log_(log), model_(model) {
+  reset();
+}
+
+int Core::rand_range(int low, int high) {
+  if (high <= low) return low;
+  return low + static_cast<int>(rng_() % static_cast<uint64_t>(high - low + 1));
+}
+
+bool Core::chance(double p) {
+  return p > 0 && static_cast<double>(rng_() % 1000000) < p * 1000000.0;
+}
+
+void Core::reset() {
+  blocks_.clear();
+  loads_.clear();
+  cursor_ = Cursor{};
+  cursor_.tpos = commit_pos_;
+  for (RenameReq &req : last_req_) req = RenameReq{};
+  for (RenameReq &req : prev_req_) req = RenameReq{};
+  gate_valid_ = false;
+  first_cycle_pending_ = false;
+  first_rename_check_ = false;
+}
+
+uint64_t Core::boot_addr() const {
+  size_t pos = std::min(commit_pos_, trace_.insts.size() - 1);
+  return trace_.insts[pos].pc;
+}
+
+int Core::live_blocks() const {
+  int count = 0;
+  for (const Block &block : blocks_) count += block.complete ? 0 : 1;
+  return count;
+}
+
+Core::Block *Core::find(uint64_t serial) {
+  for (Block &block : blocks_) {
+    if (block.serial == serial) return &block;
+  }
+  return nullptr;
+}
+
+int Core::find_pos(uint64_t serial) const {
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    if (blocks_[pos].serial == serial) return static_cast<int>(pos);
+  }
+  return -1;
+}
+
+int Core::offset_in(const Block &block, size_t tpos) const {
+  return static_cast<int>((trace_.insts[tpos].pc - window_base(block.fb.start_pc)) >> 1);
+}
+
+// Follow the committed path through a block's predicted range
+void Core::walk(Block &block) {
+  block.count = 0;
+  block.diverged = false;
+  block.needs_succ = false;
+  block.succ_checked = false;
+  if (!block.on_path) return;
+  const FetchBlock &fb = block.fb;
+  uint64_t base = window_base(fb.start_pc);
+  uint64_t limit = std::min(fb.last_pc(), base + 30);
+  size_t pos = block.tpos0;
+  while (pos < trace_.insts.size()) {
+    const Inst &inst = trace_.insts[pos];
+    if (inst.pc < fb.start_pc || inst.pc > limit) break;
+    int offset = static_cast<int>((inst.pc - base) >> 1);
+    block.count++;
+    pos++;
+    bool predicted_here = fb.taken && offset == fb.cfi_off;
+    if (inst.taken) {
+      if (predicted_here) {
+        block.needs_succ = true;
+      } else {
+        block.diverged = true;
+        block.div_pos = pos - 1;
+      }
+      break;
+    }
+    if (predicted_here) {
+      block.diverged = true;
+      block.div_pos = pos - 1;
+      break;
+    }
+  }
+
+  // A predicted CFI that no instruction starts at
+  if (!block.diverged && !block.needs_succ && fb.taken && block.count > 0) {
+    block.diverged = true;
+    block.div_pos = block.tpos0 + block.count - 1;
+  }
+}
+
+// Compare a fetched block with the static code
+bool Core::predecode(const Block &block, PdRedirect &pd) const {
+  const FetchBlock &fb = block.fb;
+  uint64_t base = window_base(fb.start_pc);
+  bool predicted_exists = false;
+  if (fb.taken) {
+    const StaticInst *at = trace_.lookup(base + 2 * static_cast<uint64_t>(fb.cfi_off));
+    predicted_exists = at && at->kind != Kind::None;
+  }
+  int scan_end = predicted_exists ? fb.cfi_off - 1 : 15;
+  if (!fb.taken) scan_end = 15;
+
+  uint64_t pc = fb.start_pc;
+  while (pc <= base + 30) {
+    int offset = static_cast<int>((pc - base) >> 1);
+    if (offset > scan_end) break;
+    const StaticInst *code = trace_.lookup(pc);
+    if (code && is_direct_uncond(code->kind)) {
+      pd.ftq_idx = fb.ftq_idx;
+      pd.cfi_valid = true;
+      pd.offset = offset;
+      pd.kind = code->kind;
+      pd.rvc = code->size == 2;
+      pd.target = code->kind == Kind::Ret ? 0 : code->target;
+      return true;
+    }
+    pc += code ? static_cast<uint64_t>(code->size) : 2;
+  }
+  if (fb.taken && !predicted_exists) {
+    pd = PdRedirect{};
+    pd.ftq_idx = fb.ftq_idx;
+    pd.cfi_valid = false;
+    return true;
+  }
+  return false;
+}
+
+void Core::plan(Block &block) {
+  block.planned = true;
+  if (block.diverged) {
+    block.plan_redirect = true;
+    block.plan_pos = block.div_pos;
+  } else if (block.count > 0 && chance(config_.extra_redirect)) {
+    block.plan_redirect = true;
+    block.plan_extra = true;
+    block.plan_pos = block.tpos0 + static_cast<size_t>(rand_range(0, static_cast<int>(block.count) - 1));
+  }
+}
+
+BeRedirect Core::redirect_at(const Block &block, size_t tpos) const {
+  const Inst &inst = trace_.insts[tpos];
+  BeRedirect be;
+  be.ftq_idx = block.idx;
+  be.offset = offset_in(block, tpos);
+  be.kind = inst.kind;
+  be.rvc = inst.size == 2;
+  be.taken = inst.taken;
+  be.target = inst.next_pc();
+  return be;
+}
+
+// Drop every block after pos and the instructions of pos past keep
+void Core::squash_after(size_t pos, size_t keep) {
+  while (blocks_.size() > pos + 1) {
+    uint64_t serial = blocks_.back().serial;
+    for (auto it = loads_.lower_bound({serial, 0}); it != loads_.end() && it->first.first == serial;) {
+      it = loads_.erase(it);
+    }
+    blocks_.pop_back();
+  }
+  const Block &block = blocks_[pos];
+  for (auto it = loads_.lower_bound({block.serial, block.tpos0 + keep});
+       it != loads_.end() && it->first.first == block.serial;) {
+    it = loads_.erase(it);
+  }
+}
+
+void Core::apply_be(uint64_t cycle, size_t pos, size_t tpos) {
+  Block &block = blocks_[pos];
+  block.count = tpos - block.tpos0 + 1;
+  block.diverged = false;
+  block.needs_succ = false;
+  block.resolved = true;
+  block.redirected = true;
+  block.redirect_cycle = cycle;
+  block.pd_done = true;
+  squash_after(pos, block.count);
+  Block &kept = blocks_[pos];
+  if (kept.committed >= kept.count && !kept.complete) {
+    kept.complete = true;
+    stats_.committed_blocks++;
+  }
+  cursor_ = Cursor{};
+  cursor_.tpos = kept.tpos0 + kept.count;
+  cursor_.exact = true;
+  cursor_.prev = static_cast<int64_t>(kept.serial);
+  stats_.be_sent++;
+}
+
+void Core::apply_pd(uint64_t cycle, size_t pos, const PdRedirect &pd) {
+  (void)cycle;
+  Block &block = blocks_[pos];
+  FetchBlock &fb = block.fb;
+  fb.taken = pd.cfi_valid;
+  if (pd.cfi_valid) {
+    fb.cfi_off = pd.offset;
+    fb.cfi_kind = pd.kind;
+    fb.straddle = pd.offset == 15 && !pd.rvc;
+    fb.end_off = pd.offset + ((pd.rvc || fb.straddle) ? 0 : 1);
+  } else {
+    fb.end_off = 15;
+    fb.straddle = false;
+  }
+  block.pd_done = true;
+  squash_after(pos, block.on_path ? block.count : 0);
+  Block &kept = blocks_[pos];
+  cursor_ = Cursor{};
+  cursor_.prev = static_cast<int64_t>(kept.serial);
+  if (kept.on_path) {
+    walk(kept);
+    cursor_.on_path = !kept.diverged;
+    cursor_.tpos = kept.tpos0 + kept.count;
+    cursor_.exact = pd.cfi_valid && pd.kind != Kind::Ret;
+    if (kept.count == 0) cursor_.on_path = false;
+  } else {
+    cursor_.on_path = false;
+  }
+  stats_.pd_sent++;
+}
+
+void Core::make_loads(Block &block, uint64_t cycle) {
+  block.loads_made = true;
+  if (!block.on_path) return;
+  for (size_t i = 0; i < block.count; i++) {
+    size_t tpos = block.tpos0 + i;
+    if (!trace_.insts[tpos].is_load) continue;
+    Load load;
+    load.serial = block.serial;
+    load.tpos = tpos;
+    load.idx = block.idx;
+    load.offset = offset_in(block, tpos);
+    load.wb_due = std::max(cycle + 1, block.fetched + static_cast<uint64_t>(
+                                                         rand_range(config_.rename_min, config_.rename_max)));
+    loads_[{block.serial, tpos}] = load;
+  }
+}
+
+void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
+  Block block;
+  block.serial = ++serial_;
+  block.idx = fb.ftq_idx;
+  block.fb = fb;
+  block.fetched = cycle;
+  block.before = cursor_;
+  block.pd_due = cycle + static_cast<uint64_t>(rand_range(config_.pd_min, config_.pd_max));
+  block.resolve_due = cycle + static_cast<uint64_t>(rand_range(config_.resolve_min, config_.resolve_max));
+  if (fb.straddle) stats_.straddle_blocks++;
+
+  if (cursor_.on_path && cursor_.tpos >= trace_.insts.size() && cursor_.prev >= 0) {
+    // Past the end of the trace every successor is accepted
+    Block *prev = find(static_cast<uint64_t>(cursor_.prev));
+    if (prev) prev->succ_checked = true;
+  }
+  if (cursor_.on_path && cursor_.tpos < trace_.insts.size()) {
+    const Inst &next = trace_.insts[cursor_.tpos];
+    bool match = fb.start_pc == next.pc;
+    if (!match && cursor_.tpos > 0) {
+      // The block starts inside a 4-byte instruction that ends the previous window
+      const Inst &prior = trace_.insts[cursor_.tpos - 1];
+      match = prior.size == 4 && !prior.taken && fb.start_pc == prior.pc + 2 && (fb.start_pc & 31) == 0;
+    }
+    Block *prev = cursor_.prev >= 0 ? find(static_cast<uint64_t>(cursor_.prev)) : nullptr;
+    if (match) {
+      block.on_path = true;
+      block.tpos0 = cursor_.tpos;
+      if (prev) prev->succ_checked = true;
+    } else {
+      if (cursor_.exact || !prev || prev->count == 0) {
+        log_.error(cycle, "block " + std::to_string(fb.ftq_idx) + " starts at " + hex(fb.start_pc) +
+                              " but the path continues at " + hex(next.pc));
+      }
+      if (prev && prev->count > 0 && !prev->resolved) {
+        prev->diverged = true;
+        prev->div_pos = prev->tpos0 + prev->count - 1;
+        prev->succ_checked = true;
+      }
+    }
+  }
+
+  if (block.on_path) {
+    walk(block);
+    cursor_ = Cursor{};
+    cursor_.on_path = !block.diverged && block.count > 0;
+    cursor_.tpos = block.tpos0 + block.count;
+    cursor_.exact = false;
+    cursor_.prev = static_cast<int64_t>(block.serial);
+  } else {
+    stats_.wrong_path_blocks++;
+    cursor_.on_path = false;
+  }
+  blocks_.push_back(block);
+}
+
+void Core::flush(uint64_t cycle, int idx, bool &drop_transfer) {
+  (void)cycle;
+  drop_transfer = true;
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    if (blocks_[pos].idx != idx || blocks_[pos].complete) continue;
+    cursor_ = blocks_[pos].before;
+    if (pos == 0) {
+      for (const Block &block : blocks_) {
+        for (auto it = loads_.lower_bound({block.serial, 0});
+             it != loads_.end() && it->first.first == block.serial;) {
+          it = loads_.erase(it);
+        }
+      }
+      blocks_.clear();
+    } else {
+      squash_after(pos - 1, blocks_[pos - 1].count);
+    }
+    Block *prev = cursor_.prev >= 0 ? find(static_cast<uint64_t>(cursor_.prev)) : nullptr;
+    if (prev && !prev->diverged) prev->succ_checked = false;
+    return;
+  }
+}
+
+void Core::commit(uint64_t cycle, PortsIn &in) {
+  in.commit_count = 0;
+  if (hold_commits || chance(config_.commit_stall)) return;
+  int lanes = 0;
+  int count = 0;
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    Block &block = blocks_[pos];
+    if (block.complete) continue;
+    if (!block.on_path || !block.resolved) break;
+    if (block.redirected && block.redirect_cycle >= cycle) break;
+    if (block.tpos0 + block.committed != commit_pos_) {
+      log_.error(cycle, "harness lost the commit position");
+      return;
+    }
+    while (block.committed < block.count) {
+      size_t tpos = block.tpos0 + block.committed;
+      const Inst &inst = trace_.insts[tpos];
+      bool last = block.committed + 1 == block.count;
+      bool lane = is_cfi(inst.kind) || inst.is_load || last;
+      if (count >= kCommitMax || (lane && lanes >= kCommitLanes)) goto done;
+
+      // Younger than a used prediction: wait for its flush window or replay
+      if (gate_valid_) {
+        auto gate = loads_.find(gate_key_);
+        if (gate == loads_.end()) {
+          gate_valid_ = false;
+        } else if (gate->second.flushed || cycle < gate->second.wb_cycle + 2) {
+          goto done;
+        } else {
+          gate_valid_ = false;
+        }
+      }
+
+      Load *load = nullptr;
+      if (inst.is_load) {
+        auto found = loads_.find({block.serial, tpos});
+        if (found == loads_.end()) {
+          log_.error(cycle, "harness has no record of a load at " + hex(inst.pc));
+          return;
+        }
+        load = &found->second;
+        if (!load->answered) goto done;
+        if (load->hit && (!load->wb_sent || load->wb_cycle >= cycle)) goto done;
+      }
+
+      if (lane) {
+        CommitLane &out = in.commit[lanes++];
+        out.valid = true;
+        out.ftq_idx = block.idx;
+        out.offset = offset_in(block, tpos);
+        out.kind = inst.kind;
+        out.rvc = inst.size == 2;
+        out.taken = inst.taken;
+        out.target = inst.taken ? inst.target : 0;
+        out.is_load = inst.is_load;
+        out.value = inst.value;
+        out.last = last;
+      }
+      count++;
+      block.committed++;
+      commit_pos_++;
+      stats_.committed++;
+      last_progress_ = cycle;
+      if (load) {
+        load->committed = true;
+        stats_.committed_loads++;
+        if (load->hit) {
+          stats_.used_committed++;
+          gate_valid_ = true;
+          gate_key_ = {block.serial, tpos};
+        }
+      }
+      if (last) {
+        block.complete = true;
+        stats_.committed_blocks++;
+        if (cycle >= config_.measure_from) stats_.window_blocks++;
+      }
+    }
+  }
+done:
+  in.commit_count = count;
+}
+
+void Core::redirects(uint64_t cycle, PortsIn &in) {
+  // Pick the oldest backend redirect: a replay or a resolved misprediction
+  bool have_be = false;
+  size_t be_pos = 0;
+  size_t be_tpos = 0;
+  bool be_replay = false;
+  LoadKey be_load{0, 0};
+  for (auto &[key, load] : loads_) {
+    if (!load.flushed || load.replay_due > cycle) continue;
+    int pos = find_pos(key.first);
+    if (pos < 0) continue;
+    if (!have_be || static_cast<size_t>(pos) < be_pos ||
+        (static_cast<size_t>(pos) == be_pos && key.second < be_tpos)) {
+      have_be = true;
+      be_pos = static_cast<size_t>(pos);
+      be_tpos = key.second;
+      be_replay = true;
+      be_load = key;
+    }
+  }
+  // A pending replay squashes everything younger, so nothing younger resolves first
+  int replay_pos = -1;
+  size_t replay_tpos = 0;
+  for (auto &[key, load] : loads_) {
+    if (!load.flushed) continue;
+    int pos = find_pos(key.first);
+    if (pos >= 0 && (replay_pos < 0 || pos < replay_pos || (pos == replay_pos && key.second < replay_tpos))) {
+      replay_pos = pos;
+      replay_tpos = key.second;
+    }
+  }
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    Block &block = blocks_[pos];
+    if (!block.on_path || block.resolved || block.complete) continue;
+    if (replay_pos >= 0 && static_cast<int>(pos) >= replay_pos) break;
+    if (!block.pd_done && !(config_.force_pd_be && block.diverged)) continue;
+    if (cycle < block.resolve_due) continue;
+    if (!block.diverged && block.needs_succ && !block.succ_checked) continue;
+    if (!block.planned) plan(block);
+    if (!block.plan_redirect) {
+      block.resolved = true;
+      continue;
+    }
+
+    // Keep clear of a flush request that may still come for a load at or before the redirect
+    bool unsettled = false;
+    for (auto it = loads_.lower_bound({block.serial, 0});
+         it != loads_.end() && it->first.first == block.serial && it->first.second <= block.plan_pos; ++it) {
+      if (it->second.wb_sent && cycle <= it->second.wb_cycle + 1) unsettled = true;
+    }
+    if (unsettled) break;
+    if (!have_be || pos < be_pos || (pos == be_pos && block.plan_pos < be_tpos)) {
+      have_be = true;
+      be_pos = pos;
+      be_tpos = block.plan_pos;
+      be_replay = false;
+    }
+    break;
+  }
+
+  // Predecode corrections
+  bool have_pd = false;
+  size_t pd_pos = 0;
+  PdRedirect pd;
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    Block &block = blocks_[pos];
+    if (block.pd_done || block.complete) continue;
+    bool forced = have_be && config_.force_pd_be && pos >= be_pos;
+    if (cycle < block.pd_due && !forced) continue;
+    PdRedirect candidate;
+    if (!predecode(block, candidate)) {
+      if (cycle >= block.pd_due) {
+        block.pd_done = true;
+        make_loads(block, cycle);
+      }
+      continue;
+    }
+    if (have_be && !forced) {
+      block.pd_due = cycle + 1;
+      break;
+    }
+    have_pd = true;
+    pd_pos = pos;
+    pd = candidate;
+    break;
+  }
+
+  // Send and apply the backend redirect, which wins over a correction
+  if (have_be) {
+    Block &block = blocks_[be_pos];
+    BeRedirect be = redirect_at(block, be_tpos);
+    if (be_replay) {
+      const Inst &inst = trace_.insts[be_tpos];
+      be.kind = Kind::None;
+      be.taken = false;
+      be.replay = true;
+      be.target = inst.pc + static_cast<uint64_t>(inst.size);
+      stats_.replays++;
+      Load &load = loads_[be_load];
+      if (load.committed) stats_.replay_after_commit++;
+      if (block.complete) stats_.replay_after_last++;
+      if (gate_valid_ && gate_key_ == be_load) gate_valid_ = false;
+    } else if (block.plan_extra) {
+      stats_.extra_redirects++;
+    } else if (trace_.insts[be_tpos].kind == Kind::Cond) {
+      stats_.mispredict_cond++;
+    } else {
+      stats_.mispredict_other++;
+      stats_.target_miss_by_pc[trace_.insts[be_tpos].pc]++;
+    }
+    in.be_valid = true;
+    in.be = be;
+
+    // Optionally validate a load in the same cycle as the redirect that squashes it
+    if (config_.wb_squash_collide > 0) {
+      for (auto &[key, load] : loads_) {
+        int pos = find_pos(key.first);
+        bool squashed = pos > static_cast<int>(be_pos) ||
+                        (pos == static_cast<int>(be_pos) && key.second > be_tpos);
+        if (squashed && load.hit && !load.wb_sent && chance(config_.wb_squash_collide)) {
+          in.wb[kWritebackPorts - 1].valid = true;
+          in.wb[kWritebackPorts - 1].tag = load.tag;
+          in.wb[kWritebackPorts - 1].value = trace_.insts[key.second].value;
+          stats_.wb_squash_collisions++;
+          break;
+        }
+      }
+    }
+
+    if (be_replay) loads_[be_load].flushed = false;
+    hold_wb_serial_ = blocks_[be_pos].serial;
+    hold_wb_tpos_ = be_tpos;
+    apply_be(cycle, be_pos, be_tpos);
+    sent_redirect_ = true;
+    if (have_pd) {
+      in.pd_valid = true;
+      in.pd = pd;
+      if (pd_pos < blocks_.size()) blocks_[pd_pos].pd_done = true;
+    }
+  } else if (have_pd) {
+    in.pd_valid = true;
+    in.pd = pd;
+    apply_pd(cycle, pd_pos, pd);
+    sent_redirect_ = true;
+  }
+
+}
+
+void Core::decide(uint64_t cycle, PortsIn &in) {
+  in.fetch_ready = chance(config_.fetch_ready);
+  sent_redirect_ = false;
+  hold_wb_serial_ = 0;
+
+  if (!no_redirects) redirects(cycle, in);
+
+  // Loads of blocks whose predecode finished
+  for (Block &block : blocks_) {
+    if (block.pd_done && !block.loads_made) make_loads(block, cycle);
+  }
+
+  commit(cycle, in);
+
+  // Rename requests, oldest first, and an occasional repeat
+  int lane = 0;
+  for (auto &[key, load] : loads_) {
+    if (lane >= kRenameLanes) break;
+    if (load.requested || load.wb_due > cycle) continue;
+    load.requested = true;
+    load.request_cycle = cycle;
+    in.rename[lane] = RenameReq{true, load.idx, load.offset};
+    last_req_key_[lane++] = key;
+  }
+  if (lane < kRenameLanes && chance(config_.rename_repeat)) {
+    for (auto &[key, load] : loads_) {
+      if (load.answered && !load.wb_sent && load.hit) {
+        in.rename[lane] = RenameReq{true, load.idx, load.offset};
+        last_req_key_[lane++] = key;
+        break;
+      }
+    }
+  }
+
+  // Writebacks of used predictions
+  int port = 0;
+  for (auto &[key, load] : loads_) {
+    if (port >= kWritebackPorts || in.wb[port].valid) break;
+    if (!load.hit || load.wb_sent || load.wb_due > cycle) continue;
+    // A mismatch found with a redirect at or after the load would meet it in the FTQ
+    if (key.first == hold_wb_serial_ && key.second <= hold_wb_tpos_) continue;
+    load.wb_sent = true;
+    load.wb_cycle = cycle;
+    in.wb[port].valid = true;
+    in.wb[port].tag = load.tag;
+    in.wb[port].value = trace_.insts[key.second].value;
+    stats_.validated++;
+    if (load.predicted == trace_.insts[key.second].value) stats_.validated_correct++;
+    port++;
+  }
+
+  for (int l = 0; l < kRenameLanes; l++) last_req_[l] = in.rename[l];
+}
+
+bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {
+  if (blocks_.empty() || in.be_valid || in.pd_valid) return false;
+  size_t pos = blocks_.size() - 1;
+  Block &block = blocks_[pos];
+  if (!block.on_path || block.count == 0 || block.complete || !block.pd_done) return false;
+  size_t tpos = block.tpos0 + block.count - 1;
+  in.be_valid = true;
+  in.be = redirect_at(block, tpos);
+  apply_be(cycle, pos, tpos);
+  stats_.youngest_redirects++;
+  return true;
+}
+
+void Core::first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in) {
+  if (!peek.fetch_valid || trace_.insts.empty()) return;
+  in.fetch_ready = true;
+  const Inst &inst = trace_.insts[commit_pos_];
+  int offset = offset_of(inst.pc);
+  in.be_valid = true;
+  in.be = BeRedirect{};
+  in.be.ftq_idx = peek.fetch.ftq_idx;
+  in.be.offset = offset;
+  in.be.kind = inst.kind;
+  in.be.rvc = inst.size == 2;
+  in.be.taken = inst.taken;
+  in.be.target = inst.next_pc();
+  in.commit[0] = CommitLane{};
+  in.commit[0].valid = true;
+  in.commit[0].ftq_idx = peek.fetch.ftq_idx;
+  in.commit[0].offset = offset;
+  in.commit[0].kind = inst.kind;
+  in.commit[0].rvc = inst.size == 2;
+  in.commit[0].taken = inst.taken;
+  in.commit[0].target = inst.taken ? inst.target : 0;
+  in.commit[0].is_load = inst.is_load;
+  in.commit[0].value = inst.value;
+  in.commit_count = 1;
+  in.rename[0] = RenameReq{true, peek.fetch.ftq_idx, offset};
+  last_req_[0] = in.rename[0];
+  in.wb[0] = LoadWb{true, 0, 0x5a5a};
+  first_cycle_pending_ = true;
+  first_rename_check_ = true;
+  (void)cycle;
+}
+
+void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
+  // Rename answers for last cycle's requests
+  if (first_rename_check_ && !first_cycle_pending_) {
+    first_rename_check_ = false;
+    if (out.rename[0].hit) log_.error(cycle, "rename hit for a load asked in the first cycle after reset");
+  }
+  for (int lane = 0; lane < kRenameLanes; lane++) {
+    if (!prev_req_[lane].valid) continue;
+    auto found = loads_.find(prev_req_key_[lane]);
+    if (found == loads_.end() || found->second.answered) continue;
+    Load &load = found->second;
+    load.answered = true;
+    load.hit = out.rename[lane].hit;
+    if (load.hit) {
+      load.predicted = out.rename[lane].value;
+      load.tag = out.rename[lane].tag;
+      load.wb_due = cycle + static_cast<uint64_t>(rand_range(config_.wb_min, config_.wb_max));
+      stats_.hits++;
+    }
+  }
+  uint64_t outstanding = 0;
+  for (const auto &[key, load] : loads_) outstanding += (load.hit && !load.wb_sent) ? 1 : 0;
+  if (outstanding > stats_.max_outstanding) stats_.max_outstanding = outstanding;
+  for (int lane = 0; lane < kRenameLanes; lane++) {
+    prev_req_[lane] = last_req_[lane];
+    prev_req_key_[lane] = last_req_key_[lane];
+    last_req_[lane] = RenameReq{};
+  }
+
+  // Value flush request: replay after the load
+  if (out.vflush_valid) {
+    for (auto &[key, load] : loads_) {
+      if (load.idx == out.vflush.ftq_idx && load.offset == out.vflush.offset && load.wb_sent &&
+          load.hit && !load.flushed) {
+        load.flushed = true;
+        load.replay_due = cycle + static_cast<uint64_t>(rand_range(config_.replay_min, config_.replay_max));
+      }
+    }
+  }
+
+  // A block transferred with our own redirect is younger and is flushed next cycle
+  bool drop_transfer = sent_redirect_;
+  if (out.flush_valid) flush(cycle, out.flush_idx, drop_transfer);
+  if (out.fetch_valid && in.fetch_ready && !drop_transfer) transfer(cycle, out.fetch);
+
+  // First cycle after reset: the block on the port was redirected at its first instruction
+  if (first_cycle_pending_ && !blocks_.empty()) {
+    first_cycle_pending_ = false;
+    Block &block = blocks_.back();
+    if (block.on_path && block.count > 0) {
+      block.pd_done = true;
+      block.loads_made = true;
+      apply_be(cycle, blocks_.size() - 1, block.tpos0);
+      Block &kept = blocks_.back();
+      kept.committed = 1;
+      kept.complete = true;
+      commit_pos_++;
+      stats_.committed++;
+      stats_.committed_blocks++;
+      last_progress_ = cycle;
+    } else {
+      log_.error(cycle, "first block after reset is not on the committed path");
+    }
+  }
+
+  // Throughput window
+  if (cycle >= config_.measure_from) {
+    stats_.window_cycles++;
+    if (in.fetch_ready && model_.in_flight() < kFtqAllocLimit) stats_.window_unstalled++;
+    if (out.fetch_valid && in.fetch_ready && !drop_transfer) stats_.window_transfers++;
+  }
+
+  // Forget finished blocks
+  while (!blocks_.empty() && blocks_.front().complete) {
+    uint64_t serial = blocks_.front().serial;
+    bool pending = false;
+    for (auto it = loads_.lower_bound({serial, 0}); it != loads_.end() && it->first.first == serial; ++it) {
+      if (it->second.flushed) pending = true;
+    }
+    if (pending) break;
+    for (auto it = loads_.lower_bound({serial, 0}); it != loads_.end() && it->first.first == serial;) {
+      it = loads_.erase(it);
+    }
+    blocks_.pop_front();
+  }
+}
+
+}  // namespace sbp

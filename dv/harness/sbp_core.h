@@ -1,0 +1,192 @@
+// Core model around the block
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "sbp_port_model.h"
+#include "sbp_ports.h"
+#include "sbp_trace.h"
+
+namespace sbp {
+
+struct CoreConfig {
+  double fetch_ready = 0.85;
+  int pd_min = 1;
+  int pd_max = 3;
+  int resolve_min = 3;
+  int resolve_max = 14;
+  double extra_redirect = 0.01;
+  double commit_stall = 0.15;
+  int rename_min = 2;
+  int rename_max = 6;
+  double rename_repeat = 0.05;
+  int wb_min = 1;
+  int wb_max = 10;
+  int replay_min = 1;
+  int replay_max = 5;
+  bool force_pd_be = false;       // send a pending correction with every backend redirect
+  double wb_squash_collide = 0.0; // send a writeback with the redirect that squashes it
+  uint64_t watchdog = 4000;
+  uint64_t measure_from = 0;      // first cycle of the throughput window
+};
+
+struct CoreStats {
+  uint64_t committed = 0;
+  uint64_t committed_blocks = 0;
+  uint64_t committed_loads = 0;
+  uint64_t used_committed = 0;
+  uint64_t validated = 0;
+  uint64_t validated_correct = 0;
+  uint64_t hits = 0;
+  uint64_t replays = 0;
+  uint64_t replay_after_commit = 0;
+  uint64_t replay_after_last = 0;
+  uint64_t mispredict_cond = 0;
+  uint64_t mispredict_other = 0;
+  uint64_t extra_redirects = 0;
+  uint64_t pd_sent = 0;
+  uint64_t be_sent = 0;
+  uint64_t wrong_path_blocks = 0;
+  uint64_t window_cycles = 0;
+  uint64_t window_unstalled = 0;
+  uint64_t window_transfers = 0;
+  uint64_t window_blocks = 0;
+  uint64_t straddle_blocks = 0;
+  uint64_t wb_squash_collisions = 0;
+  uint64_t max_outstanding = 0;
+  uint64_t youngest_redirects = 0;
+  std::map<uint64_t, uint64_t> target_miss_by_pc;
+};
+
+class Core {
+ public:
+  Core(const Trace &trace, const CoreConfig &config, uint64_t seed, Log &log, PortModel &model);
+
+  // Restart after reset at the first instruction not yet committed
+  void reset();
+  uint64_t boot_addr() const;
+
+  // Inputs for this cycle, before the outputs are seen
+  void decide(uint64_t cycle, PortsIn &in);
+  // Outputs of this cycle
+  void observe(uint64_t cycle, const PortsIn &in, const PortsOut &out);
+
+  bool finished() const { return commit_pos_ >= trace_.insts.size(); }
+  bool hung(uint64_t cycle) const { return cycle > last_progress_ + config_.watchdog; }
+  const CoreStats &stats() const { return stats_; }
+  size_t commit_pos() const { return commit_pos_; }
+  int live_blocks() const;
+
+  // First-cycle accesses after reset, aimed at the block now on the fetch port
+  void first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in);
+  bool hold_commits = false;
+  bool no_redirects = false;
+
+  // Backend redirect at the last instruction of the youngest block, on the path
+  bool redirect_youngest(uint64_t cycle, PortsIn &in);
+
+ private:
+  struct Cursor {
+    bool on_path = true;
+    size_t tpos = 0;
+    bool exact = true;
+    int64_t prev = -1;
+  };
+  struct Block {
+    uint64_t serial = 0;
+    int idx = 0;
+    FetchBlock fb;
+    uint64_t fetched = 0;
+    Cursor before;
+    bool on_path = false;
+    size_t tpos0 = 0;
+    size_t count = 0;
+    bool diverged = false;
+    size_t div_pos = 0;
+    bool needs_succ = false;
+    bool succ_checked = false;
+    bool pd_done = false;
+    uint64_t pd_due = 0;
+    bool planned = false;
+    bool plan_redirect = false;
+    size_t plan_pos = 0;
+    bool plan_extra = false;
+    bool resolved = false;
+    uint64_t resolve_due = 0;
+    bool redirected = false;
+    uint64_t redirect_cycle = 0;
+    size_t committed = 0;
+    bool complete = false;
+    bool loads_made = false;
+    uint64_t rename_due = 0;
+  };
+  struct Load {
+    uint64_t serial = 0;
+    size_t tpos = 0;
+    int idx = 0;
+    int offset = 0;
+    bool requested = false;
+    uint64_t request_cycle = 0;
+    bool answered = false;
+    bool hit = false;
+    uint64_t predicted = 0;
+    int tag = 0;
+    uint64_t wb_due = 0;
+    bool wb_sent = false;
+    uint64_t wb_cycle = 0;
+    bool flushed = false;
+    uint64_t replay_due = 0;
+    bool committed = false;
+  };
+  using LoadKey = std::pair<uint64_t, size_t>;
+
+  Block *find(uint64_t serial);
+  int find_pos(uint64_t serial) const;
+  int offset_in(const Block &block, size_t tpos) const;
+  void walk(Block &block);
+  bool predecode(const Block &block, PdRedirect &pd) const;
+  void plan(Block &block);
+  BeRedirect redirect_at(const Block &block, size_t tpos) const;
+  void squash_after(size_t pos, size_t keep_count);
+  void apply_be(uint64_t cycle, size_t pos, size_t tpos);
+  void apply_pd(uint64_t cycle, size_t pos, const PdRedirect &pd);
+  void make_loads(Block &block, uint64_t cycle);
+  void commit(uint64_t cycle, PortsIn &in);
+  void redirects(uint64_t cycle, PortsIn &in);
+  void transfer(uint64_t cycle, const FetchBlock &fb);
+  void flush(uint64_t cycle, int idx, bool &drop_transfer);
+  int rand_range(int low, int high);
+  bool chance(double p);
+
+  const Trace &trace_;
+  CoreConfig config_;
+  std::mt19937_64 rng_;
+  Log &log_;
+  PortModel &model_;
+  CoreStats stats_;
+
+  std::deque<Block> blocks_;
+  std::map<LoadKey, Load> loads_;
+  Cursor cursor_;
+  uint64_t serial_ = 0;
+  size_t commit_pos_ = 0;
+  uint64_t last_progress_ = 0;
+  RenameReq last_req_[kRenameLanes];
+  LoadKey last_req_key_[kRenameLanes];
+  RenameReq prev_req_[kRenameLanes];
+  LoadKey prev_req_key_[kRenameLanes];
+  bool sent_redirect_ = false;
+  uint64_t hold_wb_serial_ = 0;
+  size_t hold_wb_tpos_ = 0;
+  bool gate_valid_ = false;
+  LoadKey gate_key_{0, 0};
+  bool first_cycle_pending_ = false;
+  bool first_rename_check_ = false;
+};
+
+}  // namespace sbp

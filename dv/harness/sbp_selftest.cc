@@ -1,0 +1,178 @@
+// Harness self-test on the behavioural stand-in
+
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#include "sbp_bench.h"
+#include "sbp_bpu_model.h"
+#include "sbp_port_model.h"
+
+using namespace sbp;
+
+namespace {
+
+// Feed the port model a broken sequence and count the errors it reports
+int broken_sequences() {
+  int missed = 0;
+  auto expect_error = [&missed](const char *what, int errors) {
+    printf("checker: %s -> %d errors%s\n", what, errors, errors ? "" : " (MISSED)");
+    if (!errors) missed++;
+  };
+  auto block = [](int idx, uint64_t pc) {
+    PortsOut out;
+    out.fetch_valid = true;
+    out.fetch.ftq_idx = idx;
+    out.fetch.start_pc = pc;
+    out.fetch.end_off = 15;
+    return out;
+  };
+  PortsIn ready;
+  ready.rst_n = true;
+  ready.fetch_ready = true;
+
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(2, 0x1020));
+    expect_error("index out of order", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1040));
+    expect_error("not-taken block not followed by its fall-through", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsIn redirect = ready;
+    redirect.be_valid = true;
+    redirect.be.ftq_idx = 0;
+    redirect.be.offset = 2;
+    redirect.be.target = 0x2000;
+    model.step(2, redirect, PortsOut{});
+    model.step(3, ready, PortsOut{});
+    expect_error("no fetch flush after a redirect", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsIn redirect = ready;
+    redirect.be_valid = true;
+    redirect.be.ftq_idx = 0;
+    redirect.be.target = 0x2000;
+    model.step(2, redirect, PortsOut{});
+    PortsOut flush;
+    flush.flush_valid = true;
+    flush.flush_idx = 1;
+    model.step(3, ready, flush);
+    model.step(4, ready, PortsOut{});
+    model.step(5, ready, block(1, 0x2000));
+    expect_error("corrected block later than two cycles", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsIn rename = ready;
+    rename.rename[0] = RenameReq{true, 0, 3};
+    model.step(2, rename, PortsOut{});
+    PortsOut answer;
+    answer.rename[0] = RenameRsp{true, 5, 9};
+    model.step(3, ready, answer);
+    PortsIn wb = ready;
+    wb.wb[1] = LoadWb{true, 9, 6};
+    model.step(4, wb, PortsOut{});
+    PortsOut flush;
+    flush.vflush_valid = true;
+    flush.vflush = ValueFlush{0, 3, 5};
+    model.step(5, ready, flush);
+    expect_error("value flush with the predicted instead of the correct value", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsIn rename = ready;
+    rename.rename[0] = RenameReq{true, 0, 3};
+    model.step(2, rename, PortsOut{});
+    PortsOut answer;
+    answer.rename[0] = RenameRsp{true, 5, 9};
+    model.step(3, ready, answer);
+    PortsIn wb = ready;
+    wb.wb[0] = LoadWb{true, 9, 5};
+    model.step(4, wb, PortsOut{});
+    PortsOut flush;
+    flush.vflush_valid = true;
+    flush.vflush = ValueFlush{0, 3, 5};
+    model.step(5, ready, flush);
+    expect_error("value flush for a correct value", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    PortsIn commit = ready;
+    commit.commit[0].valid = true;
+    commit.commit[0].ftq_idx = 7;
+    commit.commit_count = 1;
+    model.step(1, commit, PortsOut{});
+    expect_error("commit for an index not in flight", log.errors());
+  }
+  return missed;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string only;
+  for (int i = 1; i < argc; i++) {
+    if (!strncmp(argv[i], "+test=", 6)) only = argv[i] + 6;
+  }
+  int failures = 0;
+
+  // Every synthetic program must be one consistent path
+  for (const std::string &program : synthetic_programs()) {
+    Trace trace;
+    std::string error;
+    make_synthetic(program, 1, trace);
+    bool ok = trace.check(error);
+    printf("trace %s: %zu instructions, %s\n", program.c_str(), trace.insts.size(), ok ? "consistent" : error.c_str());
+    failures += ok ? 0 : 1;
+  }
+
+  int missed = broken_sequences();
+  if (missed) printf("FAIL %d broken sequences were not caught\n", missed);
+  failures += missed;
+
+  // The harness against the stand-in: tests whose checks the stand-in can meet
+  const char *tests[] = {"top_override", "top_redirects", "top_ras", "top_history", "top_straddle",
+                         "top_reset", "top_value_stride", "top_value_dr7", "top_value_squash",
+                         "top_ignored", "top_predictors_off", "top_apb"};
+  for (const char *name : tests) {
+    if (!only.empty() && only != name) continue;
+    TestSpec spec;
+    find_test(name, spec);
+    spec.name = std::string("selftest_") + name;
+    spec.covers.erase("override_flushes");
+    spec.covers.erase("max_return_misses_one_pc");
+    spec.bounds.clear();
+    spec.max_insts = spec.max_insts ? std::min<uint64_t>(spec.max_insts, 30000) : 30000;
+    if (spec.resets.size()) spec.resets = {2000, 6000, 9000};
+    BpuModel dut(spec.seed);
+    failures += run_test(spec, dut, "") ? 1 : 0;
+  }
+  printf("selftest: %s\n", failures ? "FAILED" : "PASSED");
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,492 @@
+// Port-level reference model
+
+#include "sbp_port_model.h"
+
+#include <cinttypes>
+#include <cstdio>
+
+namespace sbp {
+
+std::string hex(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof(text), "0x%" PRIx64, value);
+  return text;
+}
+
+void Log::error(uint64_t cycle, const std::string &text) {
+  errors_++;
+  if (errors_ <= max_printed) printf("ERROR cycle %" PRIu64 ": %s\n", cycle, text.c_str());
+  if (errors_ == max_printed + 1) printf("ERROR further errors not printed\n");
+}
+
+void Log::note(uint64_t cycle, const std::string &text) {
+  printf("note  cycle %" PRIu64 ": %s\n", cycle, text.c_str());
+}
+
+void PortModel::reset() {
+  blocks_.clear();
+  next_idx_ = -1;
+  have_last_ = false;
+  expect_flush_ = false;
+  pending_.clear();
+  expect_vflush_ = false;
+  answers_.clear();
+  for (RenameReq &req : last_req_) req = RenameReq{};
+  first_block_ = true;
+  uncertain_valid_ = false;
+}
+
+int PortModel::in_flight() const {
+  int count = 0;
+  for (const Block &block : blocks_) count += block.complete ? 0 : 1;
+  return count;
+}
+
+// Indexes just ahead of the fetch port may already be allocated and shown
+// by the time the FTQ checks the registered redirect, so they count as unsure.
+bool PortModel::not_in_flight(int idx) const {
+  if (next_idx_ < 0 || position(idx, true) >= 0) return false;
+  return (idx - next_idx_ + kFtqDepth) % kFtqDepth >= 4;
+}
+
+int PortModel::position(int idx, bool include_complete) const {
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    if (blocks_[pos].idx == idx && (include_complete || !blocks_[pos].complete)) {
+      return static_cast<int>(pos);
+    }
+  }
+  return -1;
+}
+
+void PortModel::drop_from(size_t pos) {
+  for (size_t i = pos; i < blocks_.size(); i++) {
+    int idx = blocks_[i].idx;
+    for (size_t a = 0; a < answers_.size();) {
+      if (answers_[a].idx == idx) {
+        answers_.erase(answers_.begin() + static_cast<long>(a));
+      } else {
+        a++;
+      }
+    }
+  }
+  blocks_.resize(pos);
+}
+
+void PortModel::check_block_shape(uint64_t cycle, const FetchBlock &fb) {
+  int start_off = offset_of(fb.start_pc);
+  std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
+  if (fb.start_pc & 1) log_.error(cycle, where + ": odd start address");
+  if (fb.end_off < start_off) log_.error(cycle, where + ": end offset before start offset");
+  if (fb.straddle && fb.end_off != 15) log_.error(cycle, where + ": straddle without end offset 15");
+  if (fb.taken) {
+    if (fb.cfi_kind == Kind::None) log_.error(cycle, where + ": taken without a CFI kind");
+    if (fb.cfi_off < start_off || fb.cfi_off > fb.end_off) {
+      log_.error(cycle, where + ": CFI offset outside the block");
+    }
+    bool short_end = fb.end_off == fb.cfi_off;
+    bool long_end = fb.end_off == fb.cfi_off + 1;
+    bool straddle_end = fb.straddle && fb.cfi_off == 15;
+    if (!short_end && !long_end && !straddle_end) {
+      log_.error(cycle, where + ": block does not end at its taken CFI");
+    }
+  } else if (fb.end_off != 15) {
+    log_.error(cycle, where + ": not-taken block ends before the window end");
+  }
+  if (next_line_only && (fb.taken || fb.straddle || fb.end_off != 15)) {
+    log_.error(cycle, where + ": predictors disabled but the block is not next-line");
+  }
+}
+
+void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
+  bool gap = false;
+  int lanes = 0;
+  for (const CommitLane &lane : in.commit) {
+    if (!lane.valid) {
+      gap = true;
+      continue;
+    }
+    lanes++;
+    if (gap) log_.error(cycle, "commit lanes not packed from lane 0");
+    int pos = position(lane.ftq_idx, false);
+    if (pos < 0) {
+      log_.error(cycle, "commit for FTQ index " + std::to_string(lane.ftq_idx) + " not in flight");
+      continue;
+    }
+    Block &block = blocks_[pos];
+    if (lane.offset <= block.high_committed) {
+      log_.error(cycle, "commit out of program order in block " + std::to_string(lane.ftq_idx));
+    }
+    for (int older = 0; older < pos; older++) {
+      if (!blocks_[older].complete) {
+        log_.error(cycle, "commit in block " + std::to_string(lane.ftq_idx) +
+                              " before an older block finished");
+        break;
+      }
+    }
+    block.high_committed = lane.offset;
+    if (lane.last) {
+      block.complete = true;
+      block.complete_cycle = cycle;
+    }
+  }
+  if (in.commit_count < lanes || in.commit_count > kCommitMax) {
+    log_.error(cycle, "commit count outside its range");
+  }
+}
+
+void PortModel::accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset) {
+  Block &block = blocks_[pos];
+  if (offset <= block.high_committed && !block.complete) {
+    block.complete = true;
+    block.complete_cycle = cycle;
+  }
+  if (block.hold_offset >= 0 && offset <= block.hold_offset) block.hold_offset = -1;
+  for (size_t a = 0; a < answers_.size();) {
+    if (answers_[a].idx == block.idx && answers_[a].offset > offset) {
+      answers_.erase(answers_.begin() + static_cast<long>(a));
+    } else {
+      a++;
+    }
+  }
+  drop_from(static_cast<size_t>(pos) + 1);
+  pending_.clear();
+  pending_.push_back(redirect);
+  if (pos + 1 == kFtqDepth) stats_.full_ftq_redirects++;
+  expect_flush_ = true;
+  expect_flush_idx_ = ftq_inc(block.idx);
+}
+
+void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
+  if (!in.be_valid && !in.pd_valid) return;
+  if (in.be_valid && in.pd_valid) stats_.pd_be_collisions++;
+  bool backend = in.be_valid;
+  int idx = backend ? in.be.ftq_idx : in.pd.ftq_idx;
+  int offset = backend ? in.be.offset : (in.pd.cfi_valid ? in.pd.offset : 15);
+  int pos = position(idx, true);
+
+  Redirect redirect;
+  redirect.sent = cycle;
+  redirect.idx = idx;
+  if (backend) {
+    redirect.target_known = true;
+    redirect.target = in.be.target;
+  } else if (!in.pd.cfi_valid) {
+    redirect.target_known = pos >= 0;
+    if (pos >= 0) redirect.target = window_base(blocks_[pos].fb.start_pc) + 32;
+  } else if (in.pd.kind != Kind::Ret) {
+    redirect.target_known = true;
+    redirect.target = in.pd.target;
+  }
+
+  // Classify the index as in flight, not in flight or uncertain
+  enum { kIn, kOut, kUnsure } status;
+  if (pos < 0) {
+    status = not_in_flight(idx) ? kOut : kUnsure;
+  } else if (!blocks_[pos].complete) {
+    status = kIn;
+  } else if (blocks_[pos].hold_offset >= 0 || blocks_[pos].complete_cycle == cycle) {
+    status = kIn;
+  } else {
+    status = kUnsure;
+  }
+  if (status == kIn && pos + 1 == kFtqDepth) redirect.exempt = true;
+
+  if (status == kIn) {
+    stats_.redirects_checked++;
+    accept_redirect(cycle, pos, redirect, offset);
+    if (!backend && pos >= 0) {
+      FetchBlock &fb = blocks_[pos].fb;
+      fb.taken = in.pd.cfi_valid;
+      if (in.pd.cfi_valid) {
+        fb.cfi_off = in.pd.offset;
+        fb.cfi_kind = in.pd.kind;
+        fb.straddle = in.pd.offset == 15 && !in.pd.rvc;
+        fb.end_off = in.pd.offset + ((in.pd.rvc || fb.straddle) ? 0 : 1);
+      } else {
+        fb.end_off = 15;
+        fb.straddle = false;
+      }
+    }
+  } else if (status == kOut) {
+    stats_.redirects_expected_ignored++;
+    expect_no_flush_idx_ = ftq_inc(idx);
+    expect_no_flush_ = true;
+  } else {
+    stats_.redirects_uncertain++;
+    uncertain_valid_ = true;
+    uncertain_ = redirect;
+    uncertain_offset_ = offset;
+  }
+}
+
+void PortModel::expect_vflush(uint64_t cycle, const PortsIn &in) {
+  expect_vflush_ = false;
+  int best_pos = -1;
+  int best_offset = 0;
+  int mismatches = 0;
+  for (const LoadWb &wb : in.wb) {
+    if (!wb.valid) continue;
+    LoadAnswer *answer = nullptr;
+    for (LoadAnswer &candidate : answers_) {
+      if (candidate.rsp.hit && !candidate.written_back && candidate.rsp.tag == wb.tag) {
+        answer = &candidate;
+      }
+    }
+    if (!answer) continue;
+    answer->written_back = true;
+    if (answer->rsp.value == wb.value) continue;
+    mismatches++;
+    int pos = position(answer->idx, true);
+    if (pos < 0) continue;
+    if (best_pos < 0 || pos < best_pos || (pos == best_pos && answer->offset < best_offset)) {
+      best_pos = pos;
+      best_offset = answer->offset;
+      expected_vflush_.ftq_idx = answer->idx;
+      expected_vflush_.offset = answer->offset;
+      expected_vflush_.value = wb.value;
+    }
+  }
+  if (mismatches > 1) stats_.vflush_multi++;
+  expect_vflush_ = best_pos >= 0;
+  (void)cycle;
+}
+
+void PortModel::check_vflush(uint64_t cycle, const PortsOut &out) {
+  if (expect_vflush_) {
+    const ValueFlush &want = expected_vflush_;
+    if (!out.vflush_valid) {
+      log_.error(cycle, "missing value flush request for block " + std::to_string(want.ftq_idx) +
+                            " offset " + std::to_string(want.offset));
+    } else if (out.vflush.ftq_idx != want.ftq_idx || out.vflush.offset != want.offset ||
+               out.vflush.value != want.value) {
+      log_.error(cycle, "value flush names block " + std::to_string(out.vflush.ftq_idx) +
+                            " offset " + std::to_string(out.vflush.offset) + " value " +
+                            hex(out.vflush.value) + ", expected block " +
+                            std::to_string(want.ftq_idx) + " offset " +
+                            std::to_string(want.offset) + " value " + hex(want.value));
+    }
+    if (out.vflush_valid) {
+      stats_.vflush_seen++;
+      int pos = position(want.ftq_idx, true);
+      if (pos >= 0) blocks_[pos].hold_offset = want.offset;
+    }
+  } else if (out.vflush_valid) {
+    log_.error(cycle, "value flush request without a mismatching writeback (block " +
+                          std::to_string(out.vflush.ftq_idx) + " offset " +
+                          std::to_string(out.vflush.offset) + ")");
+  }
+  expect_vflush_ = false;
+}
+
+void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer) {
+  drop_transfer = false;
+  if (expect_flush_) {
+    expect_flush_ = false;
+    drop_transfer = true;
+    if (!out.flush_valid) {
+      log_.error(cycle, "no fetch flush in the cycle after a redirect (expected index " +
+                            std::to_string(expect_flush_idx_) + ")");
+    } else if (out.flush_idx != expect_flush_idx_) {
+      log_.error(cycle, "fetch flush index " + std::to_string(out.flush_idx) + ", expected " +
+                            std::to_string(expect_flush_idx_));
+    }
+    for (Redirect &redirect : pending_) redirect.flushed = true;
+    next_idx_ = expect_flush_idx_;
+    after_redirect_ = true;
+    uncertain_valid_ = false;
+    expect_no_flush_ = false;
+    return;
+  }
+
+  // An unsure redirect shows whether it was taken by its flush
+  if (uncertain_valid_) {
+    uncertain_valid_ = false;
+    if (out.flush_valid && out.flush_idx == ftq_inc(uncertain_.idx)) {
+      int pos = position(uncertain_.idx, true);
+      if (pos >= 0) {
+        accept_redirect(cycle, pos, uncertain_, uncertain_offset_);
+        expect_flush_ = false;
+      } else {
+        pending_.clear();
+        pending_.push_back(uncertain_);
+      }
+      stats_.redirects_checked++;
+      for (Redirect &redirect : pending_) redirect.flushed = true;
+      next_idx_ = out.flush_idx;
+      after_redirect_ = true;
+      drop_transfer = true;
+      return;
+    }
+    stats_.uncertain_ignored++;
+  }
+  if (expect_no_flush_) {
+    expect_no_flush_ = false;
+    if (out.flush_valid && out.flush_idx == expect_no_flush_idx_ &&
+        position(out.flush_idx, false) < 0) {
+      log_.error(cycle, "redirect for an index not in flight was not ignored");
+    }
+  }
+  if (!out.flush_valid) return;
+
+  // S3 override of a transferred block
+  if (next_line_only) log_.error(cycle, "fetch flush without a redirect while predictors are off");
+  int pos = position(out.flush_idx, false);
+  if (pos >= 0) {
+    stats_.override_flushes++;
+    overridden_ = true;
+    overridden_start_ = blocks_[pos].fb.start_pc;
+    drop_from(static_cast<size_t>(pos));
+    next_idx_ = out.flush_idx;
+    have_last_ = !blocks_.empty();
+    if (have_last_) last_ = blocks_.back().fb;
+    drop_transfer = true;
+  } else if (out.flush_idx == next_idx_) {
+    drop_transfer = true;
+  } else {
+    log_.error(cycle, "fetch flush names index " + std::to_string(out.flush_idx) +
+                          ", which was not transferred");
+  }
+}
+
+void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
+  const FetchBlock &fb = out.fetch;
+  stats_.transfers++;
+  check_block_shape(cycle, fb);
+  std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
+  if (next_idx_ >= 0 && fb.ftq_idx != next_idx_) {
+    log_.error(cycle, where + ": index out of order, expected " + std::to_string(next_idx_));
+  }
+
+  // Reuse of an index retires every older block
+  int pos = position(fb.ftq_idx, true);
+  if (pos >= 0) {
+    if (!blocks_[pos].complete) {
+      log_.error(cycle, where + ": index reused while in flight");
+    }
+    for (int older = 0; older <= pos; older++) {
+      if (!blocks_[older].complete) {
+        log_.error(cycle, where + ": a block retired before an older one");
+        break;
+      }
+    }
+    for (size_t a = 0; a < answers_.size();) {
+      if (position(answers_[a].idx, true) <= pos) {
+        answers_.erase(answers_.begin() + static_cast<long>(a));
+      } else {
+        a++;
+      }
+    }
+    blocks_.erase(blocks_.begin(), blocks_.begin() + pos + 1);
+  }
+
+  // Start address follows the previous block, a redirect, an override or reset
+  if (first_block_) {
+    if (boot_known && fb.start_pc != boot_addr) {
+      log_.error(cycle, where + ": first block after reset does not start at the boot address");
+    }
+  } else if (after_redirect_) {
+    if (!pending_.empty() && pending_.front().target_known &&
+        fb.start_pc != pending_.front().target) {
+      log_.error(cycle, where + ": first block after a redirect, expected start " +
+                            hex(pending_.front().target));
+    }
+  } else if (overridden_) {
+    if (fb.start_pc != overridden_start_) {
+      log_.error(cycle, where + ": overridden block transferred again with another start");
+    }
+  } else if (have_last_ && !last_.taken && fb.start_pc != last_.fall_through()) {
+    log_.error(cycle, where + ": does not follow the not-taken block before it (expected " +
+                          hex(last_.fall_through()) + ")");
+  }
+
+  if (!pending_.empty() && pending_.front().arrived && fb.ftq_idx == ftq_inc(pending_.front().idx)) {
+    pending_.pop_front();
+  }
+
+  Block block;
+  block.idx = fb.ftq_idx;
+  block.fb = fb;
+  blocks_.push_back(block);
+  if (in_flight() > kFtqDepth) log_.error(cycle, "more than 48 blocks in flight");
+  next_idx_ = ftq_inc(fb.ftq_idx);
+  last_ = fb;
+  have_last_ = true;
+  first_block_ = false;
+  after_redirect_ = false;
+  overridden_ = false;
+}
+
+void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
+  // Rename answers for last cycle's requests
+  for (int lane = 0; lane < kRenameLanes; lane++) {
+    const RenameReq &req = last_req_[lane];
+    if (!req.valid) continue;
+    const RenameRsp &rsp = out.rename[lane];
+    int pos = position(req.ftq_idx, false);
+    if (pos < 0) continue;
+    LoadAnswer *known = nullptr;
+    for (LoadAnswer &answer : answers_) {
+      if (answer.idx == req.ftq_idx && answer.offset == req.offset) known = &answer;
+    }
+    if (known) {
+      stats_.rename_repeats++;
+      if (!known->written_back &&
+          (known->rsp.hit != rsp.hit || (rsp.hit && (known->rsp.value != rsp.value ||
+                                                     known->rsp.tag != rsp.tag)))) {
+        log_.error(cycle, "second rename request for block " + std::to_string(req.ftq_idx) +
+                              " offset " + std::to_string(req.offset) + " answered differently");
+      }
+      continue;
+    }
+    if (rsp.hit) {
+      for (const LoadAnswer &answer : answers_) {
+        if (answer.rsp.hit && !answer.written_back && answer.rsp.tag == rsp.tag) {
+          log_.error(cycle, "tracker tag " + std::to_string(rsp.tag) + " handed out twice");
+        }
+      }
+    }
+    answers_.push_back(LoadAnswer{req.ftq_idx, req.offset, rsp, false});
+  }
+
+  check_vflush(cycle, out);
+
+  bool drop_transfer = false;
+  apply_flush(cycle, out, drop_transfer);
+
+  // Redirect latency: the corrected block appears on the port, ready or not
+  if (!drop_transfer && out.fetch_valid && !pending_.empty() && pending_.front().flushed &&
+      out.fetch.ftq_idx == ftq_inc(pending_.front().idx) && !pending_.front().arrived) {
+    Redirect &redirect = pending_.front();
+    redirect.arrived = true;
+    uint64_t latency = cycle - redirect.sent;
+    if (redirect.exempt) {
+      stats_.latency_exempt++;
+    } else {
+      stats_.latency_samples++;
+      stats_.latency_sum += latency;
+      if (latency > stats_.latency_max) stats_.latency_max = latency;
+    }
+  }
+  if (out.fetch_valid && in.fetch_ready && !drop_transfer) apply_transfer(cycle, out);
+
+  apply_commits(cycle, in);
+  apply_redirect(cycle, in);
+  expect_vflush(cycle, in);
+
+  // Redirect deadline
+  if (!pending_.empty()) {
+    const Redirect &redirect = pending_.front();
+    if (!redirect.exempt && cycle >= redirect.sent + 2 && redirect.flushed &&
+        !redirect.late_reported) {
+      if (!redirect.arrived && cycle == redirect.sent + 2) {
+        log_.error(cycle, "no block on the fetch port two cycles after the redirect to block " +
+                              std::to_string(redirect.idx));
+        pending_.front().late_reported = true;
+      }
+    }
+  }
+
+  for (int lane = 0; lane < kRenameLanes; lane++) last_req_[lane] = in.rename[lane];
+}
+
+}  // namespace sbp

@@ -1,0 +1,129 @@
+// Port-level reference model
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "sbp_ports.h"
+
+namespace sbp {
+
+class Log {
+ public:
+  void error(uint64_t cycle, const std::string &text);
+  void note(uint64_t cycle, const std::string &text);
+  int errors() const { return errors_; }
+  int max_printed = 40;
+
+ private:
+  int errors_ = 0;
+};
+
+std::string hex(uint64_t value);
+
+struct PortStats {
+  uint64_t transfers = 0;
+  uint64_t override_flushes = 0;
+  uint64_t redirects_checked = 0;
+  uint64_t redirects_uncertain = 0;
+  uint64_t redirects_expected_ignored = 0;
+  uint64_t latency_samples = 0;
+  uint64_t latency_sum = 0;
+  uint64_t latency_max = 0;
+  uint64_t latency_exempt = 0;
+  uint64_t pd_be_collisions = 0;
+  uint64_t vflush_seen = 0;
+  uint64_t vflush_multi = 0;
+  uint64_t wb_squash_collisions = 0;
+  uint64_t rename_repeats = 0;
+  uint64_t full_ftq_redirects = 0;
+  uint64_t uncertain_ignored = 0;
+};
+
+// Follows the FTQ's in-flight set, index order, flushes, redirect latency and
+// value flush requests from the ports alone. Expected values come from the
+// specification of the ports, never from the design.
+class PortModel {
+ public:
+  explicit PortModel(Log &log) : log_(log) {}
+
+  bool next_line_only = false;  // every predictor disabled: blocks are next-line
+  bool boot_known = false;
+  uint64_t boot_addr = 0;
+
+  void reset();
+  // One clock of port activity, after the outputs settled
+  void step(uint64_t cycle, const PortsIn &in, const PortsOut &out);
+
+  const PortStats &stats() const { return stats_; }
+  int in_flight() const;
+  bool awaiting_redirect() const { return !pending_.empty() || expect_flush_ || uncertain_valid_; }
+  // The index is neither transferred and unfinished nor next on the fetch port
+  bool not_in_flight(int idx) const;
+
+ private:
+  struct Block {
+    int idx = 0;
+    FetchBlock fb;
+    bool complete = false;
+    int high_committed = -1;
+    uint64_t complete_cycle = 0;
+    int hold_offset = -1;  // outstanding value flush
+  };
+  struct LoadAnswer {
+    int idx = 0;
+    int offset = 0;
+    RenameRsp rsp;
+    bool written_back = false;
+  };
+  struct Redirect {
+    uint64_t sent = 0;
+    int idx = 0;
+    bool target_known = false;
+    uint64_t target = 0;
+    bool exempt = false;
+    bool flushed = false;
+    bool late_reported = false;
+    bool arrived = false;
+  };
+
+  int position(int idx, bool include_complete) const;
+  void apply_commits(uint64_t cycle, const PortsIn &in);
+  void apply_redirect(uint64_t cycle, const PortsIn &in);
+  void accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset);
+  void expect_vflush(uint64_t cycle, const PortsIn &in);
+  void check_vflush(uint64_t cycle, const PortsOut &out);
+  void apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer);
+  void apply_transfer(uint64_t cycle, const PortsOut &out);
+  void check_block_shape(uint64_t cycle, const FetchBlock &fb);
+  void drop_from(size_t pos);
+
+  Log &log_;
+  PortStats stats_;
+  std::deque<Block> blocks_;  // transfer order
+  int next_idx_ = -1;
+  bool have_last_ = false;
+  FetchBlock last_;
+  bool expect_flush_ = false;
+  int expect_flush_idx_ = 0;
+  std::deque<Redirect> pending_;
+  bool expect_vflush_ = false;
+  ValueFlush expected_vflush_;
+  std::vector<LoadAnswer> answers_;
+  RenameReq last_req_[kRenameLanes];
+  bool first_block_ = true;
+  bool after_redirect_ = false;
+  bool overridden_ = false;
+  uint64_t overridden_start_ = 0;
+  bool uncertain_valid_ = false;
+  Redirect uncertain_;
+  int uncertain_offset_ = 0;
+  bool expect_no_flush_ = false;
+  int expect_no_flush_idx_ = 0;
+};
+
+}  // namespace sbp
