@@ -1,0 +1,306 @@
+Prediction pipeline
+===================
+
+``sbp_pipe`` runs the three prediction stages and selects the next fetch-block PC. S1 holds the PC of the block being predicted and takes the micro-BTB answer in the same cycle. S2 is the cycle in which the table macros are read. S3 combines the BTB, TAGE, ITTAGE and return-stack answers into the final prediction, writes it to the FTQ and overrides S1 when it differs. The unit also tracks which FTQ entries are in the value stages S4 and S5 and drives the stage control ``ctrl_o`` that every other unit follows.
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work in ``sbp_pipe``
+   * - S1
+     - PC register, micro-BTB answer, next-PC select, FTQ allocation, table read enables, history push.
+   * - S2
+     - Carries the block (FTQ index, start PC, S1 prediction, micro-BTB hit, entry and mask, read enables). S2 never stalls.
+   * - S3
+     - Final prediction, comparison with the S1 prediction, override, FTQ write, return-stack push or pop, micro-BTB training, value-stage block. S3 never stalls.
+   * - S4, S5
+     - Valid bit and FTQ index of the blocks in the value stages.
+
+S1 holds a block in every cycle out of reset. The S1 block *fires* when ``ftq_alloc_ready_i`` is set and S1 is not killed in that cycle. A block that fires is allocated in the FTQ at index ``ftq_tail_i`` and moves to S2. S2 and S3 move on in every cycle, so ``ctrl_o.s2_fire`` equals ``s2_valid`` and ``ctrl_o.s3_fire`` equals ``s3_valid``.
+
+Next PC
+-------
+
+The next S1 PC is chosen in this order:
+
+#. A redirect (``redirect_valid_i``) loads ``redirect_i.target``. For a predecode correction of a return (``src`` is ``SRC_PREDECODE`` and ``kind`` is ``CFI_RET``) the return stack's ``ras_redirect_top_i`` is used when ``ras_redirect_top_valid_i`` is set.
+#. An S3 override loads the next PC of the final prediction.
+#. A block that fires loads the next PC of its S1 prediction (``ubtb_rsp_i.pred.target``).
+#. Otherwise S1 holds its PC.
+
+The ``target`` field of a ``block_pred_t`` is always the next fetch PC. For a block that is not taken it is the next window, or the next window plus 2 when the block straddles.
+
+The first block after reset starts at ``boot_addr_i``. The unit uses ``boot_addr_i`` as the S1 PC until the first clock edge after reset, so the boot block can fire in the first cycle after reset.
+
+After a redirect presented to the FTQ in cycle *t*, ``redirect_valid_i`` is set in *t+1* and the corrected PC is in S1 in *t+2*, where it can fire and be passed to the fetch port in the same cycle.
+
+S1 allocation and lookup
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Value in S1
+   * - ``lookup_o.valid``, ``ftq_alloc_valid_o``, ``hist_s1_push_valid_o``, ``perf_lookup_o``
+     - The S1 block fires.
+   * - ``lookup_o.pc``, ``ftq_alloc_o.start_pc``
+     - The S1 PC.
+   * - ``lookup_o.ftq_idx``, ``ctrl_o.s1_idx``
+     - ``ftq_tail_i``.
+   * - ``ftq_alloc_o.pred``
+     - The micro-BTB answer (``ubtb_rsp_i.pred``), or its next-window fallback.
+   * - ``ftq_alloc_o.hist``
+     - ``hist_ckpt_i``, the history positions before the block's push.
+   * - ``hist_s1_push_o``, ``hist_s1_target_o``
+     - Push, taken flag and next PC of the S1 prediction.
+
+Read gating
+~~~~~~~~~~~
+
+``lookup_o.en`` selects the macros that the block reads. A table reads only when ``lookup_o.valid`` is set, so a held S1 block reads nothing. Gating applies when ``cfg_i.gate_en`` is set and the micro-BTB hits. A micro-BTB miss, or a clear ``gate_en``, reads every enabled table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Enable
+     - Gated (``gate_en`` and micro-BTB hit)
+     - Not gated
+   * - ``btb``
+     - ``en_btb``
+     - ``en_btb``
+   * - ``tgt``
+     - ``en_btb`` and ``has_far``
+     - ``en_btb``
+   * - ``bim``
+     - ``has_cond``
+     - 1
+   * - ``tage[t]``
+     - ``en_tage`` and ``tage_mask[t]``
+     - ``en_tage``
+   * - ``ittage``
+     - ``en_ittage`` and ``has_ind``
+     - ``en_ittage``
+   * - ``vp``
+     - ``en_vp`` and ``has_load``
+     - ``en_vp``
+
+The hints and the mask come from the micro-BTB answer. ``en_ubtb`` and ``en_ras`` are applied inside those units.
+
+Final prediction
+----------------
+
+In S3 the unit takes the BTB answer (``btb_rsp_i``) for the block's window. When the BTB misses, the final prediction is the next window, not taken, with no push. Otherwise each slot is resolved as follows.
+
+* A slot is *in the block* when it is valid and its offset is at or after the offset of the block's start PC.
+* The direction of a conditional slot is ``tage_rsp_i.taken`` for that slot. Every other kind is taken.
+* The target is ``itt_rsp_i.target`` for an indirect jump or call when ITTAGE hits, ``ras_top_i`` for a return when ``ras_top_valid_i`` is set, and ``btb_rsp_i.target`` otherwise. The target is known when it came from ITTAGE or the return stack, or when ``btb_rsp_i.target_valid`` is set.
+* A slot is *predicted taken* when it is in the block, its direction is taken and its target is known. A CFI without a known target is predicted to fall through.
+
+The first slot predicted taken ends the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Block ends at slot *s*
+     - No slot taken
+   * - ``taken``
+     - 1
+     - 0
+   * - ``cfi_off``, ``cfi_kind``, ``cfi_rvc``
+     - From slot *s*
+     - 0, ``CFI_NONE``, 0
+   * - ``end_off``
+     - Slot offset, plus 1 for a 4-byte CFI below offset 15
+     - 15
+   * - ``straddle``
+     - Slot *s* is a 4-byte CFI at offset 15
+     - A slot in the block is a 4-byte CFI at offset 15
+   * - ``target``
+     - Target of slot *s*
+     - Next window, plus 2 when straddling
+
+The push holds one bit for each conditional slot in the block up to and including the ending slot, in slot order. The bit is 1 for the ending slot and 0 for the others, so a block pushes 0, 1 or 2 bits. ``bits[0]`` is the first conditional slot, and bits beyond ``count`` are 0.
+
+The slot predictions written to the FTQ (``ftq_s3_write_o.slot``) mark as valid every slot in the block up to and including the ending slot, and set ``taken`` only for the ending slot.
+
+Override
+~~~~~~~~
+
+The final prediction is compared with the S1 prediction that the block carried. The block overrides when any of these differ: ``end_off``, ``straddle``, ``taken``, ``target``, or the push (``count`` and the bits below it). A redirect in the same cycle wins, and then nothing is overridden.
+
+On an override in cycle *t*:
+
+* ``ftq_s3_override_o``, ``hist_override_o`` and ``perf_override_o`` are set, with the final push and next PC on ``hist_override_push_o`` and ``hist_override_target_o``.
+* S1 and S2 are killed (``kill_s1``, ``kill_s2``). The S3 block stays and is written to the FTQ.
+* S1 holds the final next PC in *t+1*.
+
+S3 is then empty in *t+1* and *t+2*, so an override costs exactly two bubbles.
+
+S3 outputs
+~~~~~~~~~~
+
+A block in S3 *goes* when S3 is valid and not killed by a redirect. These outputs are qualified by it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Value
+   * - ``ftq_s3_valid_o``, ``ftq_s3_write_o``
+     - Final prediction, slot predictions, BTB hints (0 on a miss), BTB hit, ``ras_ckpt_i`` and the BTB, TAGE and ITTAGE metadata, for every block that goes.
+   * - ``ras_s3_push_o``, ``ras_s3_push_addr_o``
+     - The block ends with a taken call. The address is the call's PC plus 2 or 4 by its size.
+   * - ``ras_s3_pop_o``
+     - The block ends with a taken return.
+   * - ``ubtb_train_o``
+     - Sent when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction, the BTB hints and the tagged-table mask (see the micro-BTB chapter).
+   * - ``vp_s3_block_o``
+     - FTQ index, start PC, final ``end_off`` and ``taken`` of the block.
+
+Redirects and kills
+-------------------
+
+A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed only when they are strictly younger than the redirected entry. The age is measured from the redirected index towards ``ftq_tail_i``: a block at index *i* is younger when *i* differs from the redirected index *r* and (*i* − *r*) mod 48 is less than (``ftq_tail_i`` − *r*) mod 48, where a tail distance of 0 means the queue is full and every other index is younger.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Kill
+     - Asserted on
+   * - ``kill_s1``, ``kill_s2``
+     - Redirect or override.
+   * - ``kill_s3``
+     - Redirect.
+   * - ``kill_s4``, ``kill_s5``
+     - Redirect, with a valid block in that stage that is younger than the redirected entry.
+
+Stall and clock gating
+----------------------
+
+When the FTQ is full (``ftq_alloc_ready_i`` clear) and nothing kills S1, the S1 block holds, no macro is read and ``stall_o`` is set. S2 and S3 drain. The S1 PC register and the S2 and S3 payload registers are enable flops that load only when their stage takes a new block, so a held pipeline does not toggle them. They are not placed behind ``sbp_clock_gate``, so gating their clock depends on clock-gate insertion in synthesis. No synthesis run has checked that yet.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 20 42
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``boot_addr_i``
+     - in
+     - ``va_t``
+     - First PC after reset.
+   * - ``cfg_i``
+     - in
+     - ``cfg_t``
+     - Component enables and ``gate_en``.
+   * - ``ubtb_rsp_i``
+     - in
+     - ``ubtb_rsp_t``
+     - S1 micro-BTB answer.
+   * - ``btb_rsp_i``, ``btb_meta_i``
+     - in
+     - ``btb_rsp_t``, ``btb_meta_t``
+     - S3 BTB answer and metadata.
+   * - ``tage_rsp_i``, ``tage_meta_i``
+     - in
+     - ``tage_rsp_t``, ``tage_meta_t``
+     - S3 directions and metadata.
+   * - ``itt_rsp_i``, ``itt_meta_i``
+     - in
+     - ``itt_rsp_t``, ``itt_meta_t``
+     - S3 indirect target and metadata.
+   * - ``ras_top_valid_i``, ``ras_top_i``
+     - in
+     - ``logic``, ``va_t``
+     - Return-stack top in S3.
+   * - ``ras_ckpt_i``
+     - in
+     - ``ras_ckpt_t``
+     - Return-stack pointers for the S3 write.
+   * - ``ras_redirect_top_valid_i``, ``ras_redirect_top_i``
+     - in
+     - ``logic``, ``va_t``
+     - Return target for a predecode return correction.
+   * - ``hist_ckpt_i``
+     - in
+     - ``hist_ckpt_t``
+     - History positions for the S1 allocation.
+   * - ``redirect_valid_i``, ``redirect_i``
+     - in
+     - ``logic``, ``redirect_t``
+     - Redirect from the FTQ.
+   * - ``ftq_alloc_ready_i``, ``ftq_tail_i``
+     - in
+     - ``logic``, ``ftq_idx_t``
+     - FTQ can allocate, and the index it will allocate.
+   * - ``lookup_o``
+     - out
+     - ``lookup_req_t``
+     - S1 lookup to every table.
+   * - ``ctrl_o``
+     - out
+     - ``pipe_ctrl_t``
+     - Stage valids, indexes and kills.
+   * - ``ftq_alloc_valid_o``, ``ftq_alloc_o``
+     - out
+     - ``logic``, ``ftq_alloc_t``
+     - S1 allocation.
+   * - ``ftq_s3_valid_o``, ``ftq_s3_override_o``, ``ftq_s3_write_o``
+     - out
+     - ``logic``, ``logic``, ``ftq_s3_write_t``
+     - S3 write and override.
+   * - ``ubtb_train_o``
+     - out
+     - ``ubtb_train_t``
+     - Micro-BTB training.
+   * - ``hist_s1_push_valid_o``, ``hist_s1_push_o``, ``hist_s1_target_o``
+     - out
+     - ``logic``, ``hist_push_t``, ``path_push_t``
+     - S1 history push.
+   * - ``hist_override_o``, ``hist_override_push_o``, ``hist_override_target_o``
+     - out
+     - ``logic``, ``hist_push_t``, ``path_push_t``
+     - History rebuild on an override.
+   * - ``ras_s3_push_o``, ``ras_s3_pop_o``, ``ras_s3_push_addr_o``
+     - out
+     - ``logic``, ``logic``, ``va_t``
+     - Return-stack operation of the S3 block.
+   * - ``vp_s3_block_o``
+     - out
+     - ``vp_stage_t``
+     - Block range for the value stages.
+   * - ``stall_o``
+     - out
+     - ``logic``
+     - S1 holds because the FTQ is full.
+   * - ``perf_lookup_o``, ``perf_override_o``
+     - out
+     - ``logic``
+     - One-cycle pulses per lookup and per override.
+
+Assertions
+----------
+
+The unit asserts that it allocates only when the FTQ is ready, that an override has a block in S3 and is followed by two empty S3 cycles, that a redirect puts its target in S1 in the next cycle, that a stall keeps the S1 PC, that no push count is 3, and that the lookup valid and stage control are known.
+
+Verification status
+-------------------
+
+The pipeline and the micro-BTB have no testbench of their own in the test suite. They are exercised only by the top-level tests, and no figure in this chapter was measured by a make target.
