@@ -35,26 +35,26 @@ module tb_sbp_hist;
   path_hist_t  path_hist;
 
   sbp_hist u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .ctrl_i           (ctrl),
-    .s1_push_valid_i  (s1_push_valid),
-    .s1_push_i        (s1_push),
-    .s1_target_i      (s1_target),
-    .override_i       (override_valid),
-    .override_push_i  (override_push),
-    .override_target_i(override_target),
-    .redirect_valid_i (redirect_valid),
-    .redirect_i       (redirect),
-    .ckpt_o           (ckpt),
-    .folds_o          (folds),
-    .path_hist_o      (path_hist)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_i           (ctrl),
+      .s1_push_valid_i  (s1_push_valid),
+      .s1_push_i        (s1_push),
+      .s1_target_i      (s1_target),
+      .override_i       (override_valid),
+      .override_push_i  (override_push),
+      .override_target_i(override_target),
+      .redirect_valid_i (redirect_valid),
+      .redirect_i       (redirect),
+      .ckpt_o           (ckpt),
+      .folds_o          (folds),
+      .path_hist_o      (path_hist)
   );
 
   // Model state, newest bit at index 0
   model_hist_t model_global;
   model_path_t model_path;
-  block_t      in_flight[$];
+  block_t      in_flight       [$];
   logic        s2_valid;
   logic        s3_valid;
 
@@ -77,8 +77,7 @@ module tb_sbp_hist;
 
   // Push a block outcome onto model history
   function automatic void model_push(ref model_hist_t global_bits, ref model_path_t path_bits,
-                                     input hist_push_t push, input logic taken,
-                                     input va_t target);
+                                     input hist_push_t push, input logic taken, input va_t target);
     logic [1:0] path_pair;
     for (int b = 0; b < int'(push.count); b++) begin
       global_bits = {global_bits[ModelBits-2:0], push.bits[b]};
@@ -173,7 +172,7 @@ module tb_sbp_hist;
     hist_ckpt_t  expected_ckpt;
 
     idle_inputs();
-    roll        = $urandom_range(0, 99);
+    roll = $urandom_range(0, 99);
     do_redirect = in_flight.size() != 0 && roll < 4;
     do_override = !do_redirect && s3_valid && roll < 16;
     fire = !do_redirect && !do_override && in_flight.size() < MaxInFlight &&
@@ -193,18 +192,18 @@ module tb_sbp_hist;
     ctrl.kill_s3  = do_redirect;
 
     if (do_redirect) begin
-      pick                   = $urandom_range(0, in_flight.size() - 1);
-      block                  = in_flight[pick];
-      redirect_valid         = 1'b1;
-      redirect.src           = redirect_src_e'($urandom_range(0, 1));
-      redirect.hist          = block.ckpt;
-      redirect.push          = random_push();
-      redirect.taken         = 1'($urandom);
-      redirect.replay        = $urandom_range(0, 7) == 0;
-      redirect.target        = random_target();
-      redirect.ftq_idx       = ftq_idx_t'(pick);
-      model_global           = block.global_bits;
-      model_path             = block.path_bits;
+      pick             = $urandom_range(0, in_flight.size() - 1);
+      block            = in_flight[pick];
+      redirect_valid   = 1'b1;
+      redirect.src     = redirect_src_e'($urandom_range(0, 1));
+      redirect.hist    = block.ckpt;
+      redirect.push    = random_push();
+      redirect.taken   = 1'($urandom);
+      redirect.replay  = $urandom_range(0, 7) == 0;
+      redirect.target  = random_target();
+      redirect.ftq_idx = ftq_idx_t'(pick);
+      model_global     = block.global_bits;
+      model_path       = block.path_bits;
       model_push(model_global, model_path, redirect.push, redirect.taken && !redirect.replay,
                  redirect.target);
       expected_ckpt.ghist_ptr = block.ckpt.ghist_ptr + GhistPtrWidth'(redirect.push.count);
@@ -217,13 +216,13 @@ module tb_sbp_hist;
       redirects++;
     end else if (do_override) begin
       // The block in S3 is the youngest unless S2 also holds one
-      s3_pos            = in_flight.size() - (s2_valid ? 2 : 1);
-      block             = in_flight[s3_pos];
-      override_valid    = 1'b1;
-      override_push     = random_push();
-      override_target   = '{taken: 1'($urandom), target: random_target()};
-      model_global      = block.global_bits;
-      model_path        = block.path_bits;
+      s3_pos          = in_flight.size() - (s2_valid ? 2 : 1);
+      block           = in_flight[s3_pos];
+      override_valid  = 1'b1;
+      override_push   = random_push();
+      override_target = '{taken: 1'($urandom), target: random_target()};
+      model_global    = block.global_bits;
+      model_path      = block.path_bits;
       model_push(model_global, model_path, override_push, override_target.taken,
                  override_target.target);
       while (in_flight.size() > s3_pos + 1) begin
@@ -311,8 +310,9 @@ module tb_sbp_hist;
     if (fires == 0 || overrides == 0 || redirects == 0 || taken_pushes == 0 ||
         two_bit_pushes == 0 || full_cycles == 0) begin
       errors++;
-      $display("ERROR traffic too thin: %0d blocks, %0d overrides, %0d redirects, %0d taken, %0d two-bit, %0d full cycles",
-               fires, overrides, redirects, taken_pushes, two_bit_pushes, full_cycles);
+      $display(
+          "ERROR traffic too thin: %0d blocks, %0d overrides, %0d redirects, %0d taken, %0d two-bit, %0d full cycles",
+          fires, overrides, redirects, taken_pushes, two_bit_pushes, full_cycles);
     end
 
     $display("unit_hist: %0d checks, %0d redirect checks, %0d full-queue cycles", checks,
