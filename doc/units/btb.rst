@@ -21,7 +21,7 @@ A lookup follows the stages of the prediction pipeline.
    * - S2
      - The macros return the row. The upper target bits are prepared (see `Target formation`_).
    * - S3
-     - The row, the two target entries and the prepared values are held in S3 flops. Tag match, way select, slot filter and target select are combinational, and ``rsp_o`` and ``meta_o`` are valid during S3.
+     - The row (or its buffered copy, see `Buffered rows`_), the two target entries and the prepared values are held in S3 flops. Tag match, way select, slot filter and target select are combinational, and ``rsp_o`` and ``meta_o`` are valid during S3.
 
 A block killed in S1 (``ctrl_i.kill_s1``) or in S2 (``ctrl_i.kill_s2``) answers a miss in S3. A block that was not read (chip enable low) also answers a miss.
 
@@ -198,6 +198,9 @@ Ports
    * - ``ctrl_i``
      - in
      - Stage control. Only ``kill_s1`` and ``kill_s2`` are used.
+   * - ``fwd_i``
+     - in
+     - Buffered rows of the update engine. Only ``btb`` is used.
    * - ``rsp_o``, ``meta_o``
      - out
      - S3 answer and the metadata stored with the FTQ entry.
@@ -219,7 +222,12 @@ Assertions
 
 The unit checks with concurrent assertions (``+define+SBP_ASSERT_ON``) that at most one way matches, that no macro is read for a lookup while ``cfg_i.en_btb`` is clear, that no grant is given on a bank that a lookup reads or during a sweep, that no hit is answered during a sweep, and that the sweep advances by one row a cycle and ends after row 255.
 
-Limitations
------------
+Buffered rows
+-------------
 
-The unit has no input for rows held in the update engine's write-back buffer, so a lookup sees only the macro contents. A buffered row that has not been written back is invisible to lookups until its eviction.
+The update engine keeps recently updated BTB rows in its write-back buffer and offers them on ``fwd_i.btb``. In S2, the block's set is compared with every valid entry of ``fwd_i.btb``. On a match, the S3 flops load the buffered row instead of the macro row. The comparison uses ``fwd_i`` as it is in the S2 cycle, so a row that changes in the buffer after the block's S2 cycle is seen only by later blocks. The update engine must never offer one set in two entries. The target table has no buffered copy.
+
+Verification
+------------
+
+The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero.

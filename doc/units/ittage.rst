@@ -19,7 +19,7 @@ Lookup
    * - S2
      - The macros return the entries.
    * - S3
-     - The entries are held in S3 flops. Tag match, provider and alternate selection are combinational, and ``rsp_o`` and ``meta_o`` are valid during S3.
+     - The entries, or their buffered copies (see `Buffered entries`_), are held in S3 flops. Tag match, provider and alternate selection are combinational, and ``rsp_o`` and ``meta_o`` are valid during S3.
 
 A block killed in S1 or S2 (``ctrl_i.kill_s1``, ``ctrl_i.kill_s2``) answers a miss in S3.
 
@@ -104,6 +104,11 @@ Bank ports
 
 The update engine has one request port per table (``bank_req_i[t]``). Its ``row`` field is 8 bits, and tables 0 and 1 use only bits 6:0. A grant is asserted, combinationally, in a cycle where the request is valid, no S1 lookup reads the tables and no sweep is running. A lookup reads all three macros, so it blocks all three ports. A granted read returns the entry on ``bank_rdata_o[t]`` in the next cycle, and the output holds until the macro is read again. A granted write lands at the end of the cycle.
 
+Buffered entries
+----------------
+
+The update engine offers the entries held in its write-back buffers on ``fwd_i.itt[t]``, keyed by the table's 8-bit index. In S2, the block's index is compared with every valid entry, and on a match the S3 flops load the buffered entry instead of the macro entry. The comparison uses ``fwd_i`` as it is in the S2 cycle.
+
 Sweep
 -----
 
@@ -136,6 +141,9 @@ Ports
    * - ``ctrl_i``
      - in
      - Stage control. Only ``kill_s1`` and ``kill_s2`` are used.
+   * - ``fwd_i``
+     - in
+     - Buffered entries of the update engine. Only ``itt`` is used.
    * - ``rsp_o``, ``meta_o``
      - out
      - S3 answer and metadata.

@@ -19,7 +19,7 @@ Lookup
    * - S2
      - The macros return the rows.
    * - S3
-     - The rows are held in S3 flops. Tag match, provider and alternate selection and the slot counters are combinational. ``rsp_o`` and ``meta_o`` are valid during S3.
+     - The rows, or their buffered copies (see `Buffered rows`_), are held in S3 flops. Tag match, provider and alternate selection and the slot counters are combinational. ``rsp_o`` and ``meta_o`` are valid during S3.
 
 The slot offsets come from the BTB answer of the same block (``btb_rsp_i.slot[s].offset``) in S3. A block killed in S1 or S2 (``ctrl_i.kill_s1``, ``ctrl_i.kill_s2``) reads as a miss in every table in S3.
 
@@ -189,6 +189,9 @@ Ports
    * - ``ctrl_i``
      - in
      - Stage control. Only ``kill_s1`` and ``kill_s2`` are used.
+   * - ``fwd_i``
+     - in
+     - Buffered rows of the update engine. Only ``bim`` and ``tage`` are used.
    * - ``btb_rsp_i``
      - in
      - BTB answer in S3, for the slot offsets.
@@ -213,7 +216,7 @@ Assertions
 
 The unit checks that a lookup reads at most one bank per tagged table, that no tagged table is read while ``cfg_i.en_tage`` is clear or for a table missing from ``lookup_i.en.tage``, that no grant is given on a macro a lookup reads or during a sweep, that no table hits during a sweep, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
 
-Limitations
------------
+Buffered rows
+-------------
 
-The unit has no input for rows held in the update engine's write-back buffer, so a lookup sees only the macro contents.
+The update engine offers the rows held in its write-back buffers on ``fwd_i.bim`` (keyed by ``{bim_row, bim_bank}``, which equals ``window[9:0]``) and ``fwd_i.tage[t]`` (keyed by the 9-bit index). In S2, the block's key is compared with every valid entry, and on a match the S3 flops load the buffered row instead of the macro row. The comparison uses ``fwd_i`` as it is in the S2 cycle. The update engine must never offer one key in two entries of a buffer.

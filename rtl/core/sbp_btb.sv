@@ -11,6 +11,7 @@ module sbp_btb
     input  cfg_t                                          cfg_i,
     input  lookup_req_t                                   lookup_i,
     input  pipe_ctrl_t                                    ctrl_i,
+    input  upd_fwd_t                                      fwd_i,
     output btb_rsp_t                                      rsp_o,
     output btb_meta_t                                     meta_o,
     input  btb_bank_req_t [BtbBanks-1:0]                  bank_req_i,
@@ -42,7 +43,7 @@ module sbp_btb
 
   // Only the kill bits of the stage control and the BTB enable matter here
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i};
+  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i, fwd_i.bim, fwd_i.tage, fwd_i.itt};
 
   //--------------------------------------------------------------------------
   // Sweep
@@ -198,6 +199,18 @@ module sbp_btb
     end
   end
 
+  // Take the update engine's buffered copy of the set over the macro row
+  logic [BtbLineBits-1:0] s2_line;
+
+  always_comb begin
+    s2_line = btb_rdata[s2_bank_q];
+    for (int unsigned e = 0; e < UpdWbbEntries; e++) begin
+      if (fwd_i.btb[e].valid && fwd_i.btb[e].set == btb_set(s2_pc_q)) begin
+        s2_line = fwd_i.btb[e].line;
+      end
+    end
+  end
+
   // Prepare the upper target bits for every near offset
   upper_t s2_upper;
   upper_t s2_upper_inc;
@@ -238,7 +251,7 @@ module sbp_btb
       s3_read_q     <= s2_read_q && !ctrl_i.kill_s2;
       s3_tgt_read_q <= s2_tgt_read_q && !ctrl_i.kill_s2;
       if (s2_read_q) begin
-        s3_line_q <= btb_rdata[s2_bank_q];
+        s3_line_q <= s2_line;
       end
       if (s2_tgt_read_q) begin
         s3_tgt_q <= tgt_rdata;

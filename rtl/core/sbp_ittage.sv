@@ -12,6 +12,7 @@ module sbp_ittage
     input  lookup_req_t                   lookup_i,
     input  path_hist_t                    path_hist_i,
     input  pipe_ctrl_t                    ctrl_i,
+    input  upd_fwd_t                      fwd_i,
     output itt_rsp_t                      rsp_o,
     output itt_meta_t                     meta_o,
     input  itt_bank_req_t [IttTables-1:0] bank_req_i,
@@ -30,7 +31,7 @@ module sbp_ittage
 
   // Only the kill bits of the stage control and the ITTAGE enable matter here
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i};
+  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i, fwd_i.btb, fwd_i.bim, fwd_i.tage};
 
   //--------------------------------------------------------------------------
   // Sweep
@@ -141,6 +142,20 @@ module sbp_ittage
     end
   end
 
+  // Take the update engine's buffered copy of an entry over the macro entry
+  itt_entry_t [IttTables-1:0] s2_entry;
+
+  always_comb begin
+    for (int unsigned t = 0; t < IttTables; t++) begin
+      s2_entry[t] = itt_rdata[t];
+      for (int unsigned e = 0; e < UpdWbbEntries; e++) begin
+        if (fwd_i.itt[t][e].valid && fwd_i.itt[t][e].idx == s2_idx_q[t]) begin
+          s2_entry[t] = fwd_i.itt[t][e].entry;
+        end
+      end
+    end
+  end
+
   //--------------------------------------------------------------------------
   // S3 registers
   //--------------------------------------------------------------------------
@@ -161,7 +176,7 @@ module sbp_ittage
       s3_idx_q  <= s2_idx_q;
       s3_tag_q  <= s2_tag_q;
       if (s2_read_q) begin
-        s3_entry_q <= itt_rdata;
+        s3_entry_q <= s2_entry;
       end
     end
   end

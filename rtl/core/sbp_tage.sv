@@ -12,6 +12,7 @@ module sbp_tage
     input  lookup_req_t                                                        lookup_i,
     input  tage_folds_t                                                        folds_i,
     input  pipe_ctrl_t                                                         ctrl_i,
+    input  upd_fwd_t                                                           fwd_i,
     input  btb_rsp_t                                                           btb_rsp_i,
     output tage_rsp_t                                                          rsp_o,
     output tage_meta_t                                                         meta_o,
@@ -39,7 +40,7 @@ module sbp_tage
 
   // Only the kill bits of the stage control and the TAGE enable matter here
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i, btb_rsp_i};
+  assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i, btb_rsp_i, fwd_i.btb, fwd_i.itt};
 
   //--------------------------------------------------------------------------
   // Sweep
@@ -190,6 +191,7 @@ module sbp_tage
 
   logic                       s2_bim_read_q;
   bim_bank_t                  s2_bim_bank_q;
+  bim_row_t                   s2_bim_row_q;
   logic      [TageTables-1:0] s2_read_q;
   tage_idx_t [TageTables-1:0] s2_idx_q;
   tage_tag_t [TageTables-1:0] s2_tag_q;
@@ -198,6 +200,7 @@ module sbp_tage
     if (!rst_ni) begin
       s2_bim_read_q <= 1'b0;
       s2_bim_bank_q <= '0;
+      s2_bim_row_q  <= '0;
       s2_read_q     <= '0;
       s2_idx_q      <= '0;
       s2_tag_q      <= '0;
@@ -206,10 +209,35 @@ module sbp_tage
       s2_read_q     <= ctrl_i.kill_s1 ? '0 : tage_ce;
       if (bim_ce) begin
         s2_bim_bank_q <= bim_lookup_bank;
+        s2_bim_row_q  <= bim_lookup_row;
       end
       if (lookup_i.valid) begin
         s2_idx_q <= lookup_idx;
         s2_tag_q <= lookup_tag;
+      end
+    end
+  end
+
+  // Take the update engine's buffered copy of a row over the macro row
+  logic        [BimLineBits-1:0]               s2_bim_line;
+  tage_entry_t [ TageTables-1:0][TageWays-1:0] s2_row;
+
+  always_comb begin
+    s2_bim_line = bim_rdata[s2_bim_bank_q];
+    for (int unsigned e = 0; e < UpdWbbEntries; e++) begin
+      if (fwd_i.bim[e].valid && fwd_i.bim[e].key == {s2_bim_row_q, s2_bim_bank_q}) begin
+        s2_bim_line = fwd_i.bim[e].line;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      s2_row[t] = tage_rdata[t][tage_bank(s2_idx_q[t])];
+      for (int unsigned e = 0; e < UpdWbbEntries; e++) begin
+        if (fwd_i.tage[t][e].valid && fwd_i.tage[t][e].idx == s2_idx_q[t]) begin
+          s2_row[t] = fwd_i.tage[t][e].line;
+        end
       end
     end
   end
@@ -239,11 +267,11 @@ module sbp_tage
       s3_idx_q      <= s2_idx_q;
       s3_tag_q      <= s2_tag_q;
       if (s2_bim_read_q) begin
-        s3_bim_line_q <= bim_rdata[s2_bim_bank_q];
+        s3_bim_line_q <= s2_bim_line;
       end
       for (int unsigned t = 0; t < TageTables; t++) begin
         if (s2_read_q[t]) begin
-          s3_row_q[t] <= tage_rdata[t][tage_bank(s2_idx_q[t])];
+          s3_row_q[t] <= s2_row[t];
         end
       end
     end

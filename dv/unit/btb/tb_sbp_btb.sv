@@ -19,6 +19,7 @@ module tb_sbp_btb;
   cfg_t                                          cfg;
   lookup_req_t                                   lookup;
   pipe_ctrl_t                                    ctrl;
+  upd_fwd_t                                      fwd;
   btb_rsp_t                                      rsp;
   btb_meta_t                                     meta;
   btb_bank_req_t [BtbBanks-1:0]                  bank_req;
@@ -37,6 +38,7 @@ module tb_sbp_btb;
       .cfg_i           (cfg),
       .lookup_i        (lookup),
       .ctrl_i          (ctrl),
+      .fwd_i           (fwd),
       .rsp_o           (rsp),
       .meta_o          (meta),
       .bank_req_i      (bank_req),
@@ -303,6 +305,38 @@ module tb_sbp_btb;
     shift_pipeline(fresh, ctrl.kill_s2);
   endtask
 
+  // Offer buffered rows of the update engine, keyed by distinct sets
+  int forwarded;
+
+  task automatic drive_forwarding(bit enable);
+    fwd = '0;
+    if (!enable || $urandom_range(2) != 0) return;
+    for (int e = 0; e < UpdWbbEntries; e++) begin
+      va_t  pc;
+      logic unique_key;
+      pc = pool[$urandom_range(PoolSize-1)];
+      unique_key = 1'b1;
+      for (int other = 0; other < e; other++) begin
+        if (fwd.btb[other].valid && fwd.btb[other].set == 10'(set_of(pc))) unique_key = 1'b0;
+      end
+      fwd.btb[e].valid = unique_key && ($urandom_range(3) != 0);
+      fwd.btb[e].set   = 10'(set_of(pc));
+      fwd.btb[e].line  = install(pc);
+    end
+    fwd.bim = {UpdWbbEntries{bim_fwd_t'({$urandom, $urandom})}};
+  endtask
+
+  // A block in S2 takes a matching buffered row instead of the macro row
+  task automatic apply_forwarding();
+    if (!s2_exp.valid || !s2_exp.read) return;
+    for (int e = 0; e < UpdWbbEntries; e++) begin
+      if (fwd.btb[e].valid && fwd.btb[e].set == 10'(set_of(s2_exp.pc))) begin
+        for (int w = 0; w < BtbWays; w++) s2_exp.way[w] = way_of(fwd.btb[e].line, w);
+        forwarded++;
+      end
+    end
+  endtask
+
   // Hold a request until granted, then maybe start another
   task automatic drive_requests(bit allow_writes);
     for (int b = 0; b < BtbBanks; b++) begin
@@ -445,6 +479,8 @@ module tb_sbp_btb;
       idle.valid = 1'b0;
       shift_pipeline(idle, 1'b0);
     end
+    drive_forwarding(lookups);
+    apply_forwarding();
     if (requests) drive_requests(allow_writes);
     sweep_req = sweep_now;
     @(negedge clk);
@@ -471,6 +507,8 @@ module tb_sbp_btb;
     cfg = '1;
     lookup = '0;
     ctrl = '0;
+    fwd = '0;
+    forwarded = 0;
     bank_req = '0;
     tgt_req = '0;
     sweep_req = 1'b0;
@@ -519,6 +557,7 @@ module tb_sbp_btb;
       withdraw_granted();
       lookup = '0;
       ctrl = '0;
+      fwd = '0;
       idle.valid = 1'b0;
       shift_pipeline(idle, 1'b0);
       for (int b = 0; b < BtbBanks; b++) begin
@@ -537,7 +576,9 @@ module tb_sbp_btb;
     $display("test: lookups after the sweep miss");
     for (int i = 0; i < 200; i++) run_cycle(1'b1, 1'b0, 1'b0, 1'b0);
 
-    if (hits_seen < 1000 || near_seen < 500 || far_seen < 100 || reads_checked < 2000) begin
+    $display("tb_sbp_btb: %0d lookups took a buffered row", forwarded);
+    if (hits_seen < 1000 || near_seen < 500 || far_seen < 100 || reads_checked < 2000 ||
+        forwarded < 500) begin
       $display("ERROR: too little coverage: %0d hits, %0d near, %0d far, %0d reads", hits_seen,
                near_seen, far_seen, reads_checked);
       errors++;
