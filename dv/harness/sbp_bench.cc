@@ -12,26 +12,50 @@
 #include <random>
 
 #include "sbp_apb.h"
+#include "sbp_regs.h"
 
 namespace sbp {
 
 uint32_t RegMap::counter_addr(const std::string &name) const {
   auto found = counters.find(name);
-  if (found == counters.end()) return unmapped;
-  return counter_base + 8 * static_cast<uint32_t>(found->second);
+  return found == counters.end() ? unmapped : found->second;
 }
 
 RegMap register_map() {
   RegMap map;
-  static const char *names[] = {
-      "lookup",          "override",        "redirect_backend", "redirect_predecode",
-      "redirect_ignored", "mispredict_cond", "mispredict_ind",   "mispredict_ret",
-      "sram_rd_btb",     "sram_rd_bim",     "sram_rd_tage",     "sram_rd_ittage",
-      "sram_rd_vp",      "sram_rd_total",   "update_drop",      "update_discard",
-      "train_drop",      "vp_used",         "vp_correct",       "vp_flush",
-      "committed",       "idle",
+  map.id = SBP_ID;
+  map.id_value = SBP_ID_VALUE;
+  map.ctrl = SBP_CTRL;
+  map.ctrl_reset = SBP_CTRL_RESET;
+  map.ctrl_predictors = SBP_CTRL_UBTB_EN | SBP_CTRL_BTB_EN | SBP_CTRL_TAGE_EN | SBP_CTRL_ITTAGE_EN |
+                        SBP_CTRL_RAS_EN | SBP_CTRL_VP_EN;
+  map.ctrl_vp = SBP_CTRL_VP_EN;
+  map.ctrl_gate = SBP_CTRL_GATE_EN;
+  map.counters = {
+      {"lookup", SBP_COUNTER_LO(SBP_CNT_LOOKUP)},
+      {"override", SBP_COUNTER_LO(SBP_CNT_OVERRIDE)},
+      {"redirect_backend", SBP_COUNTER_LO(SBP_CNT_REDIRECT_BACKEND)},
+      {"redirect_predecode", SBP_COUNTER_LO(SBP_CNT_REDIRECT_PREDECODE)},
+      {"redirect_ignored", SBP_COUNTER_LO(SBP_CNT_REDIRECT_IGNORED)},
+      {"mispredict_cond", SBP_COUNTER_LO(SBP_CNT_MISPREDICT_COND)},
+      {"mispredict_ind", SBP_COUNTER_LO(SBP_CNT_MISPREDICT_IND)},
+      {"mispredict_ret", SBP_COUNTER_LO(SBP_CNT_MISPREDICT_RET)},
+      {"sram_rd_btb", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_BTB)},
+      {"sram_rd_bim", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_BIM)},
+      {"sram_rd_tage", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_TAGE)},
+      {"sram_rd_ittage", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_ITTAGE)},
+      {"sram_rd_vp", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_VP)},
+      {"sram_rd_total", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_TOTAL)},
+      {"update_drop", SBP_COUNTER_LO(SBP_CNT_UPDATE_DROP)},
+      {"update_discard", SBP_COUNTER_LO(SBP_CNT_UPDATE_DISCARD)},
+      {"train_drop", SBP_COUNTER_LO(SBP_CNT_TRAIN_DROP)},
+      {"vp_used", SBP_COUNTER_LO(SBP_CNT_VP_USED)},
+      {"vp_correct", SBP_COUNTER_LO(SBP_CNT_VP_CORRECT)},
+      {"vp_flush", SBP_COUNTER_LO(SBP_CNT_VP_FLUSH)},
+      {"committed", SBP_COUNTER_LO(SBP_CNT_COMMITTED)},
+      {"idle", SBP_COUNTER_LO(SBP_CNT_IDLE)},
+      {"cycle", SBP_COUNTER_LO(SBP_CNT_CYCLE)},
   };
-  for (int i = 0; i < static_cast<int>(sizeof(names) / sizeof(names[0])); i++) map.counters[names[i]] = i;
   return map;
 }
 
@@ -268,9 +292,8 @@ void Phase::tick() {
 }
 
 void Phase::read_counters() {
-  for (const auto &[name, index] : regs_.counters) {
+  for (const auto &[name, addr] : regs_.counters) {
     std::string key = name;
-    uint32_t addr = regs_.counter_addr(name);
     apb_.read(addr, [this, key](uint32_t low, bool error) {
       if (error) log_.error(cycle_, "counter " + key + " read answered with PSLVERR");
       counters_[key] = low;

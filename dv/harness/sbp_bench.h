@@ -12,20 +12,17 @@
 
 namespace sbp {
 
-// Register map as given in the register documentation
+// Register map from the software header
 struct RegMap {
-  uint32_t id = 0x000;
-  uint32_t id_value = 0x53425055;
-  uint32_t ctrl = 0x010;
-  uint32_t ctrl_reset = 0x13f;
-  uint32_t ctrl_predictors = 0x03f;  // micro-BTB, BTB, TAGE, ITTAGE, RAS, value
-  uint32_t ctrl_vp = 0x020;
-  uint32_t ctrl_gate = 0x100;
-  uint32_t status = 0x014;
-  uint32_t cmd = 0x018;
+  uint32_t id = 0;
+  uint32_t id_value = 0;
+  uint32_t ctrl = 0;
+  uint32_t ctrl_reset = 0;
+  uint32_t ctrl_predictors = 0;
+  uint32_t ctrl_vp = 0;
+  uint32_t ctrl_gate = 0;
   uint32_t unmapped = 0xffc;
-  uint32_t counter_base = 0x100;
-  std::map<std::string, int> counters;
+  std::map<std::string, uint32_t> counters;  // low-word address
   uint32_t counter_addr(const std::string &name) const;
 };
 

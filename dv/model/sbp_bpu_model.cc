@@ -69,7 +69,7 @@ void BpuModel::drive(const PortsIn &in, PortsOut &out) {
       out.apb.pslverr = in.apb.pwrite;
     } else if (addr == 0x010) {
       out.apb.prdata = ctrl_;
-    } else if (addr >= 0x100 && addr < 0x100 + 8 * 22) {
+    } else if (addr >= 0x100 && addr < 0x100 + 8 * 23) {
       uint64_t value = 0;
       if (addr / 8 == (0x100 + 8 * 4) / 8) value = ignored_;
       if (addr / 8 == (0x100 + 8 * 20) / 8) value = committed_;

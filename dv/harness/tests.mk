@@ -1,0 +1,43 @@
+# Top-level tests on the Verilator harness
+
+HARNESS_DIR   := dv/harness
+MODEL_DIR     := dv/model
+HARNESS_BUILD := build/harness
+HARNESS_SIM   := $(HARNESS_BUILD)/obj/Vsbp_top
+HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/*.cc $(MODEL_DIR)/*.h) sw/sbp_regs.h
+HARNESS_CXX   := $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(HARNESS_DIR)/sbp_core.cc \
+                 $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_sim_main.cc
+HARNESS_RUN   := +verilator+rand+reset+2 +verilator+seed+7
+
+HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top_ras top_history \
+                 top_straddle top_reset top_value_stride top_value_dr7 top_value_tracker_full \
+                 top_value_squash top_apb top_ignored top_predictors_off top_workloads
+
+TESTS += harness_selftest $(HARNESS_TESTS)
+
+.PHONY: harness-sim test-harness_selftest $(addprefix test-,$(HARNESS_TESTS))
+
+# Build the simulator once; parallel test runs wait on the lock
+harness-sim:
+	@mkdir -p $(HARNESS_BUILD)
+	@flock $(HARNESS_BUILD)/.lock $(MAKE) --no-print-directory $(HARNESS_SIM)
+
+$(HARNESS_SIM): $(HARNESS_SRCS) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+	@echo "harness: building $@"
+	$(VERILATOR) --cc --exe --build -j 2 -F $(FILELIST) --top-module $(TOP) \
+	  --assert +define+SBP_ASSERT_ON --x-initial unique --x-assign unique -Wno-fatal \
+	  -Mdir $(HARNESS_BUILD)/obj -o Vsbp_top \
+	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/sw" \
+	  $(addprefix $(CURDIR)/,$(HARNESS_CXX))
+
+$(HARNESS_BUILD)/selftest: $(HARNESS_SRCS)
+	@mkdir -p $(HARNESS_BUILD)
+	g++ -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(HARNESS_DIR) -Isw \
+	  $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(MODEL_DIR)/sbp_bpu_model.cc \
+	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_selftest.cc -o $@
+
+test-harness_selftest: $(HARNESS_BUILD)/selftest
+	$(HARNESS_BUILD)/selftest
+
+$(addprefix test-,$(HARNESS_TESTS)): test-%: harness-sim
+	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN)
