@@ -19,23 +19,27 @@ module sbp_rf_1r1w #(
 `ifdef SBP_ASAP7_MACROS
   if (Depth == 64 && Width == 64) begin : g_64x64
     fakeregfile_64x64 u_macro (
-      .clk     (clk_i),
-      .we_in   (we_i),
-      .waddr_in(waddr_i),
-      .wd_in   (wdata_i),
-      .re_in   (re_i),
-      .raddr_in(raddr_i),
-      .rd_out  (rdata_o)
+      .wclk     (clk_i),
+      .wen_in   (we_i),
+      .waddr_in (waddr_i),
+      .wdata_in (wdata_i),
+      .wmask_in ({Width{1'b1}}),
+      .rclk     (clk_i),
+      .ren_in   (re_i),
+      .raddr_in (raddr_i),
+      .rdata_out(rdata_o)
     );
   end else if (Depth == 128 && Width == 64) begin : g_128x64
     fakeregfile_128x64 u_macro (
-      .clk     (clk_i),
-      .we_in   (we_i),
-      .waddr_in(waddr_i),
-      .wd_in   (wdata_i),
-      .re_in   (re_i),
-      .raddr_in(raddr_i),
-      .rd_out  (rdata_o)
+      .wclk     (clk_i),
+      .wen_in   (we_i),
+      .waddr_in (waddr_i),
+      .wdata_in (wdata_i),
+      .wmask_in ({Width{1'b1}}),
+      .rclk     (clk_i),
+      .ren_in   (re_i),
+      .raddr_in (raddr_i),
+      .rdata_out(rdata_o)
     );
   end else begin : g_unsupported
     $error("sbp_rf_1r1w: no shipped register file of %0dx%0d", Depth, Width);

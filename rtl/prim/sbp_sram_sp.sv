@@ -17,55 +17,52 @@ module sbp_sram_sp #(
 
 `ifdef SBP_ASAP7_MACROS
   // Map onto the shipped fakeram sizes
+  // Every write stores the whole row because the fakeram macros have no write
+  // mask.
   if (Depth == 256 && Width == 256) begin : g_256x256
     fakeram7_256x256 u_macro (
-      .clk      (clk_i),
-      .ce_in    (ce_i),
-      .we_in    (we_i),
-      .addr_in  (addr_i),
-      .wd_in    (wdata_i),
-      .w_mask_in({Width{1'b1}}),
-      .rd_out   (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
   end else if (Depth == 256 && Width == 64) begin : g_256x64
     fakeram_256x64 u_macro (
-      .clk      (clk_i),
-      .ce_in    (ce_i),
-      .we_in    (we_i),
-      .addr_in  (addr_i),
-      .wd_in    (wdata_i),
-      .w_mask_in({Width{1'b1}}),
-      .rd_out   (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
   end else if (Depth == 256 && Width == 32) begin : g_256x32
     fakeram7_256x32 u_macro (
-      .clk      (clk_i),
-      .ce_in    (ce_i),
-      .we_in    (we_i),
-      .addr_in  (addr_i),
-      .wd_in    (wdata_i),
-      .w_mask_in({Width{1'b1}}),
-      .rd_out   (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
   end else if (Depth == 256 && Width == 128) begin : g_256x128
     fakeram_256x128 u_macro (
-      .clk      (clk_i),
-      .ce_in    (ce_i),
-      .we_in    (we_i),
-      .addr_in  (addr_i),
-      .wd_in    (wdata_i),
-      .w_mask_in({Width{1'b1}}),
-      .rd_out   (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
   end else if (Depth == 128 && Width == 64) begin : g_128x64
     fakeram7_128x64 u_macro (
-      .clk      (clk_i),
-      .ce_in    (ce_i),
-      .we_in    (we_i),
-      .addr_in  (addr_i),
-      .wd_in    (wdata_i),
-      .w_mask_in({Width{1'b1}}),
-      .rd_out   (rdata_o)
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
     );
   end else begin : g_unsupported
     $error("sbp_sram_sp: no shipped macro of %0dx%0d", Depth, Width);
