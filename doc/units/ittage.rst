@@ -161,3 +161,8 @@ Assertions
 ----------
 
 The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is clear, that no grant is given in a lookup cycle or during a sweep, that no hit is answered during a sweep, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
+
+Verification
+------------
+
+The unit has no testbench of its own. Its assertions are active in every simulation built with ``SBP_ASSERT_ON`` that includes it.

@@ -220,3 +220,8 @@ Buffered rows
 -------------
 
 The update engine offers the rows held in its write-back buffers on ``fwd_i.bim`` (keyed by ``{bim_row, bim_bank}``, which equals ``window[9:0]``) and ``fwd_i.tage[t]`` (keyed by the 9-bit index). In S2, the block's key is compared with every valid entry, and on a match the S3 flops load the buffered row instead of the macro row. The comparison uses ``fwd_i`` as it is in the S2 cycle. The update engine must never offer one key in two entries of a buffer.
+
+Verification
+------------
+
+The testbench in ``dv/unit/tage`` (``make test-unit_tage``) runs on seeds 1, 2 and 3. It writes bimodal and tagged rows through the bank ports, aimed at a set of lookup contexts so that providers, tagged alternates and the use-alt rule all occur, and it kills blocks, masks tables and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered rows are not checked there.
