@@ -68,9 +68,10 @@ module sbp_pwr
     is_cmd = apb_req_i.paddr[ApbAddrWidth-1:2] == AddrCmd[ApbAddrWidth-1:2];
     counter_idx = apb_req_i.paddr[CounterIdxWidth+2:3];
     counter_hi = apb_req_i.paddr[2];
-    is_counter  = apb_req_i.paddr[ApbAddrWidth-1:CounterIdxWidth+3]
-                  == AddrCounterBase[ApbAddrWidth-1:CounterIdxWidth+3]
-                  && counter_idx < CounterIdxWidth'(NumCounters);
+    is_counter =
+        apb_req_i.paddr[ApbAddrWidth-1:CounterIdxWidth+3] ==
+        AddrCounterBase[ApbAddrWidth-1:CounterIdxWidth+3] &&
+        counter_idx < CounterIdxWidth'(NumCounters);
     mapped = is_id | is_version | is_ctrl | is_status | is_cmd | is_counter;
     read_only = is_id | is_version | is_status;
   end
@@ -210,11 +211,10 @@ module sbp_pwr
     increment[CNT_SRAM_RD_TAGE] = increment_t'(perf_i.sram_rd_tage);
     increment[CNT_SRAM_RD_ITTAGE] = increment_t'(perf_i.sram_rd_ittage);
     increment[CNT_SRAM_RD_VP] = increment_t'(perf_i.sram_rd_vp);
-    increment[CNT_SRAM_RD_TOTAL]      = increment_t'(perf_i.sram_rd_btb)
-                                      + increment_t'(perf_i.sram_rd_bim)
-                                      + increment_t'(perf_i.sram_rd_tage)
-                                      + increment_t'(perf_i.sram_rd_ittage)
-                                      + increment_t'(perf_i.sram_rd_vp);
+    increment[CNT_SRAM_RD_TOTAL] =
+        increment_t'(perf_i.sram_rd_btb) + increment_t'(perf_i.sram_rd_bim) +
+        increment_t'(perf_i.sram_rd_tage) + increment_t'(perf_i.sram_rd_ittage) +
+        increment_t'(perf_i.sram_rd_vp);
     increment[CNT_UPDATE_DROP] = increment_t'(perf_i.update_drop);
     increment[CNT_UPDATE_DISCARD] = increment_t'(perf_i.update_discard);
     increment[CNT_TRAIN_DROP] = increment_t'(perf_i.train_drop);

@@ -30,34 +30,45 @@ module tb_sbp_pwr;
   logic        sweep_req;
 
   sbp_pwr dut (
-    .clk_i       (clk),
-    .rst_ni      (rst_n),
-    .apb_req_i   (apb_req),
-    .apb_rsp_o   (apb_rsp),
-    .perf_i      (perf),
-    .sweep_busy_i(sweep_busy),
-    .stall_i     (stall),
-    .cfg_o       (cfg),
-    .sweep_req_o (sweep_req)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .perf_i      (perf),
+      .sweep_busy_i(sweep_busy),
+      .stall_i     (stall),
+      .cfg_o       (cfg),
+      .sweep_req_o (sweep_req)
   );
 
   initial clk = 1'b0;
   always #HalfPeriod clk = ~clk;
 
   // Addresses that must answer with an error
-  logic [11:0] unmapped[] = '{12'h008, 12'h00c, 12'h01c, 12'h020, 12'h0fc, 12'h1b8,
-                              12'h1bc, 12'h1fc, 12'h200, 12'h800, 12'hffc};
+  logic [11:0] unmapped[] = '{
+      12'h008,
+      12'h00c,
+      12'h01c,
+      12'h020,
+      12'h0fc,
+      12'h1b8,
+      12'h1bc,
+      12'h1fc,
+      12'h200,
+      12'h800,
+      12'hffc
+  };
 
   // Reference model state
   longint unsigned model_counter[Counters];
-  logic [31:0]     model_ctrl;
-  logic            model_sweep;
-  logic            model_captured;
-  logic [31:0]     model_rdata;
-  logic            model_error;
-  logic [31:0]     model_hi_latch;
-  int              model_hi_idx;
-  logic            model_hi_valid;
+  logic [31:0] model_ctrl;
+  logic model_sweep;
+  logic model_captured;
+  logic [31:0] model_rdata;
+  logic model_error;
+  logic [31:0] model_hi_latch;
+  int model_hi_idx;
+  logic model_hi_valid;
 
   int errors = 0;
   int checks = 0;
@@ -98,7 +109,9 @@ module tb_sbp_pwr;
   function automatic bit is_mapped(logic [11:0] addr);
     logic [11:0] word = {addr[11:2], 2'b00};
     return word == RegId || word == RegVersion || word == RegCtrl || word == RegStatus
-        || word == RegCmd || counter_of(word) >= 0;
+        || word == RegCmd || counter_of(
+        word
+    ) >= 0;
   endfunction
 
   function automatic bit is_read_only(logic [11:0] addr);
@@ -193,9 +206,15 @@ module tb_sbp_pwr;
     // Outputs
     expected_ready = apb_req.psel && apb_req.penable && model_captured;
     expect_equal("pready", 64'(apb_rsp.pready), 64'(expected_ready));
-    expect_equal("cfg", 64'(cfg), 64'({model_ctrl[0], model_ctrl[1], model_ctrl[2],
-                                       model_ctrl[3], model_ctrl[4], model_ctrl[5],
-                                       model_ctrl[8]}));
+    expect_equal("cfg", 64'(cfg), 64'({
+                 model_ctrl[0],
+                 model_ctrl[1],
+                 model_ctrl[2],
+                 model_ctrl[3],
+                 model_ctrl[4],
+                 model_ctrl[5],
+                 model_ctrl[8]
+                 }));
     expect_equal("sweep_req", 64'(sweep_req), 64'(model_sweep));
     if (expected_ready) begin
       expect_equal("pslverr", 64'(apb_rsp.pslverr), 64'(model_error));
@@ -204,9 +223,9 @@ module tb_sbp_pwr;
       expect_equal("pslverr outside completion", 64'(apb_rsp.pslverr), 64'd0);
     end
     if (apb_req.psel && apb_req.penable && !model_captured) wait_states++;
-    last_pready = apb_rsp.pready;
+    last_pready  = apb_rsp.pready;
     last_pslverr = apb_rsp.pslverr;
-    last_prdata = apb_rsp.prdata;
+    last_prdata  = apb_rsp.prdata;
     if (sweep_req) sweep_pulses++;
 
     // Rising edge: transfer, command and counters
@@ -221,7 +240,7 @@ module tb_sbp_pwr;
       model_error = !is_mapped(apb_req.paddr) || (apb_req.pwrite && is_read_only(apb_req.paddr));
       if (!apb_req.pwrite && index >= 0 && !apb_req.paddr[2]) begin
         model_hi_latch = model_counter[index][63:32];
-        model_hi_idx = index;
+        model_hi_idx   = index;
         model_hi_valid = 1'b1;
       end
     end
@@ -512,8 +531,10 @@ module tb_sbp_pwr;
     $display("test: %0d random transfers", transfers);
     random_events = 1'b1;
     for (int i = 0; i < transfers; i++) begin
-      case ($urandom_range(9))
-        0: addr = unmapped[$urandom_range(unmapped.size() - 1)];
+      case ($urandom_range(
+          9
+      ))
+        0: addr = unmapped[$urandom_range(unmapped.size()-1)];
         1: addr = RegCtrl;
         2: addr = RegCmd;
         3: addr = RegStatus;
