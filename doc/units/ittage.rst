@@ -165,4 +165,4 @@ The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is 
 Verification
 ------------
 
-The unit has no testbench of its own. Its assertions are active in every simulation built with ``SBP_ASSERT_ON`` that includes it.
+The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered entries are not checked there.
