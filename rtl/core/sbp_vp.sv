@@ -99,11 +99,13 @@ module sbp_vp
   end
 
   // Training queue head and value store
-  logic      head_valid;
-  vp_train_t head;
-  logic      head_pop;
-  logic      head_discard;
-  vp_row_t   s3_row;
+  logic        head_valid;
+  vp_train_t   head;
+  logic        second_valid;
+  vp_set_idx_t second_set;
+  logic        head_pop;
+  logic        head_discard;
+  vp_row_t     s3_row;
 
   sbp_vp_store u_store (
       .clk_i         (clk_i),
@@ -118,6 +120,8 @@ module sbp_vp
       .s3_row_o      (s3_row),
       .head_valid_i  (head_valid),
       .head_i        (head),
+      .second_valid_i(second_valid),
+      .second_set_i  (second_set),
       .head_pop_o    (head_pop),
       .head_discard_o(head_discard),
       .sweep_start_i (sweep_start),
@@ -126,6 +130,7 @@ module sbp_vp
   );
 
   // S3: match the ways inside the final block range
+  // A sweep that starts under a lookup leaves its row unreliable, so the block counts nothing.
   offset_t                s3_start;
   offset_t                s3_end;
   vp_entry_t [VpWays-1:0] s3_way;
@@ -140,7 +145,8 @@ module sbp_vp
     for (int w = 0; w < VpWays; w++) begin
       s3_way[w] = vp_way_entry(s3_row, VpWayWidth'(w));
       s3_way_off[w] = s3_way[w].meta.offset;
-      s3_match[w] = s3_look_q && s3_way[w].meta.valid && s3_way[w].meta.tag == s3_tag_q;
+      s3_match[w] = s3_look_q && !sweep_busy && s3_way[w].meta.valid &&
+          s3_way[w].meta.tag == s3_tag_q;
       s3_candidate[w] = s3_match[w] && s3_way_off[w] >= s3_start && s3_way_off[w] <= s3_end;
     end
   end
@@ -274,6 +280,8 @@ module sbp_vp
       .overflow_o     (overflow),
       .head_valid_o   (head_valid),
       .head_o         (head),
+      .second_valid_o (second_valid),
+      .second_set_o   (second_set),
       .pop_i          (head_pop),
       .query_set_i    (s3_set_q),
       .query_tag_i    (s3_tag_q),

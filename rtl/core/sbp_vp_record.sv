@@ -84,12 +84,20 @@ module sbp_vp_record
     rec_d = rec_q;
     redirect_age = ftq_age(redirect_idx_i, ftq_head_i);
 
+    // Commits run in program order, so everything up to a committed offset is done
     for (int l = 0; l < CommitLanes; l++) begin
       if (commit_i[l].valid && commit_i[l].is_load) begin
         for (int s = 0; s < VpLoadsPerBlock; s++) begin
           if (rec_q[commit_i[l].ftq_idx].slot_off[s] == commit_i[l].offset) begin
             rec_d[commit_i[l].ftq_idx].slot_valid[s] = 1'b0;
           end
+        end
+      end
+      if (commit_i[l].valid) begin
+        if (commit_i[l].last || commit_i[l].offset == offset_t'(HalfwordsPerWindow - 1)) begin
+          rec_d[commit_i[l].ftq_idx].valid = 1'b0;
+        end else begin
+          rec_d[commit_i[l].ftq_idx].start_off = commit_i[l].offset + 1'b1;
         end
       end
     end

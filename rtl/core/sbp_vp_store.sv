@@ -18,6 +18,8 @@ module sbp_vp_store
     output vp_row_t           s3_row_o,
     input  logic              head_valid_i,
     input  vp_train_t         head_i,
+    input  logic              second_valid_i,
+    input  vp_set_idx_t       second_set_i,
     output logic              head_pop_o,
     output logic              head_discard_o,
     input  logic              sweep_start_i,
@@ -54,6 +56,8 @@ module sbp_vp_store
   logic                                                   fill_wait_d;
   logic        [VpWbbSlotWidth-1:0]                       fill_slot_q;
   logic        [VpWbbSlotWidth-1:0]                       fill_slot_d;
+  vp_set_idx_t                                            fill_set_q;
+  vp_set_idx_t                                            fill_set_d;
   logic                                                   sweep_busy_q;
   logic                                                   sweep_busy_d;
   logic        [    VpRowWidth-1:0]                       sweep_row_q;
@@ -118,35 +122,68 @@ module sbp_vp_store
   // Read the macro only when the buffer does not hold the set
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
-  // Pick a slot for a fill and a slot to clean
+  // Choose what to fetch: the head, else the entry behind it
+  logic        second_hit;
+  logic        head_fetching;
+  logic        head_needs;
+  logic        second_needs;
+  logic        fetch_want;
+  vp_set_idx_t fetch_set;
+
+  always_comb begin
+    second_hit = 1'b0;
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (wbb_valid_q[i] && wbb_set_q[i] == second_set_i) begin
+        second_hit = 1'b1;
+      end
+    end
+    head_fetching = fill_wait_q && fill_set_q == head_i.set;
+    head_needs = head_valid_i && !head_hit && !head_fetching;
+    second_needs = second_valid_i && !second_hit && second_set_i != head_i.set &&
+        !(fill_wait_q && fill_set_q == second_set_i);
+    fetch_want = head_needs || (!head_needs && second_needs);
+    fetch_set = head_needs ? head_i.set : second_set_i;
+  end
+
+  // Pick a slot to fill, and a dirty slot to clean when few clean slots are left
   logic                      free_found;
   logic [VpWbbSlotWidth-1:0] free_slot;
   logic                      clean_found;
   logic [VpWbbSlotWidth-1:0] clean_slot;
   logic [       VpBanks-1:0] bank_taken;
+  logic [    VpWbbSlots-1:0] reusable;
+  logic [    VpWbbSlots-1:0] installing;
 
   always_comb begin
     bank_taken = '0;
     if (s1_read) begin
       bank_taken[bank_of(s1_set_i)] = 1'b1;
     end
+    installing = '0;
+    if (fill_wait_q) begin
+      installing[fill_slot_q] = 1'b1;
+    end
+
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      reusable[i] = !installing[i] && (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !pinned[i]));
+    end
 
     free_found = 1'b0;
     free_slot  = '0;
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && !wbb_valid_q[i]) begin
+      if (!free_found && reusable[i] && !wbb_valid_q[i]) begin
         free_found = 1'b1;
         free_slot  = VpWbbSlotWidth'(i);
       end
     end
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && !wbb_dirty_q[i] && !pinned[i] && !wbb_used_q[i]) begin
+      if (!free_found && reusable[i] && !wbb_used_q[i]) begin
         free_found = 1'b1;
         free_slot  = VpWbbSlotWidth'(i);
       end
     end
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && !wbb_dirty_q[i] && !pinned[i]) begin
+      if (!free_found && reusable[i]) begin
         free_found = 1'b1;
         free_slot  = VpWbbSlotWidth'(i);
       end
@@ -155,8 +192,8 @@ module sbp_vp_store
     clean_found = 1'b0;
     clean_slot  = '0;
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !wbb_used_q[i] &&
-          !bank_taken[bank_of(
+      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
+          !wbb_used_q[i] && !bank_taken[bank_of(
               wbb_set_q[i]
           )]) begin
         clean_found = 1'b1;
@@ -164,7 +201,8 @@ module sbp_vp_store
       end
     end
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !bank_taken[bank_of(
+      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
+          !bank_taken[bank_of(
               wbb_set_q[i]
           )]) begin
         clean_found = 1'b1;
@@ -173,11 +211,11 @@ module sbp_vp_store
     end
   end
 
-  // Land the queue head
+  // Land the head, install a fetched row and start the next fetch
   logic    fill_read;
   logic    clean_write;
   logic    piggyback;
-  logic    landing;
+  logic    land_fill;
   vp_row_t land_row;
 
   always_comb begin
@@ -189,15 +227,16 @@ module sbp_vp_store
     wbb_write_slot = head_slot;
     wbb_write_row = '0;
     fill_wait_d = 1'b0;
+    fill_set_d = fill_set_q;
     fill_slot_d = fill_slot_q;
     fill_read = 1'b0;
     clean_write = 1'b0;
     piggyback = 1'b0;
-    landing = 1'b0;
+    land_fill = 1'b0;
     head_pop_o = 1'b0;
     head_discard_o = 1'b0;
     lfsr_d = lfsr_q;
-    land_row = head_hit ? wbb_row(head_slot) : bank_rdata[bank_of(head_i.set)];
+    land_row = head_fetching ? bank_rdata[bank_of(fill_set_q)] : wbb_row(head_slot);
 
     if (sweep_busy_q || sweep_start_i) begin
       head_pop_o = head_valid_i;
@@ -209,35 +248,58 @@ module sbp_vp_store
     end else if (head_valid_i && !enable_i) begin
       head_pop_o = 1'b1;
       head_discard_o = 1'b1;
-    end else if (fill_wait_q || (head_valid_i && head_hit)) begin
-      landing = 1'b1;
-      head_pop_o = 1'b1;
-      wbb_write = 1'b1;
-      wbb_write_slot = fill_wait_q ? fill_slot_q : head_slot;
-      wbb_write_row = vp_apply(land_row, head_i, lfsr_q);
-      wbb_valid_d[wbb_write_slot] = 1'b1;
-      wbb_dirty_d[wbb_write_slot] = 1'b1;
-      wbb_set_d[wbb_write_slot] = head_i.set;
-      wbb_used_d[wbb_write_slot] = 1'b1;
-      if (&(wbb_used_d | ~wbb_valid_d)) begin
-        wbb_used_d = '0;
+    end else begin
+      // Install a fetched row, merged with the head when it belongs to it
+      if (fill_wait_q) begin
+        land_fill = head_valid_i && head_fetching;
+        wbb_write = 1'b1;
+        wbb_write_slot = fill_slot_q;
+        wbb_write_row = bank_rdata[bank_of(fill_set_q)];
+        wbb_valid_d[fill_slot_q] = 1'b1;
+        wbb_dirty_d[fill_slot_q] = 1'b0;
+        wbb_set_d[fill_slot_q] = fill_set_q;
+      end
+
+      if (land_fill || (head_valid_i && head_hit)) begin
+        head_pop_o = 1'b1;
+        wbb_write = 1'b1;
+        wbb_write_slot = land_fill ? fill_slot_q : head_slot;
+        wbb_write_row = vp_apply(land_row, head_i, lfsr_q);
+        wbb_dirty_d[wbb_write_slot] = 1'b1;
         wbb_used_d[wbb_write_slot] = 1'b1;
+        if (&(wbb_used_d | ~wbb_valid_d)) begin
+          wbb_used_d = '0;
+          wbb_used_d[wbb_write_slot] = 1'b1;
+        end
+        if (head_i.op == OP_TRAIN) begin
+          lfsr_d = vp_lfsr_next(lfsr_q);
+        end
       end
-      if (head_i.op == OP_TRAIN) begin
-        lfsr_d = vp_lfsr_next(lfsr_q);
-      end
-    end else if (head_valid_i && free_found) begin
+
       // Ride on a lookup of the same set, else take a free bank cycle
-      piggyback = s1_read && s1_set_i == head_i.set;
-      if (piggyback || !bank_taken[bank_of(head_i.set)]) begin
-        fill_read = !piggyback;
-        fill_wait_d = 1'b1;
-        fill_slot_d = free_slot;
-        wbb_valid_d[free_slot] = 1'b0;
+      if (fetch_want && free_found) begin
+        piggyback = s1_read && s1_set_i == fetch_set;
+        if (piggyback || !bank_taken[bank_of(fetch_set)]) begin
+          fill_read = !piggyback;
+          fill_wait_d = 1'b1;
+          fill_set_d = fetch_set;
+          fill_slot_d = free_slot;
+          wbb_valid_d[free_slot] = 1'b0;
+        end
       end
-    end else if (head_valid_i && clean_found) begin
-      clean_write = 1'b1;
-      wbb_dirty_d[clean_slot] = 1'b0;
+
+      // Keep two slots ready for fills
+      if ($countones(
+              reusable
+          ) < 2 && clean_found && !(wbb_write && wbb_write_slot == clean_slot) &&
+              !(fill_read && bank_of(
+              fetch_set
+          ) == bank_of(
+              wbb_set_q[clean_slot]
+          ))) begin
+        clean_write = 1'b1;
+        wbb_dirty_d[clean_slot] = 1'b0;
+      end
     end
   end
 
@@ -313,7 +375,7 @@ module sbp_vp_store
   logic                      s3_from_wbb_d;
   logic [VpWbbSlotWidth-1:0] s3_slot_d;
 
-  assign s2_install = landing && fill_wait_q && head_i.set == s2_set_i;
+  assign s2_install = fill_wait_q && !sweep_busy_q && !sweep_start_i && fill_set_q == s2_set_i;
   assign s3_from_wbb_d = |s2_match || s2_install;
   assign s3_slot_d = s2_install ? fill_slot_q : s2_slot;
 
@@ -334,6 +396,8 @@ module sbp_vp_store
       wbb_set_q <= '0;
       fill_wait_q <= 1'b0;
       fill_slot_q <= '0;
+      fill_set_q <= '0;
+      fill_set_q <= '0;
       sweep_busy_q <= 1'b1;
       sweep_row_q <= '0;
       lfsr_q <= VpLfsrSeed;
@@ -345,6 +409,8 @@ module sbp_vp_store
       wbb_set_q <= wbb_set_d;
       fill_wait_q <= fill_wait_d && !sweep_start_i;
       fill_slot_q <= fill_slot_d;
+      fill_set_q <= fill_set_d;
+      fill_set_q <= fill_set_d;
       sweep_busy_q <= sweep_busy_d;
       sweep_row_q <= sweep_row_d;
       lfsr_q <= lfsr_d;
@@ -368,12 +434,21 @@ module sbp_vp_store
     end
   end
 
-  `SBP_ASSERT(SkippedLookupBuffered_A, s2_skipped_q && s2_look_i |-> |s2_match)
+  `SBP_ASSERT(SkippedLookupBuffered_A, s2_skipped_q && s2_look_i && !sweep_busy_q |-> |s2_match)
+
+  // A fetched set must not already be buffered
+  logic [VpWbbSlots-1:0] fill_match;
+
+  always_comb begin
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      fill_match[i] = wbb_valid_q[i] && !installing[i] && wbb_set_q[i] == fill_set_q;
+    end
+  end
+
+  `SBP_ASSERT_NEVER(FillHitsBuffer_A, fill_wait_q && !sweep_busy_q && |fill_match)
 `endif
   `SBP_ASSERT(RowFitsMacros_A, VpRowBits == WideSlices * VpWideMacroBits + VpNarrowMacroBits)
   `SBP_ASSERT_NEVER(BufferSetTwice_A, head_valid_i && !$onehot0(head_match))
-  `SBP_ASSERT_NEVER(FillWithoutHead_A, fill_wait_q && !head_valid_i && !sweep_busy_q)
-  `SBP_ASSERT_NEVER(FillHitsBuffer_A, fill_wait_q && head_hit && !sweep_busy_q)
   `SBP_ASSERT_KNOWN(PopKnown_A, head_pop_o)
   `SBP_ASSERT_NEVER(SweepWhileRead_A, sweep_busy_q && s1_read)
 

@@ -15,6 +15,8 @@ module sbp_vp_trainq
     output logic                             overflow_o,
     output logic                             head_valid_o,
     output vp_train_t                        head_o,
+    output logic                             second_valid_o,
+    output vp_set_idx_t                      second_set_o,
     input  logic                             pop_i,
     input  vp_set_idx_t                      query_set_i,
     input  vp_tag_t                          query_tag_i,
@@ -206,6 +208,8 @@ module sbp_vp_trainq
 
   assign head_valid_o = level_q != '0;
   assign head_o = queue_q[head_q];
+  assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
+  assign second_set_o = queue_q[head_q+1'b1].set;
   assign drop_count_o = drops;
   assign overflow_o = overflow;
 

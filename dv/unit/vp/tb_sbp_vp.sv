@@ -1,0 +1,934 @@
+// Value predictor unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_sbp_vp;
+  import sbp_pkg::*;
+
+  localparam int ExecLatency = 6;
+  localparam int CommitAfterExec = 4;
+  localparam int MaxCycles = 200000;
+
+  // Scenario knobs, set by +scenario=
+  string scenario;
+  int    blocks_to_run;
+  int    branch_permille;
+  int    gate_permille;
+  int    exec_jitter;
+  int    min_coverage_pct;
+  bit    allow_drops;
+  int    stall_at;
+  int    stall_len;
+  bit    late_wb_test;
+  int    fetch_every;
+
+  // Program: windows with loads, visited in order
+  typedef struct {
+    longint unsigned base;
+    int              nloads;
+    int              load_off[4];
+    int              load_pc[4];
+  } window_t;
+
+  typedef struct {
+    longint base;
+    longint stride;
+    int     jump_every;
+    longint jump_delta;
+  } load_pc_t;
+
+  window_t  windows[$];
+  load_pc_t pcs[$];
+  int       exec_count[$];
+
+  function automatic longint truth(int pc, int n);
+    longint value;
+    value = pcs[pc].base + longint'(n) * pcs[pc].stride;
+    if (pcs[pc].jump_every != 0) begin
+      value += longint'(n / pcs[pc].jump_every) * pcs[pc].jump_delta;
+    end
+    return value;
+  endfunction
+
+  // One fetch block in flight
+  class block_c;
+    int          idx;
+    int          win;
+    int          start;
+    int          cut;
+    int          s1_cycle;
+    bit          gated;
+    bit          executed;
+    bit          squashed;
+    bit          committed;
+    int          commit_done_cycle;
+    int          exec_cycle;
+    bit          released[16];
+    longint      rel_value[16];
+    bit          used[16];
+    int          used_tag[16];
+    longint      value[16];
+    bit          has_value[16];
+    int          replay_off = -1;
+    bit          branch_done;
+  endclass
+
+  block_c      ftq[$];
+  block_c      by_idx[FtqDepth];
+  block_c      stage[1:5];
+  int          tail;
+  int          next_win;
+  int          next_start;
+  int          cycle;
+  int          errors;
+
+  // Clock, reset and DUT
+  logic clk;
+  logic rst_n;
+
+  cfg_t                                   cfg;
+  lookup_req_t                            lookup;
+  pipe_ctrl_t                             ctrl;
+  vp_stage_t                              s3_block;
+  commit_lane_t [CommitLanes-1:0]         commit;
+  logic                                   redirect_valid;
+  redirect_t                              redirect;
+  logic                                   retire_valid;
+  ftq_idx_t                               retire_idx;
+  ftq_idx_t                               ftq_head;
+  vp_verdict_t  [WritebackPorts-1:0]      verdict;
+  vp_release_t  [VpLoadsPerBlock-1:0]     release_lanes;
+  logic                                   sweep_req;
+  logic                                   sweep_busy;
+  logic         [2:0]                     sram_rd;
+  logic                                   train_drop;
+  rename_req_t  [RenameLanes-1:0]         rename_req;
+  rename_rsp_t  [RenameLanes-1:0]         rename_rsp;
+  load_wb_t     [WritebackPorts-1:0]      load_wb;
+  logic                                   vflush_valid;
+  value_flush_t                           vflush;
+  logic                                   vflush_pending;
+  ftq_idx_t                               vflush_pending_idx;
+  logic         [1:0]                     perf_used;
+  logic         [1:0]                     perf_correct;
+  logic                                   perf_flush;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  sbp_vp u_vp (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .lookup_i         (lookup),
+    .ctrl_i           (ctrl),
+    .s3_block_i       (s3_block),
+    .commit_i         (commit),
+    .redirect_valid_i (redirect_valid),
+    .redirect_i       (redirect),
+    .retire_valid_i   (retire_valid),
+    .retire_idx_i     (retire_idx),
+    .ftq_head_i       (ftq_head),
+    .verdict_i        (verdict),
+    .release_o        (release_lanes),
+    .sweep_req_i      (sweep_req),
+    .sweep_busy_o     (sweep_busy),
+    .perf_sram_rd_o   (sram_rd),
+    .perf_train_drop_o(train_drop)
+  );
+
+  sbp_vpv u_vpv (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg),
+    .release_i           (release_lanes),
+    .rename_req_i        (rename_req),
+    .rename_rsp_o        (rename_rsp),
+    .load_wb_i           (load_wb),
+    .vflush_valid_o      (vflush_valid),
+    .vflush_o            (vflush),
+    .vflush_pending_o    (vflush_pending),
+    .vflush_pending_idx_o(vflush_pending_idx),
+    .redirect_valid_i    (redirect_valid),
+    .redirect_i          (redirect),
+    .retire_valid_i      (retire_valid),
+    .retire_idx_i        (retire_idx),
+    .ftq_head_i          (ftq_head),
+    .verdict_o           (verdict),
+    .perf_used_o         (perf_used),
+    .perf_correct_o      (perf_correct),
+    .perf_flush_o        (perf_flush)
+  );
+
+  // Tracker model: first free entry, lowest number first
+  bit          trk_valid[VpTrackerDepth];
+  int          trk_idx[VpTrackerDepth];
+  int          trk_off[VpTrackerDepth];
+  longint      trk_value[VpTrackerDepth];
+  bit          pend_valid;
+  int          pend_idx;
+  int          pend_off;
+
+  // Expectations carried to the next cycle
+  bit          exp_rsp_valid[RenameLanes];
+  bit          exp_rsp_hit[RenameLanes];
+  longint      exp_rsp_value[RenameLanes];
+  int          exp_rsp_tag[RenameLanes];
+  block_c      rsp_block[RenameLanes];
+  int          rsp_off[RenameLanes];
+  block_c      req_block[RenameLanes];
+  int          req_off[RenameLanes];
+  bit          exp_flush;
+  int          exp_flush_idx;
+  int          exp_flush_off;
+  longint      exp_flush_value;
+
+  // Scheduled backend work
+  typedef struct {
+    int     cycle;
+    block_c blk;
+    int     port;
+    int     tag;
+    longint value;
+    bit     late;
+  } wb_event_t;
+
+  typedef struct {
+    block_c blk;
+    int     offset;
+    bit     is_load;
+    bit     last;
+  } lane_t;
+
+  wb_event_t wb_events[$];
+  block_c    commit_sched[$];
+  lane_t     commit_q[$];
+  int        stall_left;
+
+  // Counters
+  int n_committed_loads;
+  int n_released_committed;
+  int n_release_wrong;
+  int n_release_wrong_strict;
+  int n_used;
+  int n_used_wrong;
+  int n_flush;
+  int n_drop;
+  int n_redirects;
+  int n_replays;
+  int n_blocks;
+  int n_late_wb;
+  int n_rename_checked;
+  int n_tracker_full_drops;
+  int n_cut_own_load;
+  int n_replay_two_loads;
+
+  function automatic int age(int idx, int head);
+    return (idx - head + FtqDepth) % FtqDepth;
+  endfunction
+
+  function automatic int head_idx();
+    return ftq.size() > 0 ? ftq[0].idx : tail;
+  endfunction
+
+  function automatic bit younger(int idx, int off, int ridx, int roff, int head);
+    return age(idx, head) > age(ridx, head) || (idx == ridx && off > roff);
+  endfunction
+
+  function automatic bit strict_pc(int pc);
+    return pcs[pc].jump_every == 0;
+  endfunction
+
+  // Squash every block younger than a redirect point
+  task automatic squash_after(block_c b, int roff);
+    block_c keep[$];
+    foreach (ftq[i]) begin
+      if (ftq[i] == b) begin
+        keep.push_back(ftq[i]);
+      end else if (age(ftq[i].idx, head_idx()) > age(b.idx, head_idx())) begin
+        ftq[i].squashed = 1'b1;
+        if (ftq[i].executed) begin
+          window_t w = windows[ftq[i].win];
+          for (int l = 0; l < w.nloads; l++) begin
+            if (ftq[i].has_value[w.load_off[l]]) begin
+              exec_count[w.load_pc[l]]--;
+            end
+          end
+        end
+        by_idx[ftq[i].idx] = null;
+      end else begin
+        keep.push_back(ftq[i]);
+      end
+    end
+    ftq = keep;
+
+    // Loads of the redirected block past the point never happened
+    if (b.executed) begin
+      window_t w = windows[b.win];
+      for (int l = 0; l < w.nloads; l++) begin
+        if (w.load_off[l] > roff && b.has_value[w.load_off[l]]) begin
+          b.has_value[w.load_off[l]] = 1'b0;
+          exec_count[w.load_pc[l]]--;
+        end
+      end
+    end
+    if (roff < b.cut) begin
+      b.cut = roff;
+    end
+  endtask
+
+  // Program set-up per scenario
+  function automatic void add_window(longint unsigned base, int off0, int pc0, int off1, int pc1);
+    window_t w;
+    w.base = base;
+    w.nloads = 0;
+    if (off0 >= 0) begin
+      w.load_off[w.nloads] = off0;
+      w.load_pc[w.nloads] = pc0;
+      w.nloads++;
+    end
+    if (off1 >= 0) begin
+      w.load_off[w.nloads] = off1;
+      w.load_pc[w.nloads] = pc1;
+      w.nloads++;
+    end
+    windows.push_back(w);
+  endfunction
+
+  function automatic int add_pc(longint base, longint stride, int jump_every, longint jump_delta);
+    load_pc_t p;
+    p.base = base;
+    p.stride = stride;
+    p.jump_every = jump_every;
+    p.jump_delta = jump_delta;
+    pcs.push_back(p);
+    exec_count.push_back(0);
+    return pcs.size() - 1;
+  endfunction
+
+  function automatic void setup();
+    int a, b, c;
+    blocks_to_run = 4000;
+    branch_permille = 0;
+    gate_permille = 0;
+    exec_jitter = 0;
+    min_coverage_pct = 0;
+    allow_drops = 1'b0;
+    stall_at = -1;
+    stall_len = 0;
+    late_wb_test = 1'b0;
+    fetch_every = 1;
+    case (scenario)
+      "counter": begin
+        a = add_pc(64'h1000, 8, 0, 0);
+        add_window(48'h0000_4000_0000, 6, a, -1, 0);
+        min_coverage_pct = 80;
+      end
+      "landing": begin
+        a = add_pc(64'h7_0000_0000, -24, 0, 0);
+        add_window(48'h0000_4000_1000, 3, a, -1, 0);
+        exec_jitter = 3;
+        min_coverage_pct = 50;
+      end
+      "flush": begin
+        a = add_pc(64'h2000, 4, 97, 64'h40);
+        b = add_pc(-100, 1, 0, 0);
+        add_window(48'h0000_4000_2000, 3, a, 9, b);
+        branch_permille = 60;
+        gate_permille = 40;
+        exec_jitter = 2;
+        fetch_every = 2;
+        blocks_to_run = 6000;
+        min_coverage_pct = 20;
+      end
+      "cross": begin
+        a = add_pc(32700, 1, 0, 0);
+        b = add_pc(32840, -1, 0, 0);
+        c = add_pc(-32700, -1, 0, 0);
+        add_window(48'h0000_4000_3000, 2, a, 12, b);
+        add_window(48'h0000_4000_3020, 5, c, -1, 0);
+        blocks_to_run = 600;
+        fetch_every = 2;
+        min_coverage_pct = 40;
+      end
+      "multiset": begin
+        for (int i = 0; i < 12; i++) begin
+          a = add_pc(64'h10000 * i, 16 + i, 0, 0);
+          add_window(48'h0000_4001_0000 + 48'h20 * i, i % 16, a, -1, 0);
+        end
+        blocks_to_run = 6000;
+        exec_jitter = 4;
+        min_coverage_pct = 50;
+      end
+      "tracker": begin
+        a = add_pc(500, 3, 0, 0);
+        b = add_pc(64'h8000_0000, 64, 0, 0);
+        add_window(48'h0000_4000_5000, 1, a, 14, b);
+        blocks_to_run = 3000;
+        stall_at = 1500;
+        stall_len = 120;
+        branch_permille = 20;
+        late_wb_test = 1'b1;
+        fetch_every = 2;
+        // The backend catches up after the stall at two loads a cycle, above the landing rate
+        allow_drops = 1'b1;
+        min_coverage_pct = 30;
+      end
+      default: begin
+        $display("tb_sbp_vp: unknown scenario %s", scenario);
+        $fatal(1);
+      end
+    endcase
+  endfunction
+
+  // Drive one cycle of stimulus
+  task automatic drive_cycle();
+    block_c     rb;
+    int         roff;
+    bit         rreplay;
+    block_c     s1_new;
+    int         lanes;
+    block_c     exec_b;
+    int         head;
+
+    head = head_idx();
+    lookup = '0;
+    ctrl = '0;
+    s3_block = '0;
+    commit = '0;
+    redirect_valid = 1'b0;
+    redirect = '0;
+    retire_valid = 1'b0;
+    retire_idx = '0;
+    rename_req = '0;
+    load_wb = '0;
+    sweep_req = 1'b0;
+    ftq_head = ftq_idx_t'(head);
+
+    // Pick the oldest redirect due this cycle: a branch resolves the cycle after it
+    // executes, a replay answers the flush request of its load
+    rb = null;
+    roff = 0;
+    rreplay = 1'b0;
+    foreach (commit_sched[i]) begin
+      block_c b = commit_sched[i];
+      int off = -1;
+      bit rep = 1'b0;
+      if (b.squashed) continue;
+      if (b.exec_cycle + 1 == cycle && b.cut < 15 && !b.branch_done) begin
+        off = b.cut;
+      end
+      if (b.exec_cycle + CommitAfterExec == cycle && b.replay_off >= 0 &&
+          (off < 0 || b.replay_off <= off)) begin
+        off = b.replay_off;
+        rep = 1'b1;
+      end
+      if (off >= 0 && (rb == null || age(b.idx, head) < age(rb.idx, head))) begin
+        rb = b;
+        roff = off;
+        rreplay = rep;
+      end
+    end
+    if (rb != null && !rreplay) begin
+      rb.branch_done = 1'b1;
+    end
+
+    if (rb != null) begin
+      squash_after(rb, roff);
+    end
+
+    // Queue commit lanes of blocks due this cycle, in order
+    foreach (commit_sched[i]) begin
+      block_c b = commit_sched[i];
+      window_t w;
+      int last_off;
+      if (b.squashed || b.exec_cycle + CommitAfterExec != cycle) continue;
+      if (rb != null && age(b.idx, head) > age(rb.idx, head)) continue;
+      w = windows[b.win];
+      last_off = b.cut;
+      for (int o = b.start; o <= b.cut; o++) begin
+        bit is_load = 1'b0;
+        for (int l = 0; l < w.nloads; l++) begin
+          if (w.load_off[l] == o) is_load = 1'b1;
+        end
+        if (is_load || o == last_off) begin
+          lane_t ln;
+          ln.blk = b;
+          ln.offset = o;
+          ln.is_load = is_load;
+          ln.last = o == last_off;
+          commit_q.push_back(ln);
+        end
+      end
+    end
+
+    // Commit up to four lanes
+    lanes = 0;
+    while (commit_q.size() > 0 && lanes < CommitLanes) begin
+      lane_t ln = commit_q.pop_front();
+      block_c b = ln.blk;
+      if (b.squashed) continue;
+      commit[lanes].valid = 1'b1;
+      commit[lanes].ftq_idx = ftq_idx_t'(b.idx);
+      commit[lanes].offset = offset_t'(ln.offset);
+      commit[lanes].is_load = ln.is_load;
+      commit[lanes].last = ln.last;
+      if (ln.is_load) begin
+        commit[lanes].value = b.value[ln.offset];
+        n_committed_loads++;
+        if (b.used[ln.offset] && b.rel_value[ln.offset] != b.value[ln.offset] &&
+            b.replay_off != ln.offset) begin
+          errors++;
+          $display("ERROR: cycle %0d block %0d offset %0d used a wrong value without a flush",
+                   cycle, b.idx, ln.offset);
+        end
+        if (b.released[ln.offset]) begin
+          n_released_committed++;
+          if (b.rel_value[ln.offset] != b.value[ln.offset]) begin
+            window_t w = windows[b.win];
+            n_release_wrong++;
+            for (int l = 0; l < w.nloads; l++) begin
+              if (w.load_off[l] == ln.offset && strict_pc(w.load_pc[l])) begin
+                n_release_wrong_strict++;
+                if (n_release_wrong_strict <= 5) begin
+                  $display("ERROR: cycle %0d block %0d offset %0d released %0d, committed %0d",
+                           cycle, b.idx, ln.offset, b.rel_value[ln.offset],
+                           b.value[ln.offset]);
+                end
+              end
+            end
+          end
+        end
+      end
+      if (ln.last) begin
+        b.committed = 1'b1;
+        b.commit_done_cycle = cycle;
+      end
+      lanes++;
+    end
+
+    // Retire the head once its last instruction committed
+    if (ftq.size() > 0 && ftq[0].committed && ftq[0].commit_done_cycle < cycle &&
+        !(vflush_pending && int'(vflush_pending_idx) == ftq[0].idx)) begin
+      retire_valid = 1'b1;
+      retire_idx = ftq_idx_t'(ftq[0].idx);
+    end
+
+    // Redirect
+    if (rb != null) begin
+      redirect_valid = 1'b1;
+      redirect.ftq_idx = ftq_idx_t'(rb.idx);
+      redirect.offset = offset_t'(roff);
+      redirect.replay = rreplay;
+      redirect.kind = rreplay ? CFI_NONE : CFI_COND;
+      redirect.taken = !rreplay;
+      n_redirects++;
+      if (rreplay) n_replays++;
+      for (int l = 0; l < windows[rb.win].nloads; l++) begin
+        if (windows[rb.win].load_off[l] > roff && windows[rb.win].load_off[l] >= rb.start) begin
+          n_cut_own_load++;
+          if (rreplay && windows[rb.win].nloads == 2) n_replay_two_loads++;
+        end
+      end
+      ctrl.kill_s1 = 1'b1;
+      ctrl.kill_s2 = 1'b1;
+      ctrl.kill_s3 = 1'b1;
+      for (int s = 4; s <= 5; s++) begin
+        if (stage[s] != null && age(stage[s].idx, head) > age(rb.idx, head)) begin
+          if (s == 4) ctrl.kill_s4 = 1'b1;
+          else ctrl.kill_s5 = 1'b1;
+        end
+      end
+      tail = (rb.idx + 1) % FtqDepth;
+      if (rreplay && roff < 15) begin
+        next_win = rb.win;
+        next_start = roff + 1;
+      end else begin
+        next_win = (rb.win + 1) % windows.size();
+        next_start = 0;
+      end
+    end
+
+    // S3 block
+    if (stage[3] != null) begin
+      s3_block.valid = 1'b1;
+      s3_block.ftq_idx = ftq_idx_t'(stage[3].idx);
+      s3_block.start_pc = va_t'(windows[stage[3].win].base + 2 * stage[3].start);
+      s3_block.end_off = 4'd15;
+    end
+
+    // S1 allocation
+    s1_new = null;
+    if (rb == null && ftq.size() < int'(FtqAllocLimit) && cycle % fetch_every == 0 &&
+        n_blocks < blocks_to_run) begin
+      s1_new = new();
+      s1_new.idx = tail;
+      s1_new.win = next_win;
+      s1_new.start = next_start;
+      s1_new.cut = 15;
+      s1_new.s1_cycle = cycle;
+      s1_new.gated = $urandom_range(999) < gate_permille;
+      lookup.valid = 1'b1;
+      lookup.pc = va_t'(windows[next_win].base + 2 * next_start);
+      lookup.ftq_idx = ftq_idx_t'(tail);
+      lookup.en.vp = !s1_new.gated;
+      ftq.push_back(s1_new);
+      by_idx[tail] = s1_new;
+      tail = (tail + 1) % FtqDepth;
+      next_win = (next_win + 1) % windows.size();
+      next_start = 0;
+      n_blocks++;
+    end
+
+    // Execute the oldest block that left S5
+    exec_b = null;
+    if (stall_at >= 0 && n_blocks == stall_at && stall_left == 0) begin
+      stall_left = stall_len;
+      stall_at = -1;
+    end
+    if (stall_left > 0) begin
+      stall_left--;
+    end else begin
+      foreach (ftq[i]) begin
+        if (!ftq[i].executed) begin
+          if (ftq[i].s1_cycle + ExecLatency + $urandom_range(exec_jitter) <= cycle) begin
+            exec_b = ftq[i];
+          end
+          break;
+        end
+      end
+    end
+    if (exec_b != null) begin
+      window_t w = windows[exec_b.win];
+      int lane = 0;
+      exec_b.executed = 1'b1;
+      exec_b.exec_cycle = cycle;
+      if ($urandom_range(999) < branch_permille) begin
+        exec_b.cut = $urandom_range(15, exec_b.start);
+      end
+      for (int l = 0; l < w.nloads; l++) begin
+        int o = w.load_off[l];
+        if (o >= exec_b.start && o <= exec_b.cut) begin
+          exec_b.value[o] = truth(w.load_pc[l], exec_count[w.load_pc[l]]);
+          exec_b.has_value[o] = 1'b1;
+          exec_count[w.load_pc[l]]++;
+          if (lane < RenameLanes) begin
+            rename_req[lane].valid = 1'b1;
+            rename_req[lane].ftq_idx = ftq_idx_t'(exec_b.idx);
+            rename_req[lane].offset = offset_t'(o);
+            req_block[lane] = exec_b;
+            req_off[lane] = o;
+            lane++;
+          end
+        end
+      end
+      commit_sched.push_back(exec_b);
+    end
+
+    // Writebacks due this cycle
+    for (int i = 0; i < wb_events.size(); i++) begin
+      if (wb_events[i].cycle == cycle && (wb_events[i].late || !wb_events[i].blk.squashed)) begin
+        load_wb[wb_events[i].port].valid = 1'b1;
+        load_wb[wb_events[i].port].tag = VpTrackerTagWidth'(wb_events[i].tag);
+        load_wb[wb_events[i].port].value = wb_events[i].value;
+      end
+    end
+    wb_events = wb_events.find with (item.cycle > cycle);
+
+    // Advance the stage model
+    if (rb != null) begin
+      for (int s = 1; s <= 3; s++) stage[s] = null;
+      if (stage[4] != null && ctrl.kill_s4) stage[4] = null;
+      if (stage[5] != null && ctrl.kill_s5) stage[5] = null;
+    end
+  endtask
+
+  // Check outputs and update the tracker model
+  task automatic check_cycle();
+    int head;
+    bit squash_t[VpTrackerDepth];
+    bit retire_t[VpTrackerDepth];
+    bit next_valid[VpTrackerDepth];
+    int best_key;
+    int best_port;
+    bit pend_kept;
+
+    head = int'(ftq_head);
+
+    // Rename answers
+    for (int r = 0; r < RenameLanes; r++) begin
+      if (exp_rsp_valid[r]) begin
+        n_rename_checked++;
+        if (rename_rsp[r].hit !== exp_rsp_hit[r] ||
+            (exp_rsp_hit[r] && (rename_rsp[r].value !== exp_rsp_value[r] ||
+                                int'(rename_rsp[r].tag) != exp_rsp_tag[r]))) begin
+          errors++;
+          $display("ERROR: cycle %0d rename lane %0d hit %0b value %0d tag %0d, expected %0b %0d %0d",
+                   cycle, r, rename_rsp[r].hit, rename_rsp[r].value, rename_rsp[r].tag,
+                   exp_rsp_hit[r], exp_rsp_value[r], exp_rsp_tag[r]);
+        end
+        if (rename_rsp[r].hit && !rsp_block[r].squashed) begin
+          wb_event_t e;
+          block_c b = rsp_block[r];
+          n_used++;
+          b.used[rsp_off[r]] = 1'b1;
+          b.used_tag[rsp_off[r]] = int'(rename_rsp[r].tag);
+          if (rename_rsp[r].value != b.value[rsp_off[r]]) n_used_wrong++;
+          e.cycle = cycle + 1;
+          e.blk = b;
+          e.port = r;
+          e.tag = int'(rename_rsp[r].tag);
+          e.value = b.value[rsp_off[r]];
+          e.late = 1'b0;
+          wb_events.push_back(e);
+        end
+      end
+      exp_rsp_valid[r] = 1'b0;
+    end
+
+    // Flush request expected from the last cycle
+    if (vflush_valid !== exp_flush ||
+        (exp_flush && (int'(vflush.ftq_idx) != exp_flush_idx ||
+                       int'(vflush.offset) != exp_flush_off || vflush.value !== exp_flush_value))) begin
+      errors++;
+      $display("ERROR: cycle %0d flush %0b (%0d,%0d,%0d), expected %0b (%0d,%0d,%0d)", cycle,
+               vflush_valid, vflush.ftq_idx, vflush.offset, vflush.value, exp_flush,
+               exp_flush_idx, exp_flush_off, exp_flush_value);
+    end
+    if (vflush_valid) begin
+      block_c b = by_idx[vflush.ftq_idx];
+      n_flush++;
+      if (b != null && !b.squashed && !(redirect_valid &&
+          younger(b.idx, int'(vflush.offset), int'(redirect.ftq_idx), int'(redirect.offset), head))) begin
+        if (b.replay_off < 0 || b.replay_off > int'(vflush.offset)) begin
+          b.replay_off = int'(vflush.offset);
+        end
+      end
+    end
+    if (train_drop) n_drop++;
+
+    // Squash and retire of this cycle
+    for (int e = 0; e < VpTrackerDepth; e++) begin
+      squash_t[e] = redirect_valid && trk_valid[e] &&
+          younger(trk_idx[e], trk_off[e], int'(redirect.ftq_idx), int'(redirect.offset), head);
+      retire_t[e] = retire_valid && trk_valid[e] && trk_idx[e] == int'(retire_idx);
+      next_valid[e] = trk_valid[e] && !squash_t[e] && !retire_t[e];
+    end
+
+    // Rename requests of this cycle are answered next cycle
+    for (int r = 0; r < RenameLanes; r++) begin
+      if (rename_req[r].valid) begin
+        exp_rsp_valid[r] = 1'b1;
+        rsp_block[r] = req_block[r];
+        rsp_off[r] = req_off[r];
+        exp_rsp_hit[r] = 1'b0;
+        for (int e = 0; e < VpTrackerDepth; e++) begin
+          if (trk_valid[e] && !squash_t[e] && !retire_t[e] &&
+              trk_idx[e] == int'(rename_req[r].ftq_idx) && trk_off[e] == int'(rename_req[r].offset)) begin
+            exp_rsp_hit[r] = 1'b1;
+            exp_rsp_value[r] = trk_value[e];
+            exp_rsp_tag[r] = e;
+          end
+        end
+      end
+    end
+
+    // Writebacks: oldest live mismatch raises the request
+    best_key = -1;
+    best_port = -1;
+    for (int p = 0; p < WritebackPorts; p++) begin
+      if (load_wb[p].valid && trk_valid[load_wb[p].tag]) begin
+        int e = int'(load_wb[p].tag);
+        next_valid[e] = 1'b0;
+        if (trk_value[e] != load_wb[p].value && !squash_t[e]) begin
+          int key = age(trk_idx[e], head) * 16 + trk_off[e];
+          if (best_port < 0 || key < best_key) begin
+            best_key = key;
+            best_port = p;
+          end
+        end
+      end else if (load_wb[p].valid) begin
+        n_late_wb++;
+      end
+    end
+    pend_kept = pend_valid && !(redirect_valid &&
+        (age(int'(redirect.ftq_idx), head) < age(pend_idx, head) ||
+         (int'(redirect.ftq_idx) == pend_idx && int'(redirect.offset) <= pend_off)));
+    exp_flush = best_port >= 0 && (!pend_kept || best_key < age(pend_idx, head) * 16 + pend_off);
+    pend_valid = pend_kept;
+    if (exp_flush) begin
+      int e = int'(load_wb[best_port].tag);
+      exp_flush_idx = trk_idx[e];
+      exp_flush_off = trk_off[e];
+      exp_flush_value = load_wb[best_port].value;
+      pend_valid = 1'b1;
+      pend_idx = trk_idx[e];
+      pend_off = trk_off[e];
+    end
+
+    // Releases go to the first free entries
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      if (release_lanes[l].valid) begin
+        block_c b = by_idx[release_lanes[l].ftq_idx];
+        int slot = -1;
+        if (b != null) begin
+          b.released[release_lanes[l].offset] = 1'b1;
+          b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
+        end
+        if (redirect_valid && younger(int'(release_lanes[l].ftq_idx), int'(release_lanes[l].offset),
+                                      int'(redirect.ftq_idx), int'(redirect.offset), head)) begin
+          continue;
+        end
+        for (int e = 0; e < VpTrackerDepth; e++) begin
+          if (slot < 0 && !trk_valid[e]) slot = e;
+        end
+        if (slot < 0) begin
+          n_tracker_full_drops++;
+          continue;
+        end
+        trk_valid[slot] = 1'b1;
+        next_valid[slot] = 1'b1;
+        trk_idx[slot] = int'(release_lanes[l].ftq_idx);
+        trk_off[slot] = int'(release_lanes[l].offset);
+        trk_value[slot] = release_lanes[l].value;
+      end
+    end
+    for (int e = 0; e < VpTrackerDepth; e++) trk_valid[e] = next_valid[e];
+
+    // Late validation of a squashed load: write back a squashed tag next cycle
+    if (late_wb_test && redirect_valid) begin
+      for (int e = 0; e < VpTrackerDepth; e++) begin
+        if (squash_t[e]) begin
+          wb_event_t ev;
+          ev.cycle = cycle + 1;
+          ev.blk = null;
+          ev.port = 2;
+          ev.tag = e;
+          ev.value = trk_value[e] + 1;
+          ev.late = 1'b1;
+          wb_events.push_back(ev);
+          break;
+        end
+      end
+    end
+
+    // Retire and stage shift in the model
+    if (retire_valid) begin
+      by_idx[ftq[0].idx] = null;
+      void'(ftq.pop_front());
+    end
+    commit_sched = commit_sched.find with (!item.squashed && !item.committed);
+    stage[5] = stage[4];
+    stage[4] = stage[3];
+    stage[3] = stage[2];
+    stage[2] = stage[1];
+    stage[1] = null;
+    if (lookup.valid) begin
+      stage[2] = by_idx[lookup.ftq_idx];
+    end
+  endtask
+
+  initial begin
+    int coverage;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "counter";
+    setup();
+    $display("tb_sbp_vp: scenario %s, %0d blocks", scenario, blocks_to_run);
+
+    cfg = '1;
+    rst_n = 1'b0;
+    lookup = '0;
+    ctrl = '0;
+    s3_block = '0;
+    commit = '0;
+    redirect_valid = 1'b0;
+    redirect = '0;
+    retire_valid = 1'b0;
+    retire_idx = '0;
+    ftq_head = '0;
+    rename_req = '0;
+    load_wb = '0;
+    sweep_req = 1'b0;
+    tail = 0;
+    next_win = 0;
+    next_start = 0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Wait for the sweep
+    cycle = 0;
+    while (sweep_busy) begin
+      @(posedge clk);
+      cycle++;
+      if (cycle > 1000) begin
+        $display("ERROR: sweep did not finish");
+        $fatal(1);
+      end
+    end
+    $display("tb_sbp_vp: sweep finished after %0d cycles", cycle);
+
+    cycle = 0;
+    while ((n_blocks < blocks_to_run || ftq.size() > 0) && cycle < MaxCycles) begin
+      @(negedge clk);
+      drive_cycle();
+      #1;
+      check_cycle();
+      cycle++;
+      if (cycle % 2000 == 0) begin
+        $display("tb_sbp_vp: cycle %0d, %0d blocks, %0d loads committed, %0d released",
+                 cycle, n_blocks, n_committed_loads, n_released_committed);
+      end
+    end
+    @(negedge clk);
+
+    if (cycle >= MaxCycles) begin
+      errors++;
+      $display("ERROR: cycle watchdog hit with %0d blocks in flight", ftq.size());
+    end
+    coverage = n_committed_loads > 0 ? 100 * n_released_committed / n_committed_loads : 0;
+    $display("tb_sbp_vp: %s: %0d cycles, %0d blocks, %0d redirects (%0d replays)", scenario, cycle,
+             n_blocks, n_redirects, n_replays);
+    $display("tb_sbp_vp: %s: loads committed %0d, released %0d (%0d%%), wrong %0d (stride-exact %0d)",
+             scenario, n_committed_loads, n_released_committed, coverage, n_release_wrong,
+             n_release_wrong_strict);
+    $display("tb_sbp_vp: %s: redirects past a load of their block %0d, of them replays in a two-load block %0d",
+             scenario, n_cut_own_load, n_replay_two_loads);
+    $display("tb_sbp_vp: %s: used %0d, used wrong (with squashed) %0d, flushes %0d, drops %0d, renames checked %0d, tracker-full drops %0d, late writebacks %0d",
+             scenario, n_used, n_used_wrong, n_flush, n_drop, n_rename_checked,
+             n_tracker_full_drops, n_late_wb);
+
+    if (n_release_wrong_strict != 0) begin
+      errors++;
+      $display("ERROR: %0d wrong releases of constant-stride loads", n_release_wrong_strict);
+    end
+    if (coverage < min_coverage_pct) begin
+      errors++;
+      $display("ERROR: coverage %0d%% below %0d%%", coverage, min_coverage_pct);
+    end
+    if (!allow_drops && n_drop != 0) begin
+      errors++;
+      $display("ERROR: %0d trainings dropped", n_drop);
+    end
+    if (scenario == "tracker" && n_tracker_full_drops == 0) begin
+      errors++;
+      $display("ERROR: the tracker never filled");
+    end
+    if (scenario == "flush" && (n_cut_own_load == 0 || n_replay_two_loads == 0)) begin
+      errors++;
+      $display("ERROR: no redirect inside a load's own block (%0d) or replay in a two-load block (%0d)",
+               n_cut_own_load, n_replay_two_loads);
+    end
+    if (late_wb_test && n_late_wb == 0) begin
+      errors++;
+      $display("ERROR: no late writeback was sent");
+    end
+
+    if (errors == 0) begin
+      $display("tb_sbp_vp: %s PASSED", scenario);
+      $finish;
+    end else begin
+      $display("tb_sbp_vp: %s FAILED with %0d errors", scenario, errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
