@@ -11,6 +11,7 @@ package sbp_vp_pkg;
   // verilator lint_off UNUSEDPARAM
   // The pattern table is not built yet. Its size is counted by the storage script.
   localparam int unsigned VpPatternEntries = 64;
+  localparam int unsigned VpPatternCtrWidth = 3;
   // verilator lint_on UNUSEDPARAM
   localparam int unsigned VpChooserWidth = 2;
   localparam logic [VpConfWidth-1:0] VpConfMax = '1;

@@ -1,0 +1,31 @@
+# Value predictor unit testbench
+
+VP_TB_DIR       := build/vp/unit_vp
+VP_TB_SEEDS     := 1 2
+VP_TB_SCENARIOS := counter landing flush cross multiset tracker
+VP_TB_SRCS      := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_vp_pkg.sv rtl/prim/sbp_sram_sp.sv \
+                   rtl/core/sbp_vp_store.sv rtl/core/sbp_vp_record.sv \
+                   rtl/core/sbp_vp_trainq.sv rtl/core/sbp_vp.sv rtl/core/sbp_vpv.sv \
+                   dv/unit/vp/tb_sbp_vp.sv
+
+TESTS += unit_vp vp_storage
+
+.PHONY: test-unit_vp test-vp_storage
+test-unit_vp:
+	@echo "unit_vp: building in $(VP_TB_DIR)"
+	@mkdir -p $(VP_TB_DIR)
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  -Irtl/include lint/sbp.vlt $(VP_TB_SRCS) --top-module tb_sbp_vp \
+	  --Mdir $(VP_TB_DIR) -o Vtb_sbp_vp > $(VP_TB_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(VP_TB_DIR)/build.log; exit 1; }
+	@for seed in $(VP_TB_SEEDS); do \
+	  for scenario in $(VP_TB_SCENARIOS); do \
+	    echo "unit_vp: scenario $$scenario, seed $$seed"; \
+	    $(VP_TB_DIR)/Vtb_sbp_vp +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +scenario=$$scenario || exit 1; \
+	  done; \
+	done
+
+test-vp_storage:
+	python3 dv/scripts/vp_storage.py
