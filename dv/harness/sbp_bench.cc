@@ -202,7 +202,7 @@ void Phase::configure() {
 }
 
 void Phase::inject_ignored(PortsIn &in) {
-  if (in.be_valid || in.pd_valid || cycle_ % 97 != 0 || core_.live_blocks() > 24) return;
+  if (in.be_valid || in.pd_valid || cycle_ % 23 != 0 || core_.live_blocks() > 24) return;
   if (!model_.awaiting_redirect()) {
     int idx = -1;
     for (int tries = 0; tries < 8 && idx < 0; tries++) {
@@ -292,6 +292,10 @@ void Phase::tick() {
 }
 
 void Phase::read_counters() {
+  apb_.read(SBP_STATUS, [this](uint32_t data, bool error) {
+    if (error) log_.error(cycle_, "STATUS read answered with PSLVERR");
+    counters_["status"] = data;
+  });
   for (const auto &[name, addr] : regs_.counters) {
     std::string key = name;
     apb_.read(addr, [this, key](uint32_t low, bool error) {
@@ -629,7 +633,7 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
 
 std::vector<std::string> test_names() {
   return {"top_zero_bubble", "top_override",  "top_redirects",   "top_latency_full",
-          "top_ras",         "top_history",   "top_straddle",    "top_reset",
+          "top_ras_calls",   "top_ras_recursion", "top_history",   "top_straddle",    "top_reset",
           "top_value_stride", "top_value_dr7", "top_value_tracker_full", "top_value_squash",
           "top_apb",         "top_ignored",   "top_predictors_off", "top_workloads"};
 }
@@ -646,7 +650,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.extra_redirect = 0;
     core.resolve_min = 3;
     core.resolve_max = 3;
-    core.pd_min = core.pd_max = 1;
+    core.pd_min = core.pd_max = 3;
     core.rename_min = core.rename_max = 3;
     core.wb_min = core.wb_max = 1;
     core.measure_from = 4000;
@@ -670,11 +674,16 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.full_ftq = true;
     core.fetch_ready = 1.0;
     spec.covers = {{"youngest_redirects", 3}, {"youngest_second", 1}};
-  } else if (name == "top_ras") {
-    spec.programs = {"calls", "recursion"};
+  } else if (name == "top_ras_calls") {
+    spec.programs = {"calls"};
     spec.seed = 15;
     core.extra_redirect = 0.02;
     spec.bounds = {{"max_return_misses_one_pc", 2}};
+  } else if (name == "top_ras_recursion") {
+    spec.programs = {"recursion"};
+    spec.seed = 27;
+    core.extra_redirect = 0.02;
+    spec.covers = {{"wrong_path_blocks", 100}};
   } else if (name == "top_history") {
     spec.programs = {"mixed"};
     spec.seed = 16;

@@ -16,8 +16,8 @@ namespace sbp {
 
 struct CoreConfig {
   double fetch_ready = 0.85;
-  int pd_min = 1;
-  int pd_max = 3;
+  int pd_min = 3;  // an S3 override of the block can no longer meet the correction
+  int pd_max = 5;
   int resolve_min = 3;
   int resolve_max = 14;
   double extra_redirect = 0.01;

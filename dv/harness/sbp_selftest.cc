@@ -157,7 +157,7 @@ int main(int argc, char **argv) {
   failures += missed;
 
   // The harness against the stand-in: tests whose checks the stand-in can meet
-  const char *tests[] = {"top_override", "top_redirects", "top_ras", "top_history", "top_straddle",
+  const char *tests[] = {"top_override", "top_redirects", "top_ras_calls", "top_ras_recursion", "top_history", "top_straddle",
                          "top_reset", "top_value_stride", "top_value_dr7", "top_value_squash",
                          "top_ignored", "top_predictors_off", "top_apb"};
   for (const char *name : tests) {

@@ -69,7 +69,11 @@ constexpr int kVa = 48;
 class VerilatedDut : public Dut {
  public:
   explicit VerilatedDut(VerilatedContext *context) : context_(context), top_(new Vsbp_top(context, "top")) {
+    // Give the asynchronous reset a falling edge, because flops start random
     top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->eval();
+    context_->timeInc(1);
     top_->rst_ni = 0;
     top_->eval();
   }
@@ -206,7 +210,9 @@ class VerilatedDut : public Dut {
     top_->eval();
   }
 
-  bool failed() const override { return context_->gotError() || context_->gotFinish(); }
+  // With keep_going an assertion is still a failure, reported when the run ends
+  bool failed() const override { return !keep_going && (context_->gotError() || context_->gotFinish()); }
+  bool keep_going = false;
 
  private:
   VerilatedContext *context_;
@@ -237,6 +243,13 @@ int main(int argc, char **argv) {
   }
   printf("%s: seed %llu\n", spec.name.c_str(), static_cast<unsigned long long>(spec.seed));
   VerilatedDut dut(context.get());
+  for (int i = 1; i < argc; i++) {
+    if (!strcmp(argv[i], "+keep_going")) dut.keep_going = true;
+  }
   int failures = run_test(spec, dut, trace_dir);
+  if (context->gotError()) {
+    printf("FAIL design assertions fired during the run\n");
+    failures++;
+  }
   return failures ? 1 : 0;
 }

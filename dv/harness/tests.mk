@@ -9,7 +9,7 @@ HARNESS_CXX   := $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(HARN
                  $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_sim_main.cc
 HARNESS_RUN   := +verilator+rand+reset+2 +verilator+seed+7
 
-HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top_ras top_history \
+HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top_ras_calls top_ras_recursion top_history \
                  top_straddle top_reset top_value_stride top_value_dr7 top_value_tracker_full \
                  top_value_squash top_apb top_ignored top_predictors_off top_workloads
 

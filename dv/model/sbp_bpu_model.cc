@@ -69,6 +69,9 @@ void BpuModel::drive(const PortsIn &in, PortsOut &out) {
       out.apb.pslverr = in.apb.pwrite;
     } else if (addr == 0x010) {
       out.apb.prdata = ctrl_;
+    } else if (addr == 0x014) {
+      out.apb.prdata = 0;
+      out.apb.pslverr = in.apb.pwrite;
     } else if (addr >= 0x100 && addr < 0x100 + 8 * 23) {
       uint64_t value = 0;
       if (addr / 8 == (0x100 + 8 * 4) / 8) value = ignored_;
