@@ -221,6 +221,7 @@ module tb_sbp_vp;
   int n_rename_checked;
   int n_tracker_full_drops;
   int n_cut_own_load;
+  int n_twin_mismatch;
   int n_replay_two_loads;
 
   function automatic int age(int idx, int head);
@@ -350,6 +351,14 @@ module tb_sbp_vp;
         blocks_to_run = 600;
         fetch_every = 2;
         min_coverage_pct = 40;
+      end
+      "twin": begin
+        a = add_pc(64'h3000, 8, 61, 64'h100);
+        b = add_pc(64'h9000, -8, 61, -64'h100);
+        add_window(48'h0000_4000_6000, 4, a, 11, b);
+        fetch_every = 2;
+        blocks_to_run = 4000;
+        min_coverage_pct = 20;
       end
       "multiset": begin
         for (int i = 0; i < 12; i++) begin
@@ -751,6 +760,16 @@ module tb_sbp_vp;
         n_late_wb++;
       end
     end
+    begin
+      int mismatches = 0;
+      for (int p = 0; p < WritebackPorts; p++) begin
+        if (load_wb[p].valid && trk_valid[load_wb[p].tag] &&
+            trk_value[load_wb[p].tag] != load_wb[p].value) begin
+          mismatches++;
+        end
+      end
+      if (mismatches > 1) n_twin_mismatch++;
+    end
     pend_kept = pend_valid && !(redirect_valid &&
         (age(int'(redirect.ftq_idx), head) < age(pend_idx, head) ||
          (int'(redirect.ftq_idx) == pend_idx && int'(redirect.offset) <= pend_off)));
@@ -916,6 +935,10 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: no redirect inside a load's own block (%0d) or replay in a two-load block (%0d)",
                n_cut_own_load, n_replay_two_loads);
+    end
+    if (scenario == "twin" && n_twin_mismatch == 0) begin
+      errors++;
+      $display("ERROR: no cycle had two mismatching writebacks");
     end
     if (late_wb_test && n_late_wb == 0) begin
       errors++;
