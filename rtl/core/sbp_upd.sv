@@ -692,7 +692,8 @@ module sbp_upd
     end
   end
 
-  // One block's allocations share the micro-BTB mask port, others wait a cycle
+  // Allocations of blocks with one start PC share the micro-BTB mask port,
+  // others wait a cycle
   logic      mask_owner_valid;
   upd_slot_t mask_owner;
 
@@ -706,7 +707,8 @@ module sbp_upd
       end
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_ready[t] = !tage_alloc[t] || (mask_owner_valid && lane_slot[LaneTage+t] == mask_owner);
+      tage_ready[t] = !tage_alloc[t] ||
+          (mask_owner_valid && pc_q[lane_slot[LaneTage+t]] == pc_q[mask_owner]);
     end
   end
 

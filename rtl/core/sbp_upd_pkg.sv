@@ -227,15 +227,19 @@ package sbp_upd_pkg;
 
     // Committed CFIs first, then the surviving slots
     for (int i = 0; i < NumSlots; i++) begin
-      cand[i].valid  = op.cfi[i].valid;
-      cand[i].offset = op.cfi[i].offset;
-      cand[i].kind   = op.cfi[i].kind;
-      cand[i].rvc    = op.cfi[i].rvc;
-      cand[i].far    = op.cfi[i].is_far;
-      cand[i].near   = op.cfi[i].distance;
-      cand_tgt[i]    = op.cfi[i].has_target && op.cfi[i].is_far;
-      cand[NumSlots+i] = entry.slot[i];
+      cand[i].valid        = op.cfi[i].valid;
+      cand[i].offset       = op.cfi[i].offset;
+      cand[i].kind         = op.cfi[i].kind;
+      cand[i].rvc          = op.cfi[i].rvc;
+      cand[i].far          = op.cfi[i].is_far;
+      cand[i].near         = op.cfi[i].distance;
+      cand_tgt[i]          = op.cfi[i].has_target && op.cfi[i].is_far;
+      cand[NumSlots+i]     = entry.slot[i];
       cand_tgt[NumSlots+i] = 1'b0;
+    end
+
+    // A refreshed slot keeps its target when the CFI was not taken
+    for (int i = 0; i < NumSlots; i++) begin
       for (int j = 0; j < NumSlots; j++) begin
         if (op.cfi[j].valid && entry.slot[i].valid && entry.slot[i].offset == op.cfi[j].offset) begin
           cand[NumSlots+i].valid = 1'b0;
