@@ -32,8 +32,8 @@ module sbp_pipe
     input  va_t           ras_redirect_top_i,
     input  hist_ckpt_t    hist_ckpt_i,
     input  logic          redirect_valid_i,
-    // The pipeline restarts from the target alone and lets each unit restore
-    // its own checkpoint
+    // The pipeline takes the target, source and kind, and lets each unit
+    // restore its own checkpoint
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_t     redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -71,7 +71,6 @@ module sbp_pipe
     block_pred_t             pred;
     logic                    ubtb_hit;
     logic [UbtbIdxWidth-1:0] ubtb_entry;
-    logic [TageTables-1:0]   tage_mask;
     lookup_en_t              en;
   } stage_t;
 
@@ -85,6 +84,7 @@ module sbp_pipe
   logic                         s1_fire;
   block_pred_t                  s1_pred;
   logic                         gate;
+  logic                         s1_cond;
   lookup_en_t                   s1_en;
   stage_t                       s1_stage;
   va_t                          redirect_target;
@@ -124,8 +124,9 @@ module sbp_pipe
   block_pred_t                  s3_pred;
   va_t                          s3_fall_through;
   logic                         s3_differs;
-  logic        [TageTables-1:0] s3_tage_mask;
+  logic        [TageTables-1:0] s3_tage_hit;
   va_t                          s3_cfi_pc;
+  logic                         cond_mispredict;
 
   // Push with the bits past its count cleared, for comparison
   function automatic hist_push_t push_normal(hist_push_t push);
@@ -161,14 +162,16 @@ module sbp_pipe
   assign s1_pred = ubtb_rsp_i.pred;
   assign s1_fire = s1_valid && ftq_alloc_ready_i && !kill_s1;
 
-  // Gate table reads by the micro-BTB hints and tagged-table mask
-  assign gate = cfg_i.gate_en && ubtb_rsp_i.hit;
+  // Gate table reads by the hints and tagged-table mask. On a micro-BTB miss
+  // the hints come from the window hint array and the mask is all ones.
+  assign gate = cfg_i.gate_en;
+  assign s1_cond = !gate || ubtb_rsp_i.hints.has_cond;
 
   always_comb begin
     s1_en.btb    = cfg_i.en_btb;
     s1_en.tgt    = cfg_i.en_btb && (!gate || ubtb_rsp_i.hints.has_far);
-    s1_en.bim    = !gate || ubtb_rsp_i.hints.has_cond;
-    s1_en.tage   = {TageTables{cfg_i.en_tage}} & (gate ? ubtb_rsp_i.tage_mask : '1);
+    s1_en.bim    = s1_cond;
+    s1_en.tage   = {TageTables{cfg_i.en_tage && s1_cond}} & (gate ? ubtb_rsp_i.tage_mask : '1);
     s1_en.ittage = cfg_i.en_ittage && (!gate || ubtb_rsp_i.hints.has_ind);
     s1_en.vp     = cfg_i.en_vp && (!gate || ubtb_rsp_i.hints.has_load);
   end
@@ -188,7 +191,6 @@ module sbp_pipe
           pred: s1_pred,
           ubtb_hit: ubtb_rsp_i.hit,
           ubtb_entry: ubtb_rsp_i.entry,
-          tage_mask: ubtb_rsp_i.tage_mask,
           en: s1_en
       };
 
@@ -384,16 +386,8 @@ module sbp_pipe
   assign override = s3_valid_q && !redirect_valid_i && s3_differs;
   assign s3_go = s3_valid_q && !kill_s3;
 
-  // Refresh the tagged-table mask from the tables this block read
-  always_comb begin
-    for (int t = 0; t < TageTables; t++) begin
-      if (s3_q.en.tage[t]) begin
-        s3_tage_mask[t] = tage_meta_i.hit[t];
-      end else begin
-        s3_tage_mask[t] = s3_q.ubtb_hit && s3_q.tage_mask[t];
-      end
-    end
-  end
+  // Report the tagged tables this block read and hit
+  assign s3_tage_hit = s3_q.en.tage & tage_meta_i.hit;
 
   // FTQ write
   assign ftq_s3_valid_o = s3_go;
@@ -414,15 +408,24 @@ module sbp_pipe
   assign ras_s3_pop_o = s3_go && s3_pred.taken && s3_pred.cfi_kind == CFI_RET;
   assign ras_s3_push_addr_o = s3_cfi_pc + (s3_pred.cfi_rvc ? VaWidth'(2) : VaWidth'(4));
 
-  // Micro-BTB training
+  // Fill the tagged-table mask of a block whose conditional branch was
+  // mispredicted. A redirect kills S3, so it never meets an S3 training.
+  assign cond_mispredict = redirect_valid_i && redirect_i.src == SRC_BACKEND &&
+      redirect_i.kind == CFI_COND && !redirect_i.replay;
+
+  // Micro-BTB training. A window whose BTB was read and missed gets empty
+  // hints, because its first committed branch or load allocates a BTB entry
+  // and the next lookup of the window writes the hints again.
   assign ubtb_train_o = '{
           valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
-          start_pc: s3_q.start_pc,
+          start_pc: cond_mispredict ? redirect_i.start_pc : s3_q.start_pc,
           hit: s3_q.ubtb_hit,
           entry: s3_q.ubtb_entry,
           pred: s3_pred,
           hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
-          tage_mask: s3_tage_mask
+          tage_mask: s3_tage_hit,
+          hint_valid: s3_go && s3_q.en.btb,
+          mask_fill: cond_mispredict
       };
 
   // History rebuild
@@ -491,7 +494,12 @@ module sbp_pipe
   `SBP_ASSERT_KNOWN(LookupValidKnown_A, lookup_o.valid)
   `SBP_ASSERT_KNOWN(CtrlKnown_A, ctrl_o)
   `SBP_ASSERT(S1PcKnown_A, s1_fire |-> !$isunknown(s1_pc))
+  `SBP_ASSERT_NEVER(FillMeetsS3_A, cond_mispredict && s3_go)
+  `SBP_ASSERT(GatedTageNeedsCond_A,
+              lookup_o.valid && cfg_i.gate_en && |lookup_o.en.tage |-> ubtb_rsp_i.hints.has_cond)
   `SBP_COVER(Override_C, override)
+  `SBP_COVER(MaskFill_C, cond_mispredict)
+  `SBP_COVER(GatedMiss_C, lookup_o.valid && cfg_i.gate_en && !ubtb_rsp_i.hit)
   `SBP_COVER(Stall_C, stall_o)
 
 endmodule

@@ -24,33 +24,41 @@ module sbp_ubtb
 
   localparam int unsigned TagWidth = 12;
   localparam int unsigned TargetLsb = 1;
-  localparam int unsigned TargetMsb = 21;
+  localparam int unsigned TargetMsb = 19;
   localparam int unsigned TargetLowWidth = TargetMsb - TargetLsb + 1;
   localparam int unsigned PlruBits = UbtbEntries - 1;
+  localparam int unsigned EpochWidth = 12;
+  localparam offset_t LastOffset = offset_t'(HalfwordsPerWindow - 1);
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [UbtbIdxWidth-1:0] index_t;
   typedef logic [PlruBits-1:0] plru_t;
+  typedef logic [TageTables-1:0] table_mask_t;
 
+  // End offset and push bits are rebuilt from the other fields on a hit
   typedef struct packed {
     tag_t                      tag;
-    offset_t                   end_off;
     logic                      straddle;
     logic                      taken;
     offset_t                   cfi_off;
     cfi_kind_e                 cfi_kind;
     logic                      cfi_rvc;
     logic [TargetLowWidth-1:0] target_low;
-    hist_push_t                push;
+    logic [1:0]                push_count;
     hints_t                    hints;
-    logic [TageTables-1:0]     tage_mask;
+    table_mask_t               tage_mask;
+    table_mask_t               hit_seen;
   } entry_t;
 
   entry_t [UbtbEntries-1:0] entry_q;
+  entry_t [UbtbEntries-1:0] entry_d;
+  logic   [UbtbEntries-1:0] entry_we;
   logic   [UbtbEntries-1:0] valid_q;
   logic   [UbtbEntries-1:0] valid_d;
   plru_t                    plru_q;
   plru_t                    plru_d;
+  logic   [ EpochWidth-1:0] epoch_q;
+  logic                     epoch_end;
 
   tag_t                     lookup_tag;
   logic   [UbtbEntries-1:0] lookup_match;
@@ -58,9 +66,11 @@ module sbp_ubtb
   entry_t                   hit_entry;
   logic                     lookup_hit;
   va_t                      fall_through;
+  hints_t                   window_hints;
 
   tag_t                     train_tag;
   logic   [UbtbEntries-1:0] train_match;
+  logic                     train_found;
   index_t                   train_match_index;
   logic                     train_keep;
   logic                     has_invalid;
@@ -111,6 +121,33 @@ module sbp_ubtb
     return index;
   endfunction
 
+  // Last halfword of a block: the ending CFI, or the window end
+  function automatic offset_t end_of(logic taken, offset_t cfi_off, logic cfi_rvc);
+    if (taken && (cfi_rvc || cfi_off == LastOffset)) begin
+      return cfi_off;
+    end else if (taken) begin
+      return cfi_off + 1'b1;
+    end
+    return LastOffset;
+  endfunction
+
+  // Only the last pushed bit can be 1, for a taken conditional
+  function automatic hist_push_t push_of(logic [1:0] count, logic taken, cfi_kind_e kind);
+    hist_push_t push;
+    push.count = count;
+    push.bits  = 2'b00;
+    if (count == 2'd1) begin
+      push.bits[0] = taken && kind == CFI_COND;
+    end else if (count == 2'd2) begin
+      push.bits[1] = taken && kind == CFI_COND;
+    end
+    return push;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Lookup
+  //--------------------------------------------------------------------------
+
   // Match the S1 PC
   assign lookup_tag = pc_tag(lookup_i.pc[VaWidth-1:1]);
 
@@ -130,26 +167,40 @@ module sbp_ubtb
     end
   end
 
+  // Read the window hints for a miss
+  sbp_ubtb_hints u_hints (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_pc_i    (lookup_i.pc),
+      .read_hints_o (window_hints),
+      .write_i      (train_i.hint_valid),
+      .write_pc_i   (train_i.start_pc),
+      .write_hints_i(train_i.hints)
+  );
+
   // Answer, with the next window as the fallback
   assign fall_through = {
     lookup_i.pc[VaWidth-1:WindowLsb] + 1'b1, 3'b000, lookup_hit && hit_entry.straddle, 1'b0
   };
 
+  // A miss reads every tagged table its window hints allow
   always_comb begin
     rsp_o               = '0;
     rsp_o.hit           = lookup_hit;
     rsp_o.entry         = lookup_index;
-    rsp_o.pred.end_off  = offset_t'(HalfwordsPerWindow - 1);
+    rsp_o.pred.end_off  = LastOffset;
     rsp_o.pred.cfi_kind = CFI_NONE;
     rsp_o.pred.target   = fall_through;
+    rsp_o.hints         = window_hints;
+    rsp_o.tage_mask     = '1;
     if (lookup_hit) begin
-      rsp_o.pred.end_off  = hit_entry.end_off;
+      rsp_o.pred.end_off  = end_of(hit_entry.taken, hit_entry.cfi_off, hit_entry.cfi_rvc);
       rsp_o.pred.straddle = hit_entry.straddle;
       rsp_o.pred.taken    = hit_entry.taken;
       rsp_o.pred.cfi_off  = hit_entry.cfi_off;
       rsp_o.pred.cfi_kind = hit_entry.cfi_kind;
       rsp_o.pred.cfi_rvc  = hit_entry.cfi_rvc;
-      rsp_o.pred.push     = hit_entry.push;
+      rsp_o.pred.push     = push_of(hit_entry.push_count, hit_entry.taken, hit_entry.cfi_kind);
       rsp_o.hints         = hit_entry.hints;
       rsp_o.tage_mask     = hit_entry.tage_mask;
       if (hit_entry.taken) begin
@@ -158,7 +209,11 @@ module sbp_ubtb
     end
   end
 
-  // Find the entry that a training writes
+  //--------------------------------------------------------------------------
+  // Training
+  //--------------------------------------------------------------------------
+
+  // Find the entry that a training or a mask fill writes
   assign train_tag = pc_tag(train_i.start_pc[VaWidth-1:1]);
 
   always_comb begin
@@ -167,6 +222,7 @@ module sbp_ubtb
     end
   end
 
+  assign train_found = |train_match;
   assign train_match_index = encode(train_match);
 
   // A taken target outside the start PC's region cannot be stored
@@ -185,22 +241,22 @@ module sbp_ubtb
   end
 
   assign plru_victim = plru_follow(plru_q);
-  assign train_index = |train_match ? train_match_index : has_invalid ? first_invalid : plru_victim;
+  assign train_index = train_found ? train_match_index : has_invalid ? first_invalid : plru_victim;
   assign train_write = train_i.valid && train_keep;
 
   always_comb begin
     train_entry            = '0;
     train_entry.tag        = train_tag;
-    train_entry.end_off    = train_i.pred.end_off;
     train_entry.straddle   = train_i.pred.straddle;
     train_entry.taken      = train_i.pred.taken;
     train_entry.cfi_off    = train_i.pred.cfi_off;
     train_entry.cfi_kind   = train_i.pred.cfi_kind;
     train_entry.cfi_rvc    = train_i.pred.cfi_rvc;
     train_entry.target_low = train_i.pred.target[TargetMsb:TargetLsb];
-    train_entry.push       = train_i.pred.push;
+    train_entry.push_count = train_i.pred.push.count;
     train_entry.hints      = train_i.hints;
-    train_entry.tage_mask  = train_i.tage_mask;
+    train_entry.tage_mask  = '1;
+    train_entry.hit_seen   = train_i.tage_mask;
   end
 
   // Match the update engine's mask change
@@ -211,6 +267,67 @@ module sbp_ubtb
       mask_match[i] = mask_set_i.valid && valid_q[i] && entry_q[i].tag == mask_tag;
     end
   end
+
+  //--------------------------------------------------------------------------
+  // Tagged-table mask epochs
+  //--------------------------------------------------------------------------
+
+  // Count lookups that fire, an epoch every 4,096
+  assign epoch_end = lookup_i.valid && epoch_q == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (lookup_i.valid) begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  // Set bits on allocation and fill, record hits, and trim at the epoch end.
+  // A miss alone never clears a bit, because other histories of the same
+  // block may need the table that missed.
+  always_comb begin
+    for (int i = 0; i < UbtbEntries; i++) begin
+      table_mask_t set_bits;
+      table_mask_t seen;
+      logic        rewrite;
+      logic        allocate;
+
+      rewrite = train_write && train_found && train_match[i];
+      allocate = train_write && !train_found && train_index == index_t'(i);
+      set_bits = (mask_match[i] ? mask_set_i.set_mask : '0) |
+          ((train_i.mask_fill && train_match[i]) ? '1 : '0);
+      seen = entry_q[i].hit_seen | (rewrite ? train_i.tage_mask : '0);
+
+      entry_d[i] = entry_q[i];
+      if (rewrite) begin
+        entry_d[i].straddle   = train_entry.straddle;
+        entry_d[i].taken      = train_entry.taken;
+        entry_d[i].cfi_off    = train_entry.cfi_off;
+        entry_d[i].cfi_kind   = train_entry.cfi_kind;
+        entry_d[i].cfi_rvc    = train_entry.cfi_rvc;
+        entry_d[i].target_low = train_entry.target_low;
+        entry_d[i].push_count = train_entry.push_count;
+        entry_d[i].hints      = train_entry.hints;
+      end
+      if (epoch_end) begin
+        entry_d[i].tage_mask = seen | set_bits;
+        entry_d[i].hit_seen  = '0;
+      end else begin
+        entry_d[i].tage_mask = entry_q[i].tage_mask | set_bits;
+        entry_d[i].hit_seen  = seen;
+      end
+      if (allocate) begin
+        entry_d[i] = train_entry;
+      end
+
+      entry_we[i] = rewrite || allocate || epoch_end || (|set_bits);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // State
+  //--------------------------------------------------------------------------
 
   // Update valid bits and replacement state
   always_comb begin
@@ -243,22 +360,43 @@ module sbp_ubtb
   // Entry contents carry no reset because the valid bits guard them
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < UbtbEntries; i++) begin
-      if (train_write && train_index == index_t'(i)) begin
-        entry_q[i] <= train_entry;
-        if (mask_match[i] && train_match[i]) begin
-          entry_q[i].tage_mask <= train_entry.tage_mask | mask_set_i.set_mask;
-        end
-      end else if (mask_match[i]) begin
-        entry_q[i].tage_mask <= entry_q[i].tage_mask | mask_set_i.set_mask;
+      if (entry_we[i]) begin
+        entry_q[i] <= entry_d[i];
       end
     end
   end
 
+  //--------------------------------------------------------------------------
   // Assertions
+  //--------------------------------------------------------------------------
+
   `SBP_ASSERT(LookupOneHot_A, $onehot0(lookup_match))
   `SBP_ASSERT(TrainOneHot_A, $onehot0(train_match))
   `SBP_ASSERT_NEVER(HitWhenDisabled_A, rsp_o.hit && !cfg_i.en_ubtb)
   `SBP_ASSERT_KNOWN(HitKnown_A, rsp_o.hit)
   `SBP_ASSERT(AnswerKnown_A, lookup_i.valid |-> !$isunknown(rsp_o))
+  `SBP_ASSERT_NEVER(FillWithTraining_A, train_i.mask_fill && (train_i.valid || train_i.hint_valid))
+
+  // The entry drops the end offset and push bits, so they must follow from the rest
+  `SBP_ASSERT(TrainEndDerived_A, train_i.valid |-> train_i.pred.end_off == end_of(
+                                 train_i.pred.taken, train_i.pred.cfi_off, train_i.pred.cfi_rvc))
+  `SBP_ASSERT(TrainPushDerived_A,
+              train_i.valid && train_i.pred.push.count != 2'd3 |-> train_i.pred.push == push_of(
+              train_i.pred.push.count, train_i.pred.taken, train_i.pred.cfi_kind))
+
+  // A bit seen in an epoch survives its end
+  for (genvar i = 0; i < UbtbEntries; i++) begin : g_entry_check
+    `SBP_ASSERT(SeenBitsKept_A,
+                valid_q[i] && epoch_end && !train_write |=> (entry_q[i].tage_mask & $past(
+                    entry_q[i].hit_seen
+                )) == $past(
+                    entry_q[i].hit_seen
+                ))
+  end
+
+  // Every entry fits in 64 bits with its valid bit
+  if ($bits(entry_t) + 1 > 64) begin : g_entry_too_wide
+    $error("micro-BTB entry exceeds 64 bits");
+  end
 
 endmodule

@@ -372,7 +372,9 @@ package sbp_pkg;
     logic [TageTables-1:0] tage_mask;
   } ubtb_rsp_t;
 
-  // Micro-BTB training from S3
+  // Micro-BTB training from S3. tage_mask holds the tagged tables that were
+  // read and hit. hint_valid writes the window hints from an S3 BTB answer,
+  // and mask_fill (redirect cycle only) sets every mask bit of start_pc.
   typedef struct packed {
     logic                  valid;
     va_t                   start_pc;
@@ -381,6 +383,8 @@ package sbp_pkg;
     block_pred_t           pred;
     hints_t                hints;
     logic [TageTables-1:0] tage_mask;
+    logic                  hint_valid;
+    logic                  mask_fill;
   } ubtb_train_t;
 
   // Tagged-table mask change from the update engine
