@@ -1,0 +1,272 @@
+Update engine
+=============
+
+``sbp_upd`` trains the BTB, the far-target table, the bimodal base, the eight tagged TAGE tables and the three ITTAGE tables from the blocks that retire. Each retired block arrives as one ``upd_record_t``. The engine turns the record into at most one operation per table, holds the operations in a 16-entry update queue and applies them as read-modify-writes through the single port of each macro, in the cycles that lookups leave free.
+
+Every read-modify-write table has its own *lane*: the BTB, the bimodal base, each tagged TAGE table and each ITTAGE table, 13 lanes in all. A lane owns a write-back buffer of four rows in flops. An operation whose row is in the buffer changes the row in place in one cycle. An operation that misses reads the row once and installs it, and a dirty row is written back only when it is evicted. Lanes run in parallel, so a slow table never holds up the others, and a hot loop whose rows stay in the buffers is trained at one block a cycle without touching the macros. Lookups see the buffered rows through ``fwd_o``.
+
+The far-target table is written blind through two small write queues, one per bank.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - Component enables. ``en_btb``, ``en_tage`` and ``en_ittage`` are used.
+   * - ``record_valid_i``, ``record_i``
+     - in
+     - One retired block per cycle at most.
+   * - ``sweep_busy_i``
+     - in
+     - Sweep status of the BTB (with the target table), bimodal, TAGE and ITTAGE macros.
+   * - ``btb_bank_req_o``, ``btb_bank_gnt_i``, ``btb_bank_rdata_i``
+     - out/in
+     - One request port per BTB bank.
+   * - ``tgt_bank_req_o``, ``tgt_bank_gnt_i``, ``tgt_bank_rdata_i``
+     - out/in
+     - One write port per target-table bank. The read data is not used.
+   * - ``bim_bank_req_o``, ``bim_bank_gnt_i``, ``bim_bank_rdata_i``
+     - out/in
+     - One request port per bimodal bank.
+   * - ``tage_bank_req_o``, ``tage_bank_gnt_i``, ``tage_bank_rdata_i``
+     - out/in
+     - One request port per bank of each tagged table.
+   * - ``itt_bank_req_o``, ``itt_bank_gnt_i``, ``itt_bank_rdata_i``
+     - out/in
+     - One request port per ITTAGE table.
+   * - ``fwd_o``
+     - out
+     - Rows held in the write-back buffers (``upd_fwd_t``).
+   * - ``ubtb_mask_set_o``
+     - out
+     - Tagged tables that received an allocation for a block start PC.
+   * - ``perf_drop_o``
+     - out
+     - Pulse: a record was dropped because the queue was full.
+   * - ``perf_discard_o``
+     - out
+     - Pulse: part of a record was discarded because its table was disabled or sweeping.
+
+The bank requests follow the protocol of the table units. A request is formed from flops only and never depends on the grant of its cycle. A granted read returns the row on the read-data input in the next cycle. A granted write lands at the end of its cycle.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Parameter
+     - Value
+     - Where
+   * - Update queue depth
+     - 16
+     - ``UpdQueueDepth``
+   * - Write-back buffer rows per lane
+     - 4
+     - ``UpdWbbEntries``
+   * - Far-target write queue depth per bank
+     - 4
+     - ``TgtFifoDepth``
+   * - Failed allocations that start usefulness ageing
+     - 256
+     - ``AgeThreshold``
+   * - Use-alt counter width
+     - 4
+     - ``UseAltWidth``
+
+Record intake
+-------------
+
+In the cycle a record arrives, the engine decodes the work of every table from the record alone (see `Table updates`_). A table whose work is proved silent by the prediction-time metadata gets no operation, so its row is never read. The tables are then checked against their enables:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Table
+     - Its work is discarded when
+   * - BTB and target table
+     - ``!cfg_i.en_btb || sweep_busy_i.btb``
+   * - Bimodal base
+     - ``sweep_busy_i.bim``
+   * - TAGE tagged tables
+     - ``!cfg_i.en_tage || sweep_busy_i.tage``
+   * - ITTAGE tables
+     - ``!cfg_i.en_ittage || sweep_busy_i.ittage``
+
+Let *work* be the set of lanes that have an operation after discards, and *occupancy* the number of queue slots in use at the start of the cycle. Then, in the same cycle:
+
+* With no work, the record is not queued and nothing is dropped.
+* With work and an occupancy of 16, the record is dropped whole and ``perf_drop_o`` is asserted.
+* Otherwise the record takes the tail slot and each lane in *work* gets one pending operation in that slot. The operation can be applied from the next cycle.
+* ``perf_discard_o`` is asserted when a table's work was discarded and the record was not dropped.
+
+A record whose only work is discarded raises ``perf_discard_o`` even though the queue is full. The two pulses are never asserted together.
+
+Queue slots
+-----------
+
+The slots form a circular queue. A slot is freed at its head: in a cycle where the queue is not empty and the head slot has no pending operation at the start of the cycle, the head advances and the occupancy drops by one at the end of the cycle. At most one slot is freed and one taken per cycle. A record whose last operation is applied in cycle *c* frees its slot in cycle *c* + 1 at the earliest, if it is at the head, and a record arriving in cycle *c* + 2 can use it.
+
+Lanes
+-----
+
+Each cycle, a lane works on its *current operation*, which is its oldest pending operation counted from the head slot. A TAGE lane with nothing pending works on an ageing operation instead while its table is ageing (see `Usefulness ageing`_). The operation names a row by its *key*: the BTB set for the BTB, ``{bim_row, bim_bank}`` for the bimodal base, the 9-bit index for a tagged table and the row for an ITTAGE table. The bank is the low bits of the key (two for the BTB and bimodal base, one for TAGE, none for ITTAGE) and the macro row is the rest.
+
+A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when it differs from the macro row, and it may be marked for *eviction*. At most one row of a lane is reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
+
+In every cycle the lane does the following, all from the state at the start of the cycle:
+
+1. **Apply.** When a valid row holds the key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. A TAGE allocation is ready only when it holds the micro-BTB mask port (see `Micro-BTB mask`_). Every other operation is always ready.
+2. **Miss.** When no row holds the key in any state and no row is reading or waiting, the lane picks a row. The lowest-numbered empty row is taken first. Without an empty row, the least recent row is taken if it is clean, and its contents are dropped. A dirty least recent row is marked for eviction, unless a row is already marked, and the operation waits. A taken row enters the reading state with the new key.
+3. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank.
+4. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state.
+5. **Install.** A waiting row captures the bank's read data, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. When an install and an apply move rows in the same cycle, the install is counted first.
+
+While the lane's table is sweeping, every row of its buffer becomes empty at the end of each cycle, and the lane applies nothing, picks nothing and requests nothing. Its pending operations stay queued and are applied after the sweep. A row that was dirty when the sweep began is lost with the rest of the table.
+
+Buffered rows and lookups
+-------------------------
+
+``fwd_o`` offers every valid row of every buffer with its key (``btb``, ``bim``, ``tage[t]`` and ``itt[t]``). A lookup must use the buffered copy of its row when one is offered. The table units compare the block's key in S2 with ``fwd_o`` as it is in that cycle and load the buffered row into their S3 flops instead of the macro row. A row changed in the buffer after the block's S2 cycle is seen by later blocks only. This is exact because a row is removed from the buffer only in a cycle where its bank is not read by a lookup, so a lookup either sees the row in the buffer in S2 or reads it from the macro after the write-back.
+
+Far-target writes
+-----------------
+
+When a BTB operation is applied, it can produce one far-target write per slot (see `BTB`_). Each write goes into the queue of its bank (the slot number), 4 entries deep. A queue requests its bank whenever it holds an entry and the BTB is not sweeping, and it writes its entries in order. A BTB sweep empties both queues.
+
+Table updates
+-------------
+
+The rules below use these terms. A *committed CFI* is a valid ``record_i.slot[i]`` whose kind is not ``CFI_NONE``. A committed conditional *i* is *known* when ``record_i.meta_valid`` is set and a predicted slot *j* (``record_i.pred_slot[j]``) is valid, a conditional and at the same offset. The metadata of slot *j* then describes it. When both predicted slots qualify, *j* is the lower one. A saturating step never moves a counter past its limits.
+
+BTB
+~~~
+
+The BTB operation is skipped as silent when all of these hold: ``meta_valid``, ``btb_hit``, no ``mispredict``, no stale slot (below), every committed CFI matches a predicted slot in offset, kind and ``rvc``, and either ``has_value_load`` is clear or ``hints.has_load`` is set. Otherwise there is an operation when the record has a committed CFI, ``has_value_load`` or a stale slot.
+
+A predicted slot *j* is *stale* when ``btb_hit`` is set, the slot is valid, no committed CFI has its offset and no committed taken CFI lies at a lower offset. The block ran past it, so it is not a CFI.
+
+The operation on the set of ``btb_set(start_pc)``:
+
+1. The way whose ``valid`` is set and whose tag equals ``btb_tag(start_pc)`` is used, the lowest one if several match. Without a match, a way is allocated only when the record has a committed CFI or ``has_value_load``: the lowest invalid way, else the pseudo-LRU victim. The allocated way starts valid, with the tag and with no slots or hints.
+2. Slots of the way at the offset of a stale slot are cleared.
+3. The candidates are taken in this order: committed CFI 0, committed CFI 1, then way slot 0 and way slot 1 unless a committed CFI has the same offset. The first two valid candidates become the new slots, ordered by offset.
+4. A committed CFI that is taken and not a return carries its target. The halfword distance from the CFI's own address (``branch_pc``) to the target is stored in ``near`` when ``near_fits`` holds, and otherwise ``far`` is set and ``near`` is zero. A committed CFI without a target keeps the ``far`` and ``near`` of the way slot at the same offset, or gets zero for both.
+5. ``has_cond``, ``has_ind`` and ``has_far`` are set from the new slots. ``has_load`` becomes ``has_load | has_value_load``.
+6. The way is written and the pseudo-LRU is moved away from it.
+
+For every new slot *s* that came from a committed CFI with a target and ``far`` set, a far-target write of ``{valid = 1, tag = tgt_tag(start_pc), target = target[47:1]}`` goes to row ``tgt_row(start_pc)`` of bank *s*. A far slot that only moves from one slot position to the other keeps no target, because the engine does not read the target table.
+
+The pseudo-LRU is the 3-bit ``pad`` of way 0. Bit 0 selects the pair (0 for ways 0 and 1), bit 1 the way within ways 0 and 1, and bit 2 the way within ways 2 and 3, where a 0 names the lower way. The victim is the way these bits point at. Using way *w* sets bit 0 to the other pair and the bit of *w*'s pair to the other way.
+
+Bimodal base
+~~~~~~~~~~~~
+
+Every committed conditional steps the counter at its offset in row ``{bim_row, bim_bank}`` of ``start_pc`` towards its outcome (0 to 3, saturating). There is no operation when every committed conditional is known and its prediction-time counter (``meta.tage.bim_ctr[j]``) is already 3 for a taken branch or 0 for a branch not taken.
+
+TAGE tagged tables
+~~~~~~~~~~~~~~~~~~
+
+For each known conditional *i* with metadata slot *j*, let *taken* be its outcome, *p* the provider identifier, *a* the alternate identifier (identifier *t* + 1 is table *t*, 0 the bimodal base) and *pred* the TAGE direction: the alternate direction when ``use_alt[j]``, the provider's counter bit 2 when *p* is not 0, else bit 1 of ``bim_ctr[j]``. The operation of table *t* collects these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Rule
+   * - Provider counter
+     - When *p* is not 0: ``ctr[j]`` of table *p* - 1 steps towards *taken*, unless ``provider_ctr[j]`` is already 7 (taken) or 0 (not taken).
+   * - Alternate counter
+     - When *p* is not 0, ``provider_new[j]`` is set and *a* is not 0: ``ctr[j]`` of table *a* - 1 steps towards *taken*.
+   * - Usefulness
+     - When *p* is not 0 and the provider direction differs from ``alt_taken[j]``: ``useful`` of table *p* - 1 steps up if the provider was right and down if not, unless ``provider_useful[j]`` is already 3 (up) or 0 (down).
+   * - Use-alt counter
+     - Under the same condition and with ``provider_new[j]``: ``pad[3:0]`` of way 0 of the row in table *p* - 1 steps up if ``alt_taken[j]`` equals *taken* and down if not (0 to 15). Only the first qualifying slot trains it.
+   * - Allocation
+     - For the first known conditional with *pred* different from *taken*: the first two tables *t* at or above *p* (that is, longer than the provider) with ``meta.tage.hit[t]`` clear.
+
+The counter and usefulness steps apply to way ``hit_way[t]`` only when that way is still valid with tag ``meta.tage.tag[t]``, and slot 0's steps come before slot 1's. The use-alt step applies to the row regardless.
+
+An allocation in table *t* first looks for a way with tag ``meta.tage.tag[t]``. When one exists, nothing is written, and the table counts as allocated. Otherwise the victim is the lowest invalid way, else the lowest way with ``useful`` 0. The victim gets ``valid``, the tag, ``useful`` 0 and, for each slot, 4 if the known conditional of that slot was taken and 3 otherwise. Its ``pad`` is kept. When both ways are valid and useful, nothing is allocated, both ``useful`` fields step down, and the allocation counts as failed.
+
+Operations go to the row of ``meta.tage.idx[t]``. A table gets an operation only when some step or an allocation is collected for it.
+
+Micro-BTB mask
+~~~~~~~~~~~~~~
+
+When an allocation is applied and counts as allocated, ``ubtb_mask_set_o`` is asserted in that cycle with the record's start PC and a bit for each such table. Only one start PC can be sent per cycle. Among the TAGE lanes whose current operation is an allocation with its row valid in the buffer, the lowest-numbered table owns the port. Lanes whose record has the same start PC may apply with it, and the other allocation lanes wait for a later cycle. A failed allocation sets no bit.
+
+Usefulness ageing
+~~~~~~~~~~~~~~~~~
+
+A 9-bit counter adds the failed allocations of each cycle while no table is ageing. In the cycle the sum reaches 256, the counter is cleared and every tagged table starts ageing at set 0. An ageing table's lane, when nothing is pending for it, applies an ageing operation to the row of its current set through the buffer like any other operation. The operation halves ``useful`` in both ways (a right shift by one) and the table moves on to the next set. After set 511 the table stops ageing. Failed allocations are not counted while any table is ageing. A TAGE sweep clears the counter and stops the ageing of every table.
+
+ITTAGE tables
+~~~~~~~~~~~~~
+
+Only a committed taken indirect jump or call (``CFI_IND``, ``CFI_ICALL``) with ``meta_valid`` trains ITTAGE. Let *p* be ``meta.itt.provider`` (0 for no hit, *t* + 1 for table *t*) and *T* the committed target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operation
+     - Rule
+   * - Provider
+     - Table *p* - 1, when *p* is not 0, unless ``provider_conf`` is 3, ``provider_useful`` is set and the record has no ``mispredict``. If the entry is valid with tag ``meta.itt.tag[p-1]``: a matching target steps ``conf`` up (0 to 3) and sets ``useful``. A different target replaces the target when ``conf`` is 0 and steps ``conf`` down otherwise.
+   * - Allocation
+     - Table *p* (the next longer one, or table 0 without a hit), when the record has ``mispredict`` and *p* is at most 2. An entry that is invalid, not useful or already tagged ``meta.itt.tag[p]`` is overwritten with ``valid``, the tag, *T*, ``conf`` 0, ``useful`` 0 and ``pad`` 0. Otherwise its ``useful`` is cleared.
+
+The row is ``meta.itt.idx[t]`` cut to the table's 7 or 8 row bits.
+
+Reset
+-----
+
+Reset empties the queue, the buffers and the far-target queues, clears the ageing counter and stops ageing. Buffered rows are not written back. The tables are swept after reset in any case.
+
+Verification
+------------
+
+``make test-unit_upd`` builds the testbench in ``dv/unit/upd`` and runs it on seeds 1 to 6. The testbench holds the macros of every table as memories and grants a request only in cycles that its lookup generator leaves free, with a chosen busy percentage per table. While a lookup owns a bank, its read data is replaced with random values, so a read captured in the wrong cycle is caught. A reference written in the testbench from the rules of this chapter applies every accepted record, in order, to its own copy of the tables. Nothing in the reference is taken from the design, except which records were dropped: a dropped record must have had work, and one that was dropped without a pulse, or applied after a pulse, shows up in the comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Phase
+     - What it checks
+   * - sparse
+     - 300 random records with free banks. No record may drop.
+   * - mixed
+     - 1,500 records every other cycle with the banks 50% busy.
+   * - flood
+     - 600 records back to back with the banks 90% busy. The queue must fill and drop.
+   * - hot
+     - One window, warmed up with 300 records, then 2,000 records back to back with the BTB, bimodal, TAGE and ITTAGE banks 95% busy. No record may drop.
+   * - discard
+     - TAGE disabled and the bimodal base sweeping. ``perf_discard_o`` must match the reference in every cycle.
+   * - ageing
+     - A TAGE sweep, then 256 failing allocations in one table. Every tagged table must be halved.
+   * - final
+     - 1,000 mixed records, then the micro-BTB mask sets are compared per start PC and table.
+
+After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
+
+The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. It does not reset the engine in mid-traffic. Drops are checked only where the phase guarantees them (hot, sparse) or requires them (flood), and the queue-full condition itself is checked by the ``DropWhenRoom_A`` assertion.
+
+Known limitations
+-----------------
+
+* A lane works on one operation at a time and fills one row at a time. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase (banks 50% busy, a record every other cycle, rows spread over many sets) about a fifth of the records drop. A hot window whose rows are already buffered drops none.
+* The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
+* The intake decode and the lane apply paths are long combinational paths (record to queue write, and oldest-slot search, buffer match, row update and dirty compare to the buffer flops). They have not been through synthesis at 333 MHz.
