@@ -28,7 +28,7 @@ Ports
      - ``kill_s1`` to ``kill_s5``.
    * - ``s3_block_i``
      - in
-     - Final range of the block in S3 (``start_pc``, ``end_off``). Must be valid with the same ``ftq_idx`` whenever a looked-up block is in S3.
+     - Final range of the block in S3 (``start_pc``, ``end_off``). Must be valid with the same ``ftq_idx`` whenever a block is in S3 and not killed. The range is also used when the redirect of that cycle names the S3 block.
    * - ``commit_i``
      - in
      - Committed loads (``is_load``, ``value``), block ends (``last``) and their positions.

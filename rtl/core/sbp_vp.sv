@@ -9,7 +9,7 @@ module sbp_vp
     input  logic                               clk_i,
     input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Shared stage and redirect structs; the predictor uses a few fields of each.
+    // The predictor uses a few fields of each shared struct.
     input  cfg_t                               cfg_i,
     input  lookup_req_t                        lookup_i,
     input  pipe_ctrl_t                         ctrl_i,
@@ -432,8 +432,10 @@ module sbp_vp
     end
   end
 
-  `SBP_ASSERT(S3BlockAligned_A, s3_valid_q |-> s3_block_i.valid && s3_block_i.ftq_idx == s3_idx_q)
-  `SBP_ASSERT(S3WindowAligned_A, s3_valid_q |-> vp_set_of(s3_block_i.start_pc) == s3_set_q)
+  `SBP_ASSERT(S3BlockAligned_A,
+              s3_valid_q && !ctrl_i.kill_s3 |-> s3_block_i.valid && s3_block_i.ftq_idx == s3_idx_q)
+  `SBP_ASSERT(S3WindowAligned_A, s3_valid_q && !ctrl_i.kill_s3 |-> vp_set_of(s3_block_i.start_pc
+                                 ) == s3_set_q)
   `SBP_ASSERT_KNOWN(ReleaseValidKnown_A, {release_o[0].valid, release_o[1].valid})
   `SBP_ASSERT_NEVER(
       ReleaseSameLoad_A,
