@@ -259,10 +259,12 @@ Verification
      - A TAGE sweep, then 256 failing allocations in one table. Every tagged table must be halved.
    * - final
      - 1,000 mixed records, then the micro-BTB mask sets are compared per start PC and table.
+   * - reset
+     - Reset after 300 of 600 back-to-back records, with records continuing through the reset and in the first cycle after it. The testbench stands in for the post-reset sweep by loading fresh contents into the memories and the reference while the engine is in reset.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 
-The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. It does not reset the engine in mid-traffic. Drops are checked only where the phase guarantees them (hot, sparse) or requires them (flood), and the queue-full condition itself is checked by the ``DropWhenRoom_A`` assertion.
+The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. Drops are checked only where the phase guarantees them (hot, sparse) or requires them (flood), and the queue-full condition itself is checked by the ``DropWhenRoom_A`` assertion.
 
 Known limitations
 -----------------

@@ -851,6 +851,31 @@ module tb_sbp_upd;
   // Directed phases
   //--------------------------------------------------------------------------
 
+  // Random table contents, shared by the memories and the reference
+  task automatic load_tables();
+    for (int b = 0; b < BtbBanks; b++)
+    for (int row = 0; row < BtbRows; row++) begin
+      logic [BtbLineBits-1:0] line;
+      for (int k = 0; k < BtbLineBits / 32; k++) line[k*32+:32] = $urandom();
+      btb_mem[b][row] = line;
+    end
+    for (int b = 0; b < TgtBanks; b++)
+    for (int row = 0; row < TgtRows; row++) tgt_mem[b][row] = {$urandom(), $urandom()};
+    for (int b = 0; b < BimBanks; b++)
+    for (int row = 0; row < BimRows; row++) bim_mem[b][row] = $urandom();
+    load_tage();
+    for (int t = 0; t < IttTables; t++)
+    for (int row = 0; row < 256; row++) begin
+      itt_mem[t][row] = {$urandom(), $urandom()};
+      itt_mem[t][row].tag = IttTagWidth'($urandom_range(3));
+    end
+    btb_ref = btb_mem;
+    tgt_ref = tgt_mem;
+    bim_ref = bim_mem;
+    tage_ref = tage_mem;
+    itt_ref = itt_mem;
+  endtask
+
   // Random TAGE rows with few useful entries
   task automatic load_tage();
       for (int t = 0; t < TageTables; t++)
@@ -945,28 +970,7 @@ module tb_sbp_upd;
     cfg.en_ittage = 1;
     set_busy(0, 0, 0, 0, 0);
 
-    // Random table contents, shared by the memories and the reference
-    for (int b = 0; b < BtbBanks; b++)
-    for (int row = 0; row < BtbRows; row++) begin
-      logic [BtbLineBits-1:0] line;
-      for (int k = 0; k < BtbLineBits / 32; k++) line[k*32+:32] = $urandom();
-      btb_mem[b][row] = line;
-    end
-    for (int b = 0; b < TgtBanks; b++)
-    for (int row = 0; row < TgtRows; row++) tgt_mem[b][row] = {$urandom(), $urandom()};
-    for (int b = 0; b < BimBanks; b++)
-    for (int row = 0; row < BimRows; row++) bim_mem[b][row] = $urandom();
-    load_tage();
-    for (int t = 0; t < IttTables; t++)
-    for (int row = 0; row < 256; row++) begin
-      itt_mem[t][row] = {$urandom(), $urandom()};
-      itt_mem[t][row].tag = IttTagWidth'($urandom_range(3));
-    end
-    btb_ref = btb_mem;
-    tgt_ref = tgt_mem;
-    bim_ref = bim_mem;
-    tage_ref = tage_mem;
-    itt_ref = itt_mem;
+    load_tables();
 
     for (int n = 0; n < 24; n++) window_pool.push_back({16'($urandom()), 32'($urandom())});
     for (int n = 0; n < 4; n++) tage_tag_pool.push_back(TageTagWidth'(n));
@@ -1042,6 +1046,30 @@ module tb_sbp_upd;
     idle(DrainCycles);
     compare_tables("final");
     compare_masks("final");
+
+    // Reset in mid-traffic; the tables are swept afterwards, which the
+    // testbench stands in for by loading fresh contents while in reset
+    $display("phase reset: reset after 300 of 600 records, records continue through reset");
+    set_busy(50, 30, 50, 50, 50);
+    fork
+      stream(600, 0, 0);
+      begin
+        idle(300);
+        rst_n = 1'b0;
+        idle(2);
+        load_tables();
+        mask_expected.delete();
+        mask_seen.delete();
+        ref_failures = 0;
+        idle(1);
+        rst_n = 1'b1;
+        $display("reset: released, records continue in the next cycle");
+      end
+    join
+    set_busy(0, 0, 0, 0, 0);
+    idle(DrainCycles);
+    compare_tables("reset");
+    compare_masks("reset");
 
     $display("summary: %0d records, %0d dropped, %0d discarded, %0d ageing sweeps", records_sent,
              records_dropped, records_discarded, ref_ageings);
