@@ -365,8 +365,8 @@ module sbp_upd
 
   logic      [     NumLanes-1:0][UpdQueueDepth-1:0] pending_q;
   logic      [     NumLanes-1:0][UpdQueueDepth-1:0] pending_d;
-  logic      [     NumLanes-1:0]                    lane_valid;
-  upd_slot_t [     NumLanes-1:0]                    lane_slot;
+  logic      [     NumLanes-1:0]                    lane_valid_q;
+  upd_slot_t [     NumLanes-1:0]                    lane_slot_q;
   logic      [     NumLanes-1:0]                    lane_done;
 
   btb_op_t   [UpdQueueDepth-1:0]                    btb_ops_q;
@@ -375,18 +375,80 @@ module sbp_upd
   itt_op_t   [    IttTables-1:0][UpdQueueDepth-1:0] itt_ops_q;
   va_t       [UpdQueueDepth-1:0]                    pc_q;
 
-  // Find the oldest pending slot of every lane
+  // Keep each lane's oldest pending slot in flops. The slot after it is
+  // searched from the current flops, so no search sits behind the apply.
+  logic      [     NumLanes-1:0]                    lane_next_valid;
+  upd_slot_t [     NumLanes-1:0]                    lane_next;
+  logic      [     NumLanes-1:0]                    lane_take_next;
+  logic      [     NumLanes-1:0]                    lane_take_new;
+  logic      [     NumLanes-1:0]                    lane_valid_d;
+  upd_slot_t [     NumLanes-1:0]                    lane_slot_d;
+
   always_comb begin
     upd_slot_t slot;
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_valid[l] = 1'b0;
-      lane_slot[l]  = head_q;
-      for (int unsigned n = 0; n < UpdQueueDepth; n++) begin
-        slot = head_q + upd_slot_t'(n);
-        if (!lane_valid[l] && pending_q[l][slot]) begin
-          lane_valid[l] = 1'b1;
-          lane_slot[l]  = slot;
+      lane_next_valid[l] = 1'b0;
+      lane_next[l]       = lane_slot_q[l];
+      for (int unsigned n = 1; n < UpdQueueDepth; n++) begin
+        slot = lane_slot_q[l] + upd_slot_t'(n);
+        if (!lane_next_valid[l] && pending_q[l][slot]) begin
+          lane_next_valid[l] = 1'b1;
+          lane_next[l]       = slot;
         end
+      end
+
+      lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];
+      lane_take_new[l]  = (!lane_valid_q[l] || (lane_done[l] && !lane_next_valid[l])) &&
+          enqueue && lane_need[l];
+      lane_valid_d[l] = (lane_valid_q[l] && !lane_done[l]) || lane_take_next[l] || lane_take_new[l];
+      lane_slot_d[l] = lane_slot_q[l];
+      if (lane_take_next[l]) begin
+        lane_slot_d[l] = lane_next[l];
+      end else if (lane_take_new[l]) begin
+        lane_slot_d[l] = tail_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+      lane_slot_q  <= '0;
+    end else begin
+      lane_valid_q <= lane_valid_d;
+      lane_slot_q  <= lane_slot_d;
+    end
+  end
+
+  // Copy the oldest operation of every lane next to its buffer
+  btb_op_t                   btb_head_q;
+  bim_op_t                   bim_head_q;
+  tage_op_t [TageTables-1:0] tage_head_q;
+  itt_op_t  [ IttTables-1:0] itt_head_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lane_take_next[LaneBtb]) begin
+      btb_head_q <= btb_ops_q[lane_next[LaneBtb]];
+    end else if (lane_take_new[LaneBtb]) begin
+      btb_head_q <= btb_op_new;
+    end
+    if (lane_take_next[LaneBim]) begin
+      bim_head_q <= bim_ops_q[lane_next[LaneBim]];
+    end else if (lane_take_new[LaneBim]) begin
+      bim_head_q <= bim_op_new;
+    end
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      if (lane_take_next[LaneTage+t]) begin
+        tage_head_q[t] <= tage_ops_q[t][lane_next[LaneTage+t]];
+      end else if (lane_take_new[LaneTage+t]) begin
+        tage_head_q[t] <= tage_op_new[t];
+      end
+    end
+    for (int unsigned t = 0; t < IttTables; t++) begin
+      if (lane_take_next[LaneItt+t]) begin
+        itt_head_q[t] <= itt_ops_q[t][lane_next[LaneItt+t]];
+      end else if (lane_take_new[LaneItt+t]) begin
+        itt_head_q[t] <= itt_op_new[t];
       end
     end
   end
@@ -406,7 +468,7 @@ module sbp_upd
     pending_d = pending_q;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (lane_done[l]) begin
-        pending_d[l][lane_slot[l]] = 1'b0;
+        pending_d[l][lane_slot_q[l]] = 1'b0;
       end
       if (enqueue) begin
         pending_d[l][tail_q] = lane_need[l];
@@ -497,20 +559,18 @@ module sbp_upd
   // BTB lane
   //--------------------------------------------------------------------------
 
-  btb_op_t                                      btb_op;
-  logic                                         btb_hit;
-  logic    [  BtbLineBits-1:0]                  btb_line;
+  logic                                      btb_hit;
+  logic [  BtbLineBits-1:0]                  btb_line;
 
-  logic    [     BtbBanks-1:0]                  btb_req_valid;
-  logic    [     BtbBanks-1:0]                  btb_req_write;
-  logic    [     BtbBanks-1:0][BtbRowWidth-1:0] btb_req_row;
-  logic    [     BtbBanks-1:0][BtbLineBits-1:0] btb_req_wdata;
-  logic    [UpdWbbEntries-1:0]                  btb_fwd_valid;
-  logic    [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
-  logic    [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
+  logic [     BtbBanks-1:0]                  btb_req_valid;
+  logic [     BtbBanks-1:0]                  btb_req_write;
+  logic [     BtbBanks-1:0][BtbRowWidth-1:0] btb_req_row;
+  logic [     BtbBanks-1:0][BtbLineBits-1:0] btb_req_wdata;
+  logic [UpdWbbEntries-1:0]                  btb_fwd_valid;
+  logic [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
+  logic [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
 
-  assign btb_op     = btb_ops_q[lane_slot[LaneBtb]];
-  assign btb_result = btb_apply(btb_line, btb_op);
+  assign btb_result = btb_apply(btb_line, btb_head_q);
 
   sbp_upd_wbb #(
       .Entries  (UpdWbbEntries),
@@ -521,8 +581,8 @@ module sbp_upd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (sweep_busy_i.btb),
-      .op_valid_i (lane_valid[LaneBtb]),
-      .op_key_i   (btb_op.set),
+      .op_valid_i (lane_valid_q[LaneBtb]),
+      .op_key_i   (btb_head_q.set),
       .op_ready_i (&tgt_room),
       .op_hit_o   (btb_hit),
       .op_line_o  (btb_line),
@@ -556,19 +616,17 @@ module sbp_upd
   // Bimodal lane
   //--------------------------------------------------------------------------
 
-  bim_op_t                                      bim_op;
-  logic                                         bim_hit;
-  logic    [  BimLineBits-1:0]                  bim_line;
+  logic                                      bim_hit;
+  logic [  BimLineBits-1:0]                  bim_line;
 
-  logic    [     BimBanks-1:0]                  bim_req_valid;
-  logic    [     BimBanks-1:0]                  bim_req_write;
-  logic    [     BimBanks-1:0][BimRowWidth-1:0] bim_req_row;
-  logic    [     BimBanks-1:0][BimLineBits-1:0] bim_req_wdata;
-  logic    [UpdWbbEntries-1:0]                  bim_fwd_valid;
-  logic    [UpdWbbEntries-1:0][BimKeyWidth-1:0] bim_fwd_key;
-  logic    [UpdWbbEntries-1:0][BimLineBits-1:0] bim_fwd_line;
+  logic [     BimBanks-1:0]                  bim_req_valid;
+  logic [     BimBanks-1:0]                  bim_req_write;
+  logic [     BimBanks-1:0][BimRowWidth-1:0] bim_req_row;
+  logic [     BimBanks-1:0][BimLineBits-1:0] bim_req_wdata;
+  logic [UpdWbbEntries-1:0]                  bim_fwd_valid;
+  logic [UpdWbbEntries-1:0][BimKeyWidth-1:0] bim_fwd_key;
+  logic [UpdWbbEntries-1:0][BimLineBits-1:0] bim_fwd_line;
 
-  assign bim_op = bim_ops_q[lane_slot[LaneBim]];
 
   sbp_upd_wbb #(
       .Entries  (UpdWbbEntries),
@@ -579,12 +637,12 @@ module sbp_upd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (sweep_busy_i.bim),
-      .op_valid_i (lane_valid[LaneBim]),
-      .op_key_i   (bim_op.key),
+      .op_valid_i (lane_valid_q[LaneBim]),
+      .op_key_i   (bim_head_q.key),
       .op_ready_i (1'b1),
       .op_hit_o   (bim_hit),
       .op_line_o  (bim_line),
-      .op_line_i  (bim_apply(bim_line, bim_op)),
+      .op_line_i  (bim_apply(bim_line, bim_head_q)),
       .op_done_o  (lane_done[LaneBim]),
       .req_valid_o(bim_req_valid),
       .req_write_o(bim_req_write),
@@ -620,7 +678,6 @@ module sbp_upd
   logic         [   TageTables-1:0]                   tage_alloc;
   logic         [   TageTables-1:0]                   tage_installed;
   logic         [   TageTables-1:0]                   tage_failed;
-  tage_op_t     [   TageTables-1:0]                   tage_op;
   tage_result_t [   TageTables-1:0]                   tage_result;
   logic         [   TageTables-1:0][TageLineBits-1:0] tage_line;
   logic         [   TageTables-1:0]                   tage_valid;
@@ -641,12 +698,11 @@ module sbp_upd
     logic [ TageIdxWidth-1:0]                   key;
 
     // Ageing runs only while the lane has no queued operation
-    assign tage_op[t]            = tage_ops_q[t][lane_slot[LaneTage+t]];
-    assign tage_age[t]           = !lane_valid[LaneTage+t] && age_active_q[t];
-    assign tage_valid[t]         = lane_valid[LaneTage+t] || tage_age[t];
-    assign key                   = tage_age[t] ? age_set_q[t] : tage_op[t].idx;
-    assign tage_alloc[t]         = !tage_age[t] && tage_op[t].alloc;
-    assign tage_result[t]        = tage_apply(tage_line[t], tage_op[t], tage_age[t]);
+    assign tage_age[t]           = !lane_valid_q[LaneTage+t] && age_active_q[t];
+    assign tage_valid[t]         = lane_valid_q[LaneTage+t] || tage_age[t];
+    assign key                   = tage_age[t] ? age_set_q[t] : tage_head_q[t].idx;
+    assign tage_alloc[t]         = !tage_age[t] && tage_head_q[t].alloc;
+    assign tage_result[t]        = tage_apply(tage_line[t], tage_head_q[t], tage_age[t]);
     assign tage_installed[t]     = tage_done[t] && tage_alloc[t] && tage_result[t].installed;
     assign tage_failed[t]        = tage_done[t] && tage_alloc[t] && tage_result[t].failed;
     assign lane_done[LaneTage+t] = tage_done[t] && !tage_age[t];
@@ -703,12 +759,12 @@ module sbp_upd
     for (int t = TageTables - 1; t >= 0; t--) begin
       if (tage_alloc[t] && tage_hit[t]) begin
         mask_owner_valid = 1'b1;
-        mask_owner       = lane_slot[LaneTage+t];
+        mask_owner       = lane_slot_q[LaneTage+t];
       end
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
       tage_ready[t] = !tage_alloc[t] ||
-          (mask_owner_valid && pc_q[lane_slot[LaneTage+t]] == pc_q[mask_owner]);
+          (mask_owner_valid && pc_q[lane_slot_q[LaneTage+t]] == pc_q[mask_owner]);
     end
   end
 
@@ -762,7 +818,7 @@ module sbp_upd
     logic    [UpdWbbEntries-1:0][IttKeyWidth-1:0] fwd_key;
     logic    [UpdWbbEntries-1:0][IttLineBits-1:0] fwd_line;
 
-    assign op = itt_ops_q[t][lane_slot[LaneItt+t]];
+    assign op = itt_head_q[t];
 
     sbp_upd_wbb #(
         .Entries  (UpdWbbEntries),
@@ -773,7 +829,7 @@ module sbp_upd
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (sweep_busy_i.ittage),
-        .op_valid_i (lane_valid[LaneItt+t]),
+        .op_valid_i (lane_valid_q[LaneItt+t]),
         .op_key_i   (op.idx),
         .op_ready_i (1'b1),
         .op_hit_o   (itt_hit[t]),
@@ -812,7 +868,30 @@ module sbp_upd
   assign unused_hits = ^{btb_hit, bim_hit, itt_hit};
 
 `ifdef SBP_ASSERT_ON
-  logic [NumLanes-1:0] pending_outside;
+  logic      [NumLanes-1:0] pending_outside;
+  logic      [NumLanes-1:0] oldest_valid;
+  upd_slot_t [NumLanes-1:0] oldest_slot;
+
+  // Search the oldest pending slot the long way for comparison
+  always_comb begin
+    upd_slot_t slot;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      oldest_valid[l] = 1'b0;
+      oldest_slot[l]  = '0;
+      for (int unsigned n = 0; n < UpdQueueDepth; n++) begin
+        slot = head_q + upd_slot_t'(n);
+        if (!oldest_valid[l] && pending_q[l][slot]) begin
+          oldest_valid[l] = 1'b1;
+          oldest_slot[l]  = slot;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
+    `SBP_ASSERT(LaneValid_A, lane_valid_q[l] == oldest_valid[l])
+    `SBP_ASSERT(LaneSlot_A, !lane_valid_q[l] || lane_slot_q[l] == oldest_slot[l])
+  end
 
   // A pending bit never sits in a free slot
   always_comb begin
@@ -832,7 +911,7 @@ module sbp_upd
 `endif
 
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
-  `SBP_ASSERT_NEVER(DoneWithoutOp_A, |(lane_done & ~lane_valid))
+  `SBP_ASSERT_NEVER(DoneWithoutOp_A, |(lane_done & ~lane_valid_q))
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)
   `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o})
   `SBP_ASSERT_KNOWN(MaskSetKnown_A, ubtb_mask_set_o.valid)
