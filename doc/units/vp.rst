@@ -177,7 +177,7 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 #. While a sweep runs or starts, the head is popped and discarded, and a starting sweep invalidates the buffer. While ``en_vp`` is clear the head is popped and discarded.
 #. If a row was fetched in the last cycle it is installed in its slot as a clean copy. When the head belongs to that set it lands on the installed row in the same cycle.
 #. Otherwise the head lands when its set is buffered.
-#. A fetch is started for the head's set when it is neither buffered nor being installed, else for the set of the second entry when that set differs from the head's and is neither buffered nor being installed. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first) and a bank that the S1 lookup does not read, or the S1 lookup must read the same set, in which case its read is shared. The slot is invalidated when the fetch starts.
+#. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
 A landing marks its slot dirty and recently used. When every valid slot is recently used, only the slot just landed stays marked.
@@ -237,7 +237,7 @@ The split table needs 656,128 bits against 1,544,960, which is 42.5% and within 
 Verification
 ------------
 
-``make test-unit_vp`` builds ``dv/unit/vp/tb_sbp_vp.sv`` with assertions on and runs seven scenarios on seeds 1 and 2. The testbench plays the pipeline, the FTQ and the core. It computes every load value from its own program model and checks every released prediction of a committed load against it. It also models the tracker of ``sbp_vpv`` (see :doc:`vpv`) and checks every rename answer and flush request.
+``make test-unit_vp`` builds ``dv/unit/vp/tb_sbp_vp.sv`` with assertions on and runs eight scenarios on seeds 1 and 2. The testbench plays the pipeline, the FTQ and the core. It computes every load value from its own program model and checks every released prediction of a committed load against it. It also models the tracker of ``sbp_vpv`` (see :doc:`vpv`) and checks every rename answer and flush request.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +257,8 @@ Verification
      - Loads that count up across 32,767, down across 32,768 and down across -32,768, fetched every other cycle. No drops, at least 40% released.
    * - multiset
      - Twelve windows in a loop, more sets than the buffer holds. No drops, at least 50% released.
+   * - hammer
+     - One visit to a window, then 40 blocks of a loop on another window in the same bank, so that the queue head's bank is read by every lookup. No drops, at least 50% released.
    * - tracker
      - Two loads per block and a 120-cycle backend stall that fills the tracker, branch redirects, and writebacks of squashed tags one cycle after the squash. The tracker must overflow, a late writeback must be sent and at least 30% must be released. Drops are allowed, because after the stall the backend commits two loads a cycle.
 

@@ -122,29 +122,6 @@ module sbp_vp_store
   // Read the macro only when the buffer does not hold the set
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
-  // Choose what to fetch: the head, else the entry behind it
-  logic        second_hit;
-  logic        head_fetching;
-  logic        head_needs;
-  logic        second_needs;
-  logic        fetch_want;
-  vp_set_idx_t fetch_set;
-
-  always_comb begin
-    second_hit = 1'b0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (wbb_valid_q[i] && wbb_set_q[i] == second_set_i) begin
-        second_hit = 1'b1;
-      end
-    end
-    head_fetching = fill_wait_q && fill_set_q == head_i.set;
-    head_needs = head_valid_i && !head_hit && !head_fetching;
-    second_needs = second_valid_i && !second_hit && second_set_i != head_i.set &&
-        !(fill_wait_q && fill_set_q == second_set_i);
-    fetch_want = head_needs || (!head_needs && second_needs);
-    fetch_set = head_needs ? head_i.set : second_set_i;
-  end
-
   // Pick a slot to fill, and a dirty slot to clean when few clean slots are left
   logic                      free_found;
   logic [VpWbbSlotWidth-1:0] free_slot;
@@ -209,6 +186,35 @@ module sbp_vp_store
         clean_slot  = VpWbbSlotWidth'(i);
       end
     end
+  end
+
+  // Fetch for the head, else for the entry behind it when the head cannot start
+  logic        second_hit;
+  logic        head_fetching;
+  logic        head_needs;
+  logic        second_needs;
+  logic        head_can;
+  logic        second_can;
+  logic        fetch_want;
+  vp_set_idx_t fetch_set;
+
+  always_comb begin
+    second_hit = 1'b0;
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (wbb_valid_q[i] && wbb_set_q[i] == second_set_i) begin
+        second_hit = 1'b1;
+      end
+    end
+    head_fetching = fill_wait_q && fill_set_q == head_i.set;
+    head_needs = head_valid_i && !head_hit && !head_fetching;
+    second_needs = second_valid_i && !second_hit && second_set_i != head_i.set &&
+        !(fill_wait_q && fill_set_q == second_set_i);
+    head_can = head_needs &&
+        ((s1_read && s1_set_i == head_i.set) || !bank_taken[bank_of(head_i.set)]);
+    second_can = second_needs &&
+        ((s1_read && s1_set_i == second_set_i) || !bank_taken[bank_of(second_set_i)]);
+    fetch_want = head_can || second_can;
+    fetch_set = head_can ? head_i.set : second_set_i;
   end
 
   // Land the head, install a fetched row and start the next fetch
@@ -279,13 +285,11 @@ module sbp_vp_store
       // Ride on a lookup of the same set, else take a free bank cycle
       if (fetch_want && free_found) begin
         piggyback = s1_read && s1_set_i == fetch_set;
-        if (piggyback || !bank_taken[bank_of(fetch_set)]) begin
-          fill_read = !piggyback;
-          fill_wait_d = 1'b1;
-          fill_set_d = fetch_set;
-          fill_slot_d = free_slot;
-          wbb_valid_d[free_slot] = 1'b0;
-        end
+        fill_read = !piggyback;
+        fill_wait_d = 1'b1;
+        fill_set_d = fetch_set;
+        fill_slot_d = free_slot;
+        wbb_valid_d[free_slot] = 1'b0;
       end
 
       // Keep two slots ready for fills

@@ -360,6 +360,17 @@ module tb_sbp_vp;
         blocks_to_run = 4000;
         min_coverage_pct = 20;
       end
+      "hammer": begin
+        // One visit to a window, then a loop on another window of the same bank
+        a = add_pc(64'h500, 5, 0, 0);
+        b = add_pc(64'h900, 9, 0, 0);
+        add_window(48'h0000_4002_0000, 2, a, -1, 0);
+        for (int i = 0; i < 40; i++) begin
+          add_window(48'h0000_4002_0080, 7, b, -1, 0);
+        end
+        blocks_to_run = 4000;
+        min_coverage_pct = 50;
+      end
       "multiset": begin
         for (int i = 0; i < 12; i++) begin
           a = add_pc(64'h10000 * i, 16 + i, 0, 0);
