@@ -9,7 +9,8 @@ module sbp_upd_wbb #(
     parameter int unsigned DataWidth = 256,
     localparam int unsigned BankShift = (Banks > 1) ? $clog2(Banks) : 0,
     localparam int unsigned RowWidth = KeyWidth - BankShift,
-    localparam int unsigned RankWidth = (Entries > 1) ? $clog2(Entries) : 1
+    localparam int unsigned RankWidth = (Entries > 1) ? $clog2(Entries) : 1,
+    localparam int unsigned MaxFills = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,10 @@ module sbp_upd_wbb #(
     output logic [DataWidth-1:0] op_line_o,
     input  logic [DataWidth-1:0] op_line_i,
     output logic                 op_done_o,
+
+    // Operation after it, whose row may be filled early
+    input logic                pre_valid_i,
+    input logic [KeyWidth-1:0] pre_key_i,
 
     // Bank ports
     output logic [Banks-1:0]                req_valid_o,
@@ -70,20 +75,24 @@ module sbp_upd_wbb #(
   //--------------------------------------------------------------------------
 
   logic [Entries-1:0] key_match;
+  logic [Entries-1:0] pre_match;
   logic [Entries-1:0] row_hit;
   logic [Entries-1:0] row_empty;
   logic [Entries-1:0] row_busy;
-  logic               fill_busy;
+  logic [Entries-1:0] row_spare;
+  logic               fill_room;
   logic               evict_busy;
 
   for (genvar e = 0; e < Entries; e++) begin : g_match
     assign key_match[e] = (state_q[e] != ROW_EMPTY) && (key_q[e] == op_key_i);
+    assign pre_match[e] = (state_q[e] != ROW_EMPTY) && (key_q[e] == pre_key_i);
     assign row_hit[e]   = key_match[e] && (state_q[e] == ROW_VALID);
     assign row_empty[e] = state_q[e] == ROW_EMPTY;
     assign row_busy[e]  = (state_q[e] == ROW_READ) || (state_q[e] == ROW_WAIT);
+    assign row_spare[e] = (state_q[e] == ROW_VALID) && !(op_valid_i && key_match[e]);
   end
 
-  assign fill_busy  = |row_busy;
+  assign fill_room  = $countones(row_busy) < MaxFills;
   assign evict_busy = |evict_q;
 
   always_comb begin
@@ -103,23 +112,35 @@ module sbp_upd_wbb #(
   //--------------------------------------------------------------------------
 
   logic                 miss;
+  logic                 pre_miss;
+  logic [ KeyWidth-1:0] fill_key;
   logic                 any_empty;
   logic [RankWidth-1:0] first_empty;
-  logic [RankWidth-1:0] oldest;
+  logic                 any_spare;
+  logic [RankWidth-1:0] victim;
 
-  assign miss = op_valid_i && !(|key_match) && !flush_i && !fill_busy;
+  // The current operation allocates first, the next one only in its place
+  assign miss = op_valid_i && !(|key_match) && !flush_i && fill_room;
+  assign pre_miss = pre_valid_i && !(|pre_match) && !flush_i && fill_room && !miss &&
+      !(op_valid_i && pre_key_i == op_key_i);
+  assign fill_key = miss ? op_key_i : pre_key_i;
 
+  // Take an empty row, else the least recent valid row the current operation does not use
   always_comb begin
     any_empty   = 1'b0;
     first_empty = '0;
-    oldest      = '0;
+    any_spare   = 1'b0;
+    victim      = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
       if (row_empty[e]) begin
         any_empty   = 1'b1;
         first_empty = RankWidth'(e);
       end
-      if (rank_q[e] == rank_t'(Entries - 1)) begin
-        oldest = RankWidth'(e);
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (row_spare[e] && (!any_spare || rank_q[e] > rank_q[victim])) begin
+        any_spare = 1'b1;
+        victim    = RankWidth'(e);
       end
     end
   end
@@ -215,15 +236,15 @@ module sbp_upd_wbb #(
     end
 
     // Start a fill, or write back a dirty victim first
-    if (miss) begin
+    if (miss || pre_miss) begin
       if (any_empty) begin
         state_d[first_empty] = ROW_READ;
-        key_d[first_empty]   = op_key_i;
-      end else if (!dirty_q[oldest]) begin
-        state_d[oldest] = ROW_READ;
-        key_d[oldest]   = op_key_i;
-      end else if (!evict_busy) begin
-        evict_d[oldest] = 1'b1;
+        key_d[first_empty]   = fill_key;
+      end else if (any_spare && !dirty_q[victim]) begin
+        state_d[victim] = ROW_READ;
+        key_d[victim]   = fill_key;
+      end else if (any_spare && !evict_busy) begin
+        evict_d[victim] = 1'b1;
       end
     end
 
@@ -270,10 +291,7 @@ module sbp_upd_wbb #(
   //--------------------------------------------------------------------------
 
 `ifdef SBP_ASSERT_ON
-  logic [Entries-1:0] fill_onehot;
-  logic               keys_unique;
-
-  assign fill_onehot = row_busy;
+  logic keys_unique;
 
   always_comb begin
     keys_unique = 1'b1;
@@ -289,7 +307,7 @@ module sbp_upd_wbb #(
 `endif
 
   `SBP_ASSERT(KeysUnique_A, keys_unique)
-  `SBP_ASSERT(OneFill_A, $onehot0(fill_onehot))
+  `SBP_ASSERT(FillLimit_A, $countones(row_busy) <= MaxFills)
   `SBP_ASSERT(OneEvict_A, $onehot0(evict_q))
   `SBP_ASSERT(EvictOnlyDirty_A, (evict_q & ~dirty_q) == '0)
   `SBP_ASSERT(EvictValid_A, evict_q == (evict_q & fwd_valid_o))
