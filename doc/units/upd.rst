@@ -119,17 +119,20 @@ The slots form a circular queue. A slot is freed at its head: in a cycle where t
 Lanes
 -----
 
-Each cycle, a lane works on its *current operation*, which is its oldest pending operation counted from the head slot. A TAGE lane with nothing pending works on an ageing operation instead while its table is ageing (see `Usefulness ageing`_). The operation names a row by its *key*: the BTB set for the BTB, ``{bim_row, bim_bank}`` for the bimodal base, the 9-bit index for a tagged table and the row for an ITTAGE table. The bank is the low bits of the key (two for the BTB and bimodal base, one for TAGE, none for ITTAGE) and the macro row is the rest.
+Each cycle, a lane works on its *current operation*, which is its oldest pending operation counted from the head slot. The pending operation after it is the lane's *next operation*. A TAGE lane with nothing pending works on an ageing operation instead while its table is ageing (see `Usefulness ageing`_), and it then has no next operation. An operation names a row by its *key*: the BTB set for the BTB, ``{bim_row, bim_bank}`` for the bimodal base, the 9-bit index for a tagged table and the row for an ITTAGE table. The bank is the low bits of the key (two for the BTB and bimodal base, one for TAGE, none for ITTAGE) and the macro row is the rest.
 
-A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when it differs from the macro row, and it may be marked for *eviction*. At most one row of a lane is reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
+A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when it differs from the macro row, and it may be marked for *eviction*. At most two rows of a lane are reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
 
 In every cycle the lane does the following, all from the state at the start of the cycle:
 
-1. **Apply.** When a valid row holds the key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. A TAGE allocation is ready only when it holds the micro-BTB mask port (see `Micro-BTB mask`_). Every other operation is always ready.
-2. **Miss.** When no row holds the key in any state and no row is reading or waiting, the lane picks a row. The lowest-numbered empty row is taken first. Without an empty row, the least recent row is taken if it is clean, and its contents are dropped. A dirty least recent row is marked for eviction, unless a row is already marked, and the operation waits. A taken row enters the reading state with the new key.
-3. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank.
-4. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state.
-5. **Install.** A waiting row captures the bank's read data, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. When an install and an apply move rows in the same cycle, the install is counted first.
+1. **Apply.** When a valid row holds the current key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. A TAGE allocation is ready only when it holds the micro-BTB mask port (see `Micro-BTB mask`_). Every other operation is always ready.
+2. **Miss.** A fill is started for the current key when no row holds it in any state and fewer than two rows are reading or waiting. When the current operation starts no fill, a fill is started for the next key under the same conditions, provided the two keys differ.
+3. **Row choice.** A fill takes the lowest-numbered empty row. Without an empty row, the candidate is the least recent valid row that does not hold the current key. A clean candidate is taken and its contents are dropped. A dirty candidate is marked for eviction, unless a row is already marked, and the fill waits. A taken row enters the reading state with the new key. Only one fill is started per cycle.
+4. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank. Of two reading rows on one bank, the lower-numbered row goes first.
+5. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state.
+6. **Install.** A waiting row captures its bank's read data, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. Moves in the replacement order are made for installs first, lower-numbered row first, and then for the apply.
+
+Operations are applied strictly in queue order within a lane, so filling the next row early changes when an operation lands but never the contents that result.
 
 While the lane's table is sweeping, every row of its buffer becomes empty at the end of each cycle, and the lane applies nothing, picks nothing and requests nothing. Its pending operations stay queued and are applied after the sweep. A row that was dirty when the sweep began is lost with the rest of the table.
 
@@ -269,6 +272,6 @@ The testbench does not check the cycle in which an operation lands, only the fin
 Known limitations
 -----------------
 
-* A lane works on one operation at a time and fills one row at a time. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase (banks 50% busy, a record every other cycle, rows spread over many sets) about a fifth of the records drop. A hot window whose rows are already buffered drops none.
+* A lane applies one operation at a time and looks ahead by one operation only. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase of ``make test-unit_upd`` (seed 1: banks 50% busy, a record every other cycle, rows spread over many sets) no record drops. In the flood phase (banks 90% busy, a record every cycle) 363 of the 600 records drop.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The intake decode and the lane apply paths are long combinational paths (record to queue write, and oldest-slot search, buffer match, row update and dirty compare to the buffer flops). They have not been through synthesis at 333 MHz.
+* The intake decode and the lane apply paths are long combinational paths (record decode to the queue flops, and buffer match, row update and dirty compare to the buffer flops). They have not been through synthesis at 333 MHz.
