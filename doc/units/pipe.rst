@@ -15,7 +15,7 @@ Stages
    * - S1
      - PC register, micro-BTB answer, next-PC select, FTQ allocation, table read enables, history push.
    * - S2
-     - Carries the block (FTQ index, start PC, S1 prediction, micro-BTB hit, entry and mask, read enables). S2 never stalls.
+     - Carries the block (FTQ index, start PC, S1 prediction, micro-BTB hit and entry, read enables). S2 never stalls.
    * - S3
      - Final prediction, comparison with the S1 prediction, override, FTQ write, return-stack push or pop, micro-BTB training, value-stage block. S3 never stalls.
    * - S4, S5
@@ -64,15 +64,15 @@ S1 allocation and lookup
 Read gating
 ~~~~~~~~~~~
 
-``lookup_o.en`` selects the macros that the block reads. A table reads only when ``lookup_o.valid`` is set, so a held S1 block reads nothing. Gating applies when ``cfg_i.gate_en`` is set and the micro-BTB hits. A micro-BTB miss, or a clear ``gate_en``, reads every enabled table.
+``lookup_o.en`` selects the macros that the block reads. A table reads only when ``lookup_o.valid`` is set, so a held S1 block reads nothing. When ``cfg_i.gate_en`` is set, every lookup is gated by kind hints and a tagged-table mask taken from the micro-BTB answer. On a micro-BTB hit they come from the entry. On a miss the hints come from the window hint array and the mask is all ones (see the micro-BTB chapter). When ``gate_en`` is clear, every enabled table is read.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
 
    * - Enable
-     - Gated (``gate_en`` and micro-BTB hit)
-     - Not gated
+     - ``gate_en`` set
+     - ``gate_en`` clear
    * - ``btb``
      - ``en_btb``
      - ``en_btb``
@@ -83,7 +83,7 @@ Read gating
      - ``has_cond``
      - 1
    * - ``tage[t]``
-     - ``en_tage`` and ``tage_mask[t]``
+     - ``en_tage`` and ``has_cond`` and ``tage_mask[t]``
      - ``en_tage``
    * - ``ittage``
      - ``en_ittage`` and ``has_ind``
@@ -92,7 +92,41 @@ Read gating
      - ``en_vp`` and ``has_load``
      - ``en_vp``
 
-The hints and the mask come from the micro-BTB answer. ``en_ubtb`` and ``en_ras`` are applied inside those units.
+``en_ubtb`` and ``en_ras`` are applied inside those units. The BTB is read for every lookup, because its answer is what keeps the hints current.
+
+Read budget
+~~~~~~~~~~~
+
+A lookup with every table enabled reads 18 macros: one BTB bank, two target-table banks, one bimodal bank, eight tagged tables, three ITTAGE tables and three value macros. The gated count depends on what the block holds and on whether it hits in the micro-BTB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Block holds
+     - Micro-BTB hit, one tagged table in the mask
+     - Micro-BTB miss
+     - Share of 18 on a miss
+   * - Nothing (no BTB entry)
+     - 1
+     - 1
+     - 6%
+   * - A load only
+     - 4
+     - 4
+     - 22%
+   * - A conditional only
+     - 3
+     - 10
+     - 56%
+   * - A conditional and a load
+     - 6
+     - 13
+     - 72%
+
+An indirect jump adds 3 and a far target adds 2 to every column. Loop code that stays in the micro-BTB reads well under half. Code that cycles through more blocks than the micro-BTB holds is read at the miss column, so it meets the 50% read-enable limit only when 9\ *c* + 3\ *l* + 3\ *i* + 2\ *f* ≤ 8, where *c*, *l*, *i* and *f* are the fractions of blocks holding a conditional, a load, an indirect jump and a far target. For example, 640 blocks of which half hold a conditional and half a load come to 1 + 4.5 + 1.5 = 7 macros (39%), while 640 blocks that all hold a conditional and a load come to 13 (72%). The eight tagged tables of a conditional block that misses the micro-BTB are the part of the budget that the window hints cannot remove, because the window hint array holds no tagged-table mask.
+
+A block whose hints are stale reads too little only once. The S3 BTB answer rewrites the hints of the window, and the next lookup of the window reads by the new hints. A value lookup skipped this way leaves the value predictor's uncounted mark for the block, because ``sbp_vp`` takes ``lookup_o.en.vp`` as the sign that the block did not look up.
 
 Final prediction
 ----------------
@@ -164,12 +198,14 @@ A block in S3 *goes* when S3 is valid and not killed by a redirect. These output
    * - ``ras_s3_pop_o``
      - The block ends with a taken return.
    * - ``ubtb_train_o``
-     - Sent when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction, the BTB hints and the tagged-table mask (see the micro-BTB chapter).
+     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction, the BTB hints (0 on a BTB miss) and the tagged tables that were read and hit (the block's ``en.tage`` ANDed with ``tage_meta_i.hit``). ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
    * - ``vp_s3_block_o``
      - FTQ index, start PC, final ``end_off`` and ``taken`` of the block.
 
 Redirects and kills
 -------------------
+
+A backend redirect of a conditional branch that is not a value replay (``src`` is ``SRC_BACKEND``, ``kind`` is ``CFI_COND`` and ``replay`` is clear) is a conditional misprediction. In the redirect cycle the unit drives ``ubtb_train_o.mask_fill`` with ``start_pc`` set to ``redirect_i.start_pc``, and the micro-BTB sets every tagged-table mask bit of that block. S3 is killed in that cycle, so the fill never meets an S3 training.
 
 A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed only when they are strictly younger than the redirected entry. The age is measured from the redirected index towards ``ftq_tail_i``: a block at index *i* is younger when *i* differs from the redirected index *r* and (*i* − *r*) mod 48 is less than (``ftq_tail_i`` − *r*) mod 48, where a tail distance of 0 means the queue is full and every other index is younger.
 
@@ -303,4 +339,29 @@ The unit asserts that it allocates only when the FTQ is ready, that an override 
 Verification status
 -------------------
 
-The pipeline and the micro-BTB have no testbench of their own in the test suite. They are exercised only by the top-level tests, and no figure in this chapter was measured by a make target.
+``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the read enables against the gating table above, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Case
+     - Result
+   * - ``zero_bubble``
+     - Two-block taken loop held in the micro-BTB
+     - 1.000 blocks a cycle (limit 0.95), no override in steady state
+   * - ``stall_redirect``
+     - FTQ ready 70% of cycles, injected backend and predecode redirects (including a predecode return)
+     - Every check holds, and redirects meet overrides in the same cycle
+   * - ``loop_exit``
+     - Loop taken seven times of eight, exit known only to table 4, gating on and off
+     - Every exit reads table 4 and no exit is mispredicted, gated or ungated. After the first epoch the loop reads only tables 1 and 4
+   * - ``mask_fill``
+     - Loop that does not exit for three epochs, then exits every eighth time
+     - One misprediction at the first exit, then the next lookup reads all eight tables and no exit is mispredicted again
+   * - ``many_windows``
+     - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
+     - Every miss in a window seen at S3 reads only the tables its kinds need, 0.280 of the ungated reads
+
+The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. The value stages (S4, S5 and their kills) are not checked by this testbench.

@@ -1,7 +1,7 @@
 Micro-BTB
 =========
 
-``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction, and the update engine sets bits of their tagged-table masks.
+``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC, and a 1,024-entry array of window kind hints for blocks it does not hold. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction. The update engine and conditional mispredictions set bits of their tagged-table masks.
 
 Entry
 -----
@@ -21,9 +21,6 @@ An entry is 64 bits including its valid bit. The valid bits and the replacement 
    * - ``tag``
      - 12
      - Partial tag of the start PC (see `Tag`_).
-   * - ``end_off``
-     - 4
-     - Offset of the last halfword of the block.
    * - ``straddle``
      - 1
      - The block takes the first halfword of the next window.
@@ -34,17 +31,24 @@ An entry is 64 bits including its valid bit. The valid bits and the replacement 
      - 4, 3, 1
      - The CFI that ends the block.
    * - ``target_low``
-     - 21
-     - Target bits ``[21:1]`` of a taken block.
-   * - ``push``
-     - 4
-     - Global history push of the block.
+     - 19
+     - Target bits ``[19:1]`` of a taken block.
+   * - ``push_count``
+     - 2
+     - Number of global history bits the block pushes.
    * - ``hints``
      - 4
      - BTB hints (has-conditional, has-indirect, has-far-target, has-load).
    * - ``tage_mask``
      - 8
      - Tagged tables to read for the block.
+   * - ``hit_seen``
+     - 8
+     - Tagged tables that were read and hit for the block in the current epoch.
+
+The end offset and the push bits are not stored, because the S3 prediction fixes them from the other fields. ``end_off`` is ``cfi_off`` for a taken 2-byte CFI or a CFI at offset 15, ``cfi_off + 1`` for another taken CFI, and 15 for a block that is not taken. Of the pushed bits only the last can be 1, and it is 1 when the block ends with a taken conditional branch. Assertions check both on every training.
+
+The 16 bits of ``hit_seen`` and the mask fit because the target keeps 19 bits instead of 21. A taken block can therefore be held only when its target lies in the same 1 MiB region as its start PC (``target[47:20]`` equal to ``start_pc[47:20]``). A block that jumps further is not held and costs an override (two bubbles) each time it is fetched.
 
 Tag
 ~~~
@@ -60,7 +64,7 @@ Two blocks with the same tag share an entry. The BTB check in S3 corrects the pr
 Lookup
 ------
 
-In every cycle the unit compares the tag of ``lookup_i.pc`` with every valid entry. ``rsp_o`` is combinational from the PC and the entry flops.
+In every cycle the unit compares the tag of ``lookup_i.pc`` with every valid entry. ``rsp_o`` is combinational from the PC, the entry flops and the window hint array.
 
 .. list-table::
    :header-rows: 1
@@ -73,27 +77,39 @@ In every cycle the unit compares the tag of ``lookup_i.pc`` with every valid ent
      - 1, matching entry
      - 0, 0
    * - ``pred.end_off``, ``pred.straddle``
-     - From the entry
+     - Rebuilt end offset, ``straddle``
      - 15, 0
    * - ``pred.taken``, ``pred.cfi_*``
      - From the entry
      - 0, offset 0, ``CFI_NONE``, 0
    * - ``pred.target``
-     - Taken: ``{pc[47:22], target_low, 1'b0}``. Not taken: next window, plus 2 when ``straddle`` is set.
+     - Taken: ``{pc[47:20], target_low, 1'b0}``. Not taken: next window, plus 2 when ``straddle`` is set.
      - Next window (``{pc[47:5] + 1, 5'b0}``)
    * - ``pred.push``
-     - From the entry
+     - ``push_count`` and the rebuilt bits
      - Count 0
-   * - ``hints``, ``tage_mask``
+   * - ``hints``
      - From the entry
-     - 0
+     - From the window hint array
+   * - ``tage_mask``
+     - From the entry
+     - All ones
 
-When ``cfg_i.en_ubtb`` is clear the unit never hits and answers the miss column. Training continues, so the entries are current when the enable is set again.
+When ``cfg_i.en_ubtb`` is clear the unit never hits and answers the miss column, hints included. Training continues, so the entries are current when the enable is set again.
+
+Window hints
+------------
+
+The window hint array holds the four kind hints of 1,024 windows in flops (4,096 bits), indexed by PC bits ``[14:5]``, so code within 32 KiB never shares an entry. Every entry is reset to all ones, so a window that has not reached S3 since reset reads every table.
+
+A block that goes from S3 and read the BTB (``train_i.hint_valid``) writes the entry of its window. The value is the BTB hints on a BTB hit and 0 on a BTB miss. Writing 0 loses no branch or load for good, because the update engine allocates a BTB entry for every retired block with a CFI or a load, and the next lookup of that window reads the BTB (it is never gated) and writes the new hints. Until then one lookup of the window may read too little. A window whose BTB was not read (``en_btb`` clear) writes nothing.
+
+Windows 32 KiB apart share an entry. When two such windows alternate, each may be looked up with the other's hints and miss a read that it needs, which can cost a misprediction or a value prediction on each alternation. The workloads in this project are smaller than 32 KiB, so no test reaches this case.
 
 Training
 --------
 
-The pipeline trains the unit from S3 (``train_i``) when the block is not squashed and the BTB hit for it or the micro-BTB hit for it in S1. The unit matches ``train_i.start_pc`` against its entries again, because the entry that answered in S1 may have been replaced in the meantime. ``train_i.hit`` and ``train_i.entry`` are not used.
+The pipeline trains the unit from S3 (``train_i.valid``) when the block is not squashed and the BTB hit for it or the micro-BTB hit for it in S1. The unit matches ``train_i.start_pc`` against its entries again, because the entry that answered in S1 may have been replaced in the meantime. ``train_i.hit`` and ``train_i.entry`` are not used.
 
 .. list-table::
    :header-rows: 1
@@ -102,9 +118,9 @@ The pipeline trains the unit from S3 (``train_i``) when the block is not squashe
    * - Case
      - Outcome
    * - A valid entry has the tag
-     - That entry is rewritten with the new prediction, hints and mask.
+     - That entry is rewritten with the new prediction and hints. The mask is kept, and ``train_i.tage_mask`` is ORed into ``hit_seen``.
    * - No entry has the tag
-     - An entry is allocated: the lowest-numbered invalid entry, or else the pseudo-LRU victim.
+     - An entry is allocated: the lowest-numbered invalid entry, or else the pseudo-LRU victim. Its mask is all ones and its ``hit_seen`` is ``train_i.tage_mask``.
    * - The block is taken and ``target[47:22]`` differs from ``start_pc[47:22]``
      - Nothing is allocated, and an entry with the tag is invalidated, because the target cannot be stored.
 
@@ -120,11 +136,15 @@ An entry is touched when it hits for a lookup that fires (``lookup_i.valid``) an
 Tagged-table mask
 ~~~~~~~~~~~~~~~~~
 
-The mask records which tagged TAGE tables hold an entry for the block, so that only those tables are read when read gating is on. The pipeline computes the mask it trains with from what the block read in S1. For each table that was read, the bit is the table's hit (``tage_meta.hit``). For a table that was not read, the bit keeps the value from the S1 answer (0 on an S1 miss).
+The mask records which tagged TAGE tables the block needs, so that only those tables are read when read gating is on. A table that misses for one lookup of the block may still be the only one that knows another history of the same block (a loop exit, for example), so a miss alone never clears a bit. Instead the unit counts lookups that fire in epochs of 4,096. During an epoch each entry collects in ``hit_seen`` the tables that were read and hit for it (``train_i.tage_mask``). In the cycle of the epoch's last lookup every entry's mask becomes its ``hit_seen``, including the hits trained in that cycle, and ``hit_seen`` is cleared. An entry allocated in that cycle keeps its allocation values.
 
-The update engine sets bits with ``mask_set_i`` when it allocates in a tagged table for a block. The start PC is matched by tag, and the bits are ORed into a valid matching entry. When a training writes the same entry in the same cycle, the set bits are ORed into the trained mask. When the training allocates a different entry, a mask set that matched the old contents is dropped.
+Bits are set in three ways, and a set in the last cycle of an epoch survives the trim:
 
-Note that a mask bit set while the same block is between S1 and S3 is overwritten by that block's training, which carries the mask of its S1 answer. The next allocation by the update engine sets it again.
+* An allocation sets the whole mask, so a new block reads every tagged table until its first epoch ends.
+* The update engine ORs ``mask_set_i.set_mask`` into the entry whose tag matches ``mask_set_i.start_pc`` when it allocates in a tagged table for the block. When a training allocates a different entry in the same cycle, a set that matched the old contents is dropped.
+* A conditional misprediction sets the whole mask of the block (``train_i.mask_fill`` with ``train_i.start_pc``). The pipeline sends it only in a redirect cycle, when no training is sent.
+
+A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups, or whose mask is filled shortly before an epoch ends, can lose the bit before the table is read again and then pays one misprediction, after which the fill sets it again.
 
 Ports
 -----
@@ -152,10 +172,10 @@ Ports
    * - ``train_i``
      - in
      - ``ubtb_train_t``
-     - Training from S3.
+     - Training and window hints from S3, mask fill in a redirect cycle.
    * - ``mask_set_i``
      - in
      - ``ubtb_mask_set_t``
      - Tagged-table mask bits from the update engine.
 
-The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, and that its answer is known whenever a lookup fires.
+The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a fill never comes with a training, that the end offset and push bits of every training follow from the stored fields, and that a bit seen in an epoch is still set after the epoch ends. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).

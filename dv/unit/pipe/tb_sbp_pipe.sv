@@ -5,7 +5,7 @@ module tb_sbp_pipe;
 
   localparam int unsigned EpochLookups = 4096;
   localparam int unsigned HintWindows = 1024;
-  localparam int unsigned MacrosPerLookup = 19;
+  localparam int unsigned MacrosPerLookup = 18;
   localparam int unsigned LoopTable = 1;
   localparam int unsigned ExitTable = 4;
   localparam int unsigned MaskSetDelay = 10;
@@ -373,7 +373,7 @@ module tb_sbp_pipe;
 
   function automatic int unsigned reads_of(lookup_en_t en);
     return int'(en.btb) + 2 * int'(en.tgt) + int'(en.bim) + $countones(en.tage) +
-        3 * int'(en.ittage) + 4 * int'(en.vp);
+        3 * int'(en.ittage) + 3 * int'(en.vp);
   endfunction
 
   function automatic hist_push_t normal_push(hist_push_t push);
