@@ -40,8 +40,8 @@ module sbp_upd
   typedef logic [SlotIdxWidth-1:0] slot_idx_t;
   typedef logic [TageTableIdWidth-1:0] table_id_t;
 
-  // The target table is written blind, and the record's FTQ index, BTB way
-  // and ITTAGE alternate are not needed to update the tables.
+  // The target table is written blind, and the record's FTQ index, BTB way,
+  // ITTAGE alternate and ITTAGE hits play no part in the update rules.
   logic unused_inputs;
   assign unused_inputs = ^{
     tgt_bank_rdata_i,
@@ -49,7 +49,6 @@ module sbp_upd
     record_i.meta.btb.way,
     record_i.meta.itt.alt,
     record_i.meta.itt.hit,
-    record_i.meta.tage.hit,
     sweep_busy_i.vp,
     cfg_i.en_ubtb,
     cfg_i.en_ras,
@@ -76,12 +75,12 @@ module sbp_upd
       cfi_valid[i]  = record_i.slot[i].valid && (record_i.slot[i].kind != CFI_NONE);
       cond_valid[i] = record_i.slot[i].valid && (record_i.slot[i].kind == CFI_COND);
       known[i]      = 1'b0;
-      // Tagged state and prediction-time counters exist only after the S3 write
       known_slot[i] = '0;
       btb_known[i]  = 1'b0;
       for (int j = NumSlots - 1; j >= 0; j--) begin
         if (record_i.pred_slot[j].valid && record_i.pred_slot[j].offset == record_i.slot[i].offset)
         begin
+          // Prediction-time counters exist only when the S3 write happened
           if (cond_valid[i] && record_i.meta_valid && record_i.pred_slot[j].kind == CFI_COND) begin
             known[i]      = 1'b1;
             known_slot[i] = slot_idx_t'(j);
@@ -274,7 +273,6 @@ module sbp_upd
 
     for (int unsigned t = 0; t < TageTables; t++) begin
       tage_need[t] = tage_op_new[t].alloc || (tage_op_new[t].use_alt_step != STEP_KEEP);
-      tage_need[t] = tage_need[t] && record_i.meta_valid;
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (tage_op_new[t].ctr_step[s] != STEP_KEEP || tage_op_new[t].useful_step[s] != STEP_KEEP) begin
           tage_need[t] = 1'b1;
