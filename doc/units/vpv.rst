@@ -60,13 +60,13 @@ Every cycle the tracker does the following, all from the state at the start of t
 #. **Insert.** Release lane 0 and then lane 1 take the lowest-numbered free entries. A release that finds no free entry is dropped, and a release younger than a redirect of the same cycle is not inserted. An entry freed in this cycle cannot be reused before the next cycle.
 #. **Rename.** A lane hits an entry that is valid, has the same FTQ index and offset, and is neither squashed nor retired in this cycle. The next cycle carries ``hit``, the entry's value and the entry number as ``tag``. A lane that misses answers ``hit`` low.
 #. **Writeback.** A writeback to a valid entry validates it. The entry is freed, ``verdict_o`` of that port carries the set, the way and whether the value matched, and ``perf_correct_o`` counts the matches. A writeback to an invalid entry is ignored.
-#. **Flush request.** Among the mismatching writebacks whose load is not younger than a redirect of the same cycle, the oldest is chosen. It raises ``vflush_valid_o`` in the next cycle with its FTQ index, offset and the written value, unless an older request is still pending.
+#. **Flush request.** Among the mismatching writebacks whose load is not younger than a redirect of the same cycle, the oldest is chosen. It raises ``vflush_valid_o`` in the next cycle with its FTQ index, offset and the written value. This holds in every cycle with such a mismatch, also while an older request is pending.
 #. **Squash and retire.** Entries younger than a redirect are freed. Entries of a retiring FTQ entry are freed, whether rename asked for them or not.
 
 Pending request
 ~~~~~~~~~~~~~~~
 
-A request stays pending from the cycle it is raised until a redirect arrives whose entry is older than the pending one, or that names the pending entry at or below the pending offset (the replay itself). ``vflush_pending_o`` and ``vflush_pending_idx_o`` show it, and the FTQ holds that entry from retiring. A new mismatch raises a request only when nothing is pending or when it is older than the pending load, and it then becomes the pending one. The pending state is cleared by a redirect in the same cycle before this comparison.
+The oldest requested load is *pending* from the cycle its request is raised until a redirect arrives whose entry is older than the pending one, or that names the pending entry at or below the pending offset (the replay itself). ``vflush_pending_o`` and ``vflush_pending_idx_o`` show it, and the FTQ holds that entry from retiring. A new request becomes the pending one when nothing is pending or when its load is older than the pending load, so a younger request never releases the hold of an older one. A redirect in the same cycle clears the pending state before this comparison.
 
 Outputs
 -------
@@ -93,9 +93,9 @@ Outputs
 Assertions
 ----------
 
-The tracker asserts that no load is inserted twice, that two writeback ports never carry the same tag in one cycle, and that every flush request follows a mismatching writeback and is pending.
+The tracker asserts that no load is inserted twice, that two writeback ports never carry the same tag in one cycle, that every flush request follows a mismatching writeback, and that the pending load is never younger than a new request.
 
 Verification
 ------------
 
-``make test-unit_vp`` runs ``sbp_vpv`` together with ``sbp_vp`` (see :doc:`vp`). The testbench holds its own copy of the tracker rules above and checks every rename answer (hit, value and tag) and every flush request (cycle, index, offset and value) against it. The tracker scenario fills the tracker during a backend stall and sends writebacks of squashed loads one cycle after their squash. Squashes, retires and flush requests that meet in one cycle occur in the flush and tracker scenarios. The twin scenario makes both loads of a block mispredict together, so that two writebacks mismatch in one cycle and the older one must be chosen.
+``make test-unit_vp`` runs ``sbp_vpv`` together with ``sbp_vp`` (see :doc:`vp`). The testbench holds its own copy of the tracker rules above and checks every rename answer (hit, value and tag), every flush request (cycle, index, offset and value) and the pending outputs in every cycle against it. The tracker scenario fills the tracker during a backend stall and sends writebacks of squashed loads one cycle after their squash. Squashes, retires and flush requests that meet in one cycle occur in the flush and tracker scenarios. The twin scenario makes both loads of a block mispredict together, so that two writebacks mismatch in one cycle and the older one must be chosen.

@@ -119,7 +119,7 @@ module sbp_vpv
     end
   end
 
-  // Pick the oldest mismatch, and only raise it ahead of an older pending request
+  // Raise a request for the oldest mismatch of the cycle
   logic     pending_q;
   logic     pending_d;
   ftq_idx_t pending_idx_q;
@@ -149,12 +149,13 @@ module sbp_vpv
         !(redirect_valid_i &&
           (redirect_age < ftq_age(pending_idx_q, ftq_head_i) ||
            (redirect_i.ftq_idx == pending_idx_q && redirect_i.offset <= pending_off_q)));
-    request = found && (!pending_kept || best_key < age_key(pending_idx_q, pending_off_q));
+    request = found;
 
+    // Hold the oldest requested entry from retiring
     pending_d = pending_kept;
     pending_idx_d = pending_idx_q;
     pending_off_d = pending_off_q;
-    if (request) begin
+    if (request && (!pending_kept || best_key < age_key(pending_idx_q, pending_off_q))) begin
       pending_d = 1'b1;
       for (int p = 0; p < WritebackPorts; p++) begin
         if (request_port[p]) begin
@@ -283,5 +284,7 @@ module sbp_vpv
   `SBP_ASSERT(FlushOneCycle_A, vflush_valid_o |-> $past(|wb_flush))
   `SBP_ASSERT_KNOWN(FlushValidKnown_A, vflush_valid_o)
   `SBP_ASSERT(PendingWithFlush_A, vflush_valid_o |-> vflush_pending_o)
+  `SBP_ASSERT(PendingIsOldest_A, vflush_valid_o |-> age_key(vflush_pending_idx_o, pending_off_q
+                                 ) <= age_key(vflush_o.ftq_idx, vflush_o.offset))
 
 endmodule

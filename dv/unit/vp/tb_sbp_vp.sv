@@ -166,6 +166,8 @@ module tb_sbp_vp;
   int          trk_off[VpTrackerDepth];
   longint      trk_value[VpTrackerDepth];
   bit          pend_valid;
+  bit          exp_pend_valid;
+  int          exp_pend_idx;
   int          pend_idx;
   int          pend_off;
 
@@ -726,6 +728,12 @@ module tb_sbp_vp;
       end
     end
     if (train_drop) n_drop++;
+    if (vflush_pending !== exp_pend_valid ||
+        (exp_pend_valid && int'(vflush_pending_idx) != exp_pend_idx)) begin
+      errors++;
+      $display("ERROR: cycle %0d pending %0b (%0d), expected %0b (%0d)", cycle, vflush_pending,
+               vflush_pending_idx, exp_pend_valid, exp_pend_idx);
+    end
 
     // Squash and retire of this cycle
     for (int e = 0; e < VpTrackerDepth; e++) begin
@@ -784,17 +792,21 @@ module tb_sbp_vp;
     pend_kept = pend_valid && !(redirect_valid &&
         (age(int'(redirect.ftq_idx), head) < age(pend_idx, head) ||
          (int'(redirect.ftq_idx) == pend_idx && int'(redirect.offset) <= pend_off)));
-    exp_flush = best_port >= 0 && (!pend_kept || best_key < age(pend_idx, head) * 16 + pend_off);
+    exp_flush = best_port >= 0;
     pend_valid = pend_kept;
     if (exp_flush) begin
       int e = int'(load_wb[best_port].tag);
       exp_flush_idx = trk_idx[e];
       exp_flush_off = trk_off[e];
       exp_flush_value = load_wb[best_port].value;
-      pend_valid = 1'b1;
-      pend_idx = trk_idx[e];
-      pend_off = trk_off[e];
+      if (!pend_kept || best_key < age(pend_idx, head) * 16 + pend_off) begin
+        pend_valid = 1'b1;
+        pend_idx = trk_idx[e];
+        pend_off = trk_off[e];
+      end
     end
+    exp_pend_valid = pend_valid;
+    exp_pend_idx = pend_idx;
 
     // Releases go to the first free entries
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
