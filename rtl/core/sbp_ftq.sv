@@ -643,8 +643,12 @@ module sbp_ftq
     record_d.start_pc = {start_q[head_q], 1'b0};
     record_d.pred_slot = s3_q[head_q].slot;
     record_d.slot = head_slot;
-    record_d.target[0] = {first_target_q[head_q], 1'b0};
-    record_d.target[1] = {second_target_q[head_q], 1'b0};
+    if (head_slot[0].valid) begin
+      record_d.target[0] = {first_target_q[head_q], 1'b0};
+    end
+    if (head_slot[1].valid) begin
+      record_d.target[1] = {second_target_q[head_q], 1'b0};
+    end
     record_d.mispredict = mispredict_q[head_q];
     record_d.btb_hit = info_q[head_q].btb_hit;
     record_d.hints = info_q[head_q].hints;
