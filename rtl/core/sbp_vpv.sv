@@ -167,6 +167,8 @@ module sbp_vpv
   end
 
   value_flush_t flush_d;
+  value_flush_t flush_q;
+  logic         request_q;
 
   always_comb begin
     flush_d = '0;
@@ -232,8 +234,8 @@ module sbp_vpv
       pending_q <= 1'b0;
       pending_idx_q <= '0;
       pending_off_q <= '0;
-      vflush_valid_o <= 1'b0;
-      vflush_o <= '0;
+      request_q <= 1'b0;
+      flush_q <= '0;
       rsp_hit_q <= '0;
       rsp_slot_q <= '0;
       perf_correct_o <= '0;
@@ -242,8 +244,8 @@ module sbp_vpv
       pending_q <= pending_d;
       pending_idx_q <= pending_idx_d;
       pending_off_q <= pending_off_d;
-      vflush_valid_o <= request;
-      vflush_o <= flush_d;
+      request_q <= request;
+      flush_q <= flush_d;
       rsp_hit_q <= rsp_hit_d;
       rsp_slot_q <= rsp_slot_d;
       perf_correct_o <= 2'($countones(wb_match));
@@ -258,7 +260,13 @@ module sbp_vpv
     end
   end
 
-  assign vflush_pending_o = pending_q;
+  // A redirect that arrives with the request squashes it, because the core sent that redirect
+  // in the same cycle as the writeback
+  assign vflush_valid_o = request_q && !(redirect_valid_i && younger_than_redirect(
+      flush_q.ftq_idx, flush_q.offset
+  ));
+  assign vflush_o = flush_q;
+  assign vflush_pending_o = pending_kept;
   assign vflush_pending_idx_o = pending_idx_q;
   assign perf_used_o = 2'($countones(rsp_hit_q));
   assign perf_flush_o = vflush_valid_o;

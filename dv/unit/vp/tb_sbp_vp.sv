@@ -168,6 +168,7 @@ module tb_sbp_vp;
   bit          pend_valid;
   bit          exp_pend_valid;
   int          exp_pend_idx;
+  int          exp_pend_off;
   int          pend_idx;
   int          pend_off;
 
@@ -708,7 +709,16 @@ module tb_sbp_vp;
       exp_rsp_valid[r] = 1'b0;
     end
 
-    // Flush request expected from the last cycle
+    // Flush request expected from the last cycle, unless the redirect of this cycle squashes it
+    if (exp_flush && redirect_valid &&
+        younger(exp_flush_idx, exp_flush_off, int'(redirect.ftq_idx), int'(redirect.offset), head)) begin
+      exp_flush = 1'b0;
+    end
+    if (exp_pend_valid && redirect_valid &&
+        (age(int'(redirect.ftq_idx), head) < age(exp_pend_idx, head) ||
+         (int'(redirect.ftq_idx) == exp_pend_idx && int'(redirect.offset) <= exp_pend_off))) begin
+      exp_pend_valid = 1'b0;
+    end
     if (vflush_valid !== exp_flush ||
         (exp_flush && (int'(vflush.ftq_idx) != exp_flush_idx ||
                        int'(vflush.offset) != exp_flush_off || vflush.value !== exp_flush_value))) begin
@@ -807,6 +817,7 @@ module tb_sbp_vp;
     end
     exp_pend_valid = pend_valid;
     exp_pend_idx = pend_idx;
+    exp_pend_off = pend_off;
 
     // Releases go to the first free entries
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
