@@ -5,7 +5,7 @@ Starboard-BPU has one clock, ``clk_i``, and one active-low reset, ``rst_ni``. Th
 
 A *window* is a 32-byte aligned region of code. An *offset* is the halfword position (0 to 15) of an instruction inside its window. A *fetch block* starts at any halfword of a window and ends at the window's end or just after the first CFI predicted taken. A 4-byte CFI that starts at offset 15 belongs to the block in which it starts, and the block then *straddles* into the next window by 2 bytes.
 
-Every block is named by its FTQ index (0 to 47). An index is *in flight* from the cycle its block appears on the fetch port until the block retires or is squashed. Indexes are handed out in increasing order modulo 48. Age comparisons between indexes are made relative to the oldest in-flight index.
+Every block is named by its FTQ index (0 to 47). An index is *in flight* from the cycle after its block first appears on the fetch port until the block retires or is squashed. Indexes are handed out in increasing order modulo 48. Age comparisons between indexes are made relative to the oldest in-flight index.
 
 Ports
 -----

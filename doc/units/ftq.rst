@@ -39,7 +39,7 @@ Entry contents
    * - Committed targets of slot 0 and slot 1
      - By the commit lanes
      - two arrays of 48 x 47 flops
-   * - Status bits (valid, issued, S3 written, complete, mispredicted)
+   * - Status bits (valid, offered, issued, S3 written, complete, mispredicted)
      - See below
      - 48 flops each
    * - Predictor metadata
@@ -91,7 +91,7 @@ Blocks are offered in index order. The offered block is the oldest valid entry t
 Redirects
 ---------
 
-Both request ports are registered in the cycle of the request (*t*). When both are valid, the backend request is kept and the predecode request is dropped, whatever their indexes. The FTQ also records whether the named entry was valid in cycle *t*. In cycle *t* + 1 the request is *applied* when the entry was valid in *t*, is still valid and does not retire in *t* + 1. Otherwise it is ignored and ``perf_redirect_ignored_o`` pulses. An applied request drives ``redirect_valid_o`` and ``redirect_o`` in *t* + 1.
+Both request ports are registered in the cycle of the request (*t*). When both are valid, the backend request is kept and the predecode request is dropped, whatever their indexes. The FTQ also records whether the named entry was in flight in cycle *t*, which means valid and offered on the fetch port in an earlier cycle. In cycle *t* + 1 the request is *applied* when the entry was in flight in *t*, is still valid and does not retire in *t* + 1. Otherwise it is ignored and ``perf_redirect_ignored_o`` pulses. An applied request drives ``redirect_valid_o`` and ``redirect_o`` in *t* + 1.
 
 Requests are brought to one form before they are applied.
 
@@ -295,6 +295,7 @@ Verification
 * the full-queue case: a redirect to the youngest of 47 entries puts the corrected block on the fetch port at *t* + 2, and a second redirect to the youngest waits for a retire and allocates in the cycle after it;
 * both value-replay orderings: the load committed in the middle of the block, and the load was the block's last instruction;
 * a replay before the load commits;
+* requests for stale indexes and for allocated blocks that have not yet been offered on the fetch port, which are ignored;
 * a redirect in the same cycle as the retire of its entry, a redirect with commit lanes of its entry, a redirect of the entry in S3, and both request ports in one cycle;
 * reset in mid-traffic twice per seed, with the outputs checked low during reset;
 * the count of allocations against retires, squashes and live entries at the end.

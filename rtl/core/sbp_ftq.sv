@@ -117,6 +117,7 @@ module sbp_ftq
 
   logic [FtqDepth-1:0] valid_q, valid_d;
   logic [FtqDepth-1:0] issued_q, issued_d;
+  logic [FtqDepth-1:0] shown_q, shown_d;
   logic [FtqDepth-1:0] s3_done_q, s3_done_d;
   logic [FtqDepth-1:0] done_q, done_d;
   logic [FtqDepth-1:0] mispredict_q, mispredict_d;
@@ -181,7 +182,7 @@ module sbp_ftq
       req_d.taken = pd_redirect_i.cfi_valid;
       req_d.target = pd_redirect_i.target;
     end
-    req_d.was_valid = valid_q[req_d.idx];
+    req_d.was_valid = valid_q[req_d.idx] && shown_q[req_d.idx];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -474,9 +475,13 @@ module sbp_ftq
   always_comb begin
     valid_d = valid_q;
     issued_d = issued_q;
+    shown_d = shown_q;
     s3_done_d = s3_done_q;
     mispredict_d = mispredict_q;
 
+    if (fetch_valid_o) begin
+      shown_d[issue_q] = 1'b1;
+    end
     if (transfer) begin
       issued_d[issue_q] = 1'b1;
     end
@@ -505,6 +510,7 @@ module sbp_ftq
     if (alloc) begin
       valid_d[tail_q] = 1'b1;
       issued_d[tail_q] = bypass && fetch_ready_i;
+      shown_d[tail_q] = bypass;
       s3_done_d[tail_q] = 1'b0;
       mispredict_d[tail_q] = 1'b0;
     end
@@ -519,6 +525,7 @@ module sbp_ftq
       spare_q <= 1'b0;
       valid_q <= '0;
       issued_q <= '0;
+      shown_q <= '0;
       s3_done_q <= '0;
       done_q <= '0;
       mispredict_q <= '0;
@@ -530,6 +537,7 @@ module sbp_ftq
       spare_q <= spare_d;
       valid_q <= valid_d;
       issued_q <= issued_d;
+      shown_q <= shown_d;
       s3_done_q <= s3_done_d;
       done_q <= done_d;
       mispredict_q <= mispredict_d;

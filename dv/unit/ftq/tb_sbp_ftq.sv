@@ -100,6 +100,7 @@ module tb_sbp_ftq;
   typedef struct packed {
     logic                      valid;
     logic                      issued;
+    logic                      shown;
     logic                      s3_done;
     logic                      done;
     logic                      mispredict;
@@ -179,6 +180,7 @@ module tb_sbp_ftq;
   int unsigned  commit_collisions;
   int unsigned  s3_bypasses;
   int unsigned  both_ports;
+  int unsigned  unseen_requests;
 
   function automatic int unsigned inc(int unsigned idx);
     return (idx + 1) % Depth;
@@ -410,6 +412,7 @@ module tb_sbp_ftq;
     end
 
     if (transfer) next[e_offer].issued = 1'b1;
+    if (e_fetch_valid) next[e_offer].shown = 1'b1;
 
     // Redirect, then override
     if (e_redirect) begin
@@ -482,6 +485,7 @@ module tb_sbp_ftq;
       n = '0;
       n.valid = 1'b1;
       n.issued = transfer && e_offer == int'(m_tail);
+      n.shown = e_fetch_valid && e_offer == int'(m_tail);
       n.start = clear0(alloc.start_pc);
       n.end_off = alloc.pred.end_off;
       n.straddle = alloc.pred.straddle;
@@ -526,7 +530,7 @@ module tb_sbp_ftq;
       m_req.taken = pd_redirect.cfi_valid;
       m_req.target = pd_redirect.target;
     end
-    m_req.was_valid = m_entry[m_req.idx].valid;
+    m_req.was_valid = m_entry[m_req.idx].valid && m_entry[m_req.idx].shown;
     if (m_req_valid && !e_redirect) begin
       // counted when it is dropped next cycle
     end
@@ -849,6 +853,15 @@ module tb_sbp_ftq;
       be_redirect = be_redirect_t'({$urandom(), $urandom(), $urandom()});
       be_redirect.ftq_idx = ftq_idx_t'(m_tail);
       if (m_count == Depth) be_valid = 1'b0;
+      // Sometimes name an allocated block that fetch has not seen yet
+      if (m_count != 0 && chance(50)) begin
+        idx = (m_tail + Depth - 1) % Depth;
+        if (!m_entry[idx].shown) begin
+          be_redirect.ftq_idx = ftq_idx_t'(idx);
+          be_valid = 1'b1;
+          unseen_requests++;
+        end
+      end
     end
   endtask
 
@@ -1100,6 +1113,7 @@ module tb_sbp_ftq;
     commit_collisions = 0;
     s3_bypasses = 0;
     both_ports = 0;
+    unseen_requests = 0;
     expect_fetch_cycle = '1;
     replay_after_last = 0;
     replay_mid_block = 0;
@@ -1144,6 +1158,7 @@ module tb_sbp_ftq;
     $display(
         "unit_ftq: redirect meets retire %0d, meets commit %0d, entry in S3 %0d, both ports %0d",
         retire_collisions, commit_collisions, s3_bypasses, both_ports);
+    $display("unit_ftq: requests for blocks not yet on the fetch port %0d", unseen_requests);
     if (allocated != retired + squashed + m_count) begin
       fail($sformatf(
            "%0d allocated but %0d retired, %0d squashed and %0d live",
@@ -1155,7 +1170,8 @@ module tb_sbp_ftq;
     end
     if (retired == 0 || redirects == 0 || early_retires == 0 || bypasses == 0 || ignored == 0 ||
         replay_after_last == 0 || replay_mid_block == 0 || full_checks < 2 ||
-        retire_collisions == 0 || commit_collisions == 0 || s3_bypasses == 0 || both_ports == 0) begin
+        retire_collisions == 0 || commit_collisions == 0 || s3_bypasses == 0 ||
+        both_ports == 0 || unseen_requests == 0) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) begin
