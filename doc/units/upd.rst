@@ -258,6 +258,8 @@ Verification
      - One window, warmed up with 300 records, then 2,000 records back to back with the BTB, bimodal, TAGE and ITTAGE banks 95% busy. No record may drop.
    * - discard
      - TAGE disabled and the bimodal base sweeping. ``perf_discard_o`` must match the reference in every cycle.
+   * - capacity
+     - Every table swept, then 24 records with every bank taken by lookups, so no operation can finish. Exactly records 17 to 24 must drop.
    * - ageing
      - A TAGE sweep, then 256 failing allocations in one table. Every tagged table must be halved.
    * - final
@@ -267,7 +269,7 @@ Verification
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 
-The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. Drops are checked only where the phase guarantees them (hot, sparse) or requires them (flood), and the queue-full condition itself is checked by the ``DropWhenRoom_A`` assertion.
+The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. A fault that only changes when rows are filled or written back, such as a wrong look-ahead key, therefore passes it. The number of records dropped is checked exactly only in the capacity phase. Elsewhere the testbench checks that no record drops (sparse, hot) or that some do (flood).
 
 Known limitations
 -----------------

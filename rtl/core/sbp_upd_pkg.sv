@@ -31,6 +31,14 @@ package sbp_upd_pkg;
 
   typedef logic [UpdSlotWidth-1:0] upd_slot_t;
 
+  // Write-back buffer row states
+  typedef enum logic [1:0] {
+    ROW_EMPTY = 2'd0,
+    ROW_READ  = 2'd1,
+    ROW_WAIT  = 2'd2,
+    ROW_VALID = 2'd3
+  } row_state_e;
+
   typedef enum logic [1:0] {
     STEP_KEEP = 2'd0,
     STEP_UP   = 2'd1,

@@ -2,7 +2,9 @@
 
 `include "sbp_assert.svh"
 
-module sbp_upd_wbb #(
+module sbp_upd_wbb
+  import sbp_upd_pkg::*;
+#(
     parameter int unsigned Entries = 4,
     parameter int unsigned Banks = 4,
     parameter int unsigned KeyWidth = 10,
@@ -42,13 +44,6 @@ module sbp_upd_wbb #(
     output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
     output logic [Entries-1:0][DataWidth-1:0] fwd_line_o
 );
-
-  typedef enum logic [1:0] {
-    ROW_EMPTY = 2'd0,
-    ROW_READ  = 2'd1,
-    ROW_WAIT  = 2'd2,
-    ROW_VALID = 2'd3
-  } row_state_e;
 
   typedef logic [RankWidth-1:0] rank_t;
   typedef rank_t [Entries-1:0] rank_vec_t;

@@ -180,6 +180,7 @@ module tb_sbp_upd;
   int unsigned expected_discards;
   int unsigned ref_failures;
   int unsigned ref_ageings;
+  int unsigned drop_index[$];
   int unsigned mask_expected[va_t][TageTables];
   int unsigned mask_seen[va_t][TageTables];
 
@@ -618,7 +619,10 @@ module tb_sbp_upd;
       end
       if (discard && !perf_drop) expected_discards++;
       if (perf_discard) records_discarded++;
-      if (perf_drop) records_dropped++;
+      if (perf_drop) begin
+        records_dropped++;
+        drop_index.push_back(records_sent);
+      end
       else if (has_work) ref_apply(record, w);
     end
     if (rst_n && mask_set.valid) begin
@@ -891,6 +895,36 @@ module tb_sbp_upd;
       end
   endtask
 
+  // With every bank taken by lookups and the buffers emptied by a sweep, no
+  // operation can finish, so exactly 16 records fit before the first drop
+  task automatic capacity_phase();
+    int unsigned first;
+    $display("capacity: sweep every table, then 24 records with every bank busy");
+    sweep_busy = '1;
+    idle(4);
+    load_tables();
+    ref_failures = 0;
+    sweep_busy = '0;
+    set_busy(100, 100, 100, 100, 100);
+    idle(2);
+    drop_index.delete();
+    first = records_sent;
+    for (int unsigned n = 0; n < QueueDepth + 8; n++) begin
+      upd_record_t r = '0;
+      r.start_pc = {16'h5a00 + 16'(n), 32'h0100_0000 + (32'(n) << 12)};
+      r.slot[0] = '{valid: 1, offset: 4'd9, kind: CFI_COND, rvc: 0, taken: 0};
+      send(r);
+    end
+    idle(2);
+    if (drop_index.size() != 8)
+      fail($sformatf("capacity: %0d records dropped, expected 8", drop_index.size()));
+    else if (drop_index[0] != first + QueueDepth + 1)
+      fail($sformatf("capacity: first drop at record %0d, expected %0d", drop_index[0] - first,
+                     QueueDepth + 1));
+    set_busy(0, 0, 0, 0, 0);
+    idle(DrainCycles);
+  endtask
+
   // Allocation records aimed at one table, whose rows are all useful
   task automatic ageing_phase(int unsigned table_id);
     int unsigned needed = AgeThreshold;
@@ -1034,6 +1068,9 @@ module tb_sbp_upd;
     idle(DrainCycles);
     if (records_discarded == 0) fail("no record was discarded");
     compare_tables("discard");
+
+    capacity_phase();
+    compare_tables("capacity");
 
     // Failed allocations start the usefulness sweep
     ageing_phase(3);
