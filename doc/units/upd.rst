@@ -121,13 +121,13 @@ Lanes
 
 Each cycle, a lane works on its *current operation*, which is its oldest pending operation counted from the head slot. The pending operation after it is the lane's *next operation*. A TAGE lane with nothing pending works on an ageing operation instead while its table is ageing (see `Usefulness ageing`_), and it then has no next operation. An operation names a row by its *key*: the BTB set for the BTB, ``{bim_row, bim_bank}`` for the bimodal base, the 9-bit index for a tagged table and the row for an ITTAGE table. The bank is the low bits of the key (two for the BTB and bimodal base, one for TAGE, none for ITTAGE) and the macro row is the rest.
 
-A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when it differs from the macro row, and it may be marked for *eviction*. At most two rows of a lane are reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
+A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when an apply has changed it since it was installed or last written back, and it may be marked for *eviction*. At most two rows of a lane are reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
 
 In every cycle the lane does the following, all from the state at the start of the cycle:
 
 1. **Apply.** When a valid row holds the current key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. A TAGE allocation is ready only when it holds the micro-BTB mask port (see `Micro-BTB mask`_). Every other operation is always ready.
-2. **Miss.** A fill is started for the current key when no row holds it in any state and fewer than two rows are reading or waiting. When the current operation starts no fill, a fill is started for the next key under the same conditions, provided the two keys differ.
-3. **Row choice.** A fill takes the lowest-numbered empty row. Without an empty row, the candidate is the least recent valid row that does not hold the current key. A clean candidate is taken and its contents are dropped. A dirty candidate is marked for eviction, unless a row is already marked, and the fill waits. A taken row enters the reading state with the new key. Only one fill is started per cycle.
+2. **Miss.** The current operation *misses* when no row holds its key in any state and fewer than two rows are reading or waiting, and a fill is then started for its key. When the current operation does not miss, a fill is started for the next key under the same conditions, provided the two keys differ.
+3. **Row choice.** A fill takes the lowest-numbered empty row. Without an empty row, the candidate is the least recent valid row that does not hold the current key. A clean candidate is taken and its contents are dropped. A dirty candidate is marked for eviction, unless a row is already marked, and the fill is tried again in a later cycle. A taken row enters the reading state with the new key. At most one fill is started per cycle.
 4. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank. Of two reading rows on one bank, the lower-numbered row goes first.
 5. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state.
 6. **Install.** A waiting row captures its bank's read data, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. Moves in the replacement order are made for installs first, lower-numbered row first, and then for the apply.
