@@ -66,7 +66,7 @@ Every cycle the tracker does the following, all from the state at the start of t
 Pending request
 ~~~~~~~~~~~~~~~
 
-The oldest requested load is *pending* from the cycle its request is raised until a redirect arrives whose entry is older than the pending one, or that names the pending entry at or below the pending offset (the replay itself). ``vflush_pending_o`` and ``vflush_pending_idx_o`` show it, and the FTQ holds that entry from retiring. A new request becomes the pending one when nothing is pending or when its load is older than the pending load, so a younger request never releases the hold of an older one. A redirect in the same cycle clears the pending state before this comparison, and ``vflush_pending_o`` is already low in that cycle.
+The oldest requested load is *pending* from the cycle its request is raised until a redirect arrives whose entry is older than the pending one, or that names the pending entry at or below the pending offset (the replay itself). ``vflush_pending_o`` and ``vflush_pending_idx_o`` show it, and the FTQ holds that entry from retiring. A new request becomes the pending one when nothing is pending or when its load is older than the pending load, so a younger request never releases the hold of an older one. A redirect in the same cycle clears the pending state before this comparison.
 
 Outputs
 -------
@@ -82,7 +82,7 @@ Outputs
    * - ``vflush_valid_o``, ``vflush_o``
      - One cycle after the writeback, from a register. ``vflush_valid_o`` is dropped when the redirect of that cycle squashes the load, because the core presented that redirect in the cycle of the writeback.
    * - ``vflush_pending_o``, ``vflush_pending_idx_o``
-     - From a register, and ``vflush_pending_o`` is cleared in the cycle of the redirect that ends it.
+     - Registered. They fall in the cycle after the redirect that ends the pending request. A request dropped by a redirect can leave them high for that one cycle. They are not masked by the redirect, because the FTQ's retire decision and its redirect depend on each other in that cycle.
    * - ``verdict_o``
      - Combinational, in the writeback cycle.
    * - ``perf_used_o``

@@ -266,7 +266,7 @@ module sbp_vpv
       flush_q.ftq_idx, flush_q.offset
   ));
   assign vflush_o = flush_q;
-  assign vflush_pending_o = pending_kept;
+  assign vflush_pending_o = pending_q;
   assign vflush_pending_idx_o = pending_idx_q;
   assign perf_used_o = 2'($countones(rsp_hit_q));
   assign perf_flush_o = vflush_valid_o;

@@ -714,11 +714,6 @@ module tb_sbp_vp;
         younger(exp_flush_idx, exp_flush_off, int'(redirect.ftq_idx), int'(redirect.offset), head)) begin
       exp_flush = 1'b0;
     end
-    if (exp_pend_valid && redirect_valid &&
-        (age(int'(redirect.ftq_idx), head) < age(exp_pend_idx, head) ||
-         (int'(redirect.ftq_idx) == exp_pend_idx && int'(redirect.offset) <= exp_pend_off))) begin
-      exp_pend_valid = 1'b0;
-    end
     if (vflush_valid !== exp_flush ||
         (exp_flush && (int'(vflush.ftq_idx) != exp_flush_idx ||
                        int'(vflush.offset) != exp_flush_off || vflush.value !== exp_flush_value))) begin
