@@ -139,4 +139,31 @@ With ``SBP_ASSERT_ON`` the unit checks that after every redirect the pointers eq
 Verification
 ------------
 
-``make test-unit_ras`` builds ``dv/unit/ras`` in ``build/ftq`` and runs four seeds of 60,000 cycles each, with assertions on. The testbench keeps the 32-level stack above, stores a copy of it with each in-flight block (at most 47), and compares ``top_o`` in every cycle and ``redirect_top_o`` on every redirect. Its phases run balanced calls and returns, recursion deeper than 32 levels, unwinding below the bottom of the stack (pops with nothing below), many redirects with a full queue, a reset in mid-traffic and a phase with the stack disabled. The test fails when it reaches no underflow, no push past 32 levels, no redirect or no retire. The speculative pushes and pops in this testbench come from random blocks, not from a program, so the wrong-path cases at top level (calls to a leaf inside a caller, recursion 32 and 40 deep) are left to the top-level tests.
+``make test-unit_ras`` builds ``dv/unit/ras`` in ``build/ftq`` and runs four seeds, with assertions on. The testbench keeps the 32-level stack above, stores a copy of it with each in-flight block (at most 47), and compares ``top_o`` in every cycle and ``redirect_top_o`` on every redirect. Wrong-path blocks are never retired, as in the core.
+
+The random part runs 60,000 cycles in phases: balanced calls and returns, recursion deeper than 32 levels, unwinding below the bottom of the stack, many redirects with a full queue, a reset in mid-traffic and a phase with the stack disabled. It fails when it reaches no underflow, no push past 32 levels, no redirect or no retire.
+
+The program part replays three call sequences and checks each real return against the program's own stack. After each real block a wrong path of one to eight random calls and returns follows with a probability of 30%, and a redirect to its first block brings back the next real block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Sequence
+     - Returns predicted
+     - Without prediction
+     - Wrong
+   * - A caller that calls a leaf 40 times, then returns
+     - 41
+     - 0
+     - 0
+   * - Recursion 32 deep
+     - 32
+     - 0
+     - 0
+   * - Recursion 40 deep
+     - 32
+     - 8
+     - 0
+
+These are the required figures, and every seed of ``make test-unit_ras`` meets them. The test also fails when its wrong paths never push past 32 levels or never pop below the bottom.

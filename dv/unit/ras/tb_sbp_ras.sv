@@ -55,11 +55,13 @@ module tb_sbp_ras;
   } stack_t;
 
   typedef struct {
-    stack_t    prior;
-    ras_ckpt_t ckpt;
-    logic      push;
-    logic      pop;
-    va_t       addr;
+    stack_t      prior;
+    ras_ckpt_t   ckpt;
+    logic        push;
+    logic        pop;
+    va_t         addr;
+    int unsigned serial;
+    logic        wrong_path;
   } block_t;
 
   stack_t spec;
@@ -74,6 +76,9 @@ module tb_sbp_ras;
   int unsigned wraps;
   int unsigned redirects;
   int unsigned retires;
+  int unsigned wrong_paths;
+  int unsigned wrong_overflows;
+  int unsigned wrong_underflows;
 
   task automatic fail(string what);
     errors++;
@@ -112,6 +117,22 @@ module tb_sbp_ras;
     end
   endtask
 
+  // Scripted blocks and redirects for the program cases
+  logic        script_mode;
+  logic        script_block;
+  logic        script_redirect;
+  logic        script_wrong;
+  logic        script_taken;
+  logic        script_push;
+  logic        script_pop;
+  va_t         script_start;
+  offset_t     script_offset;
+  int unsigned script_serial;
+  int unsigned serial;
+  int unsigned last_serial;
+  logic        seen_valid;
+  va_t         seen_top;
+
   int unsigned p_push;
   int unsigned p_pop;
   int unsigned p_redirect;
@@ -134,7 +155,7 @@ module tb_sbp_ras;
     check_top();
 
     // Retire the oldest block with its final operation
-    if (blocks.size() != 0 && chance(p_retire)) begin
+    if (blocks.size() != 0 && !blocks[0].wrong_path && chance(p_retire)) begin
       b = blocks.pop_front();
       retire_valid = 1'b1;
       retire.push = b.push;
@@ -143,9 +164,14 @@ module tb_sbp_ras;
       retires++;
     end
 
-    if (blocks.size() != 0 && chance(p_redirect)) begin
+    if (script_redirect || (blocks.size() != 0 && chance(p_redirect))) begin
       // Restore a block's checkpoint and apply its corrected operation
       pick = $urandom_range(blocks.size() - 1);
+      if (script_redirect) begin
+        foreach (blocks[i]) if (blocks[i].serial == script_serial) pick = i;
+        script_redirect = 1'b0;
+        script_taken = 1'b1;
+      end
       b = blocks[pick];
       redirect_valid = 1'b1;
       redirect.ras = b.ckpt;
@@ -159,14 +185,23 @@ module tb_sbp_ras;
         1: redirect.kind = CFI_RET;
         default: redirect.kind = CFI_COND;
       endcase
+      if (script_taken) begin
+        redirect.start_pc = script_start;
+        redirect.offset = script_offset;
+        redirect.rvc = 1'b1;
+        redirect.kind = script_push ? CFI_CALL : script_pop ? CFI_RET : CFI_COND;
+      end
       redirect.taken = 1'b1;
       #1;
+      seen_valid = redirect_top_valid;
+      seen_top   = redirect_top;
       if (redirect_top_valid !== (cfg.en_ras && b.prior.depth != 0)) begin
         fail("redirect_top_valid");
       end else if (redirect_top_valid && redirect_top !== b.prior.level[b.prior.ptr]) begin
         fail($sformatf("redirect top %h, expected %h", redirect_top, b.prior.level[b.prior.ptr]));
       end
       spec = b.prior;
+      b.wrong_path = 1'b0;
       b.push = is_call(redirect.kind);
       b.pop = redirect.kind == CFI_RET;
       b.addr = {redirect.start_pc[VaWidth-1:WindowLsb], redirect.offset, 1'b0} +
@@ -179,13 +214,28 @@ module tb_sbp_ras;
       while (blocks.size() > pick) void'(blocks.pop_back());
       blocks.push_back(b);
       redirects++;
-    end else if (blocks.size() < MaxInFlight - 1) begin
+    end else if (blocks.size() < MaxInFlight - 1 && (!script_mode || script_block)) begin
       // New block at S3
       b.prior = spec;
       b.ckpt = ckpt;
       b.push = chance(p_push);
       b.pop = !b.push && chance(p_pop);
       b.addr = rand_pc();
+      b.serial = serial++;
+      b.wrong_path = 1'b0;
+      if (script_block) begin
+        b.push = script_push;
+        b.pop = script_pop;
+        b.addr = {script_start[VaWidth-1:WindowLsb], script_offset, 1'b0} + 48'd2;
+        b.wrong_path = script_wrong;
+        if (script_wrong && script_push && spec.depth == Levels) wrong_overflows++;
+        if (script_wrong && script_pop && spec.depth == 0) wrong_underflows++;
+        script_block = 1'b0;
+        script_taken = 1'b1;
+        last_serial = b.serial;
+        seen_valid = top_valid;
+        seen_top = top;
+      end
       ctrl.s3_valid = 1'b1;
       ctrl.s3_fire = 1'b1;
       s3_push = b.push;
@@ -223,6 +273,119 @@ module tb_sbp_ras;
     blocks.delete();
   endtask
 
+  // Issue one scripted block, or a redirect to a block, and wait until it is taken
+  task automatic script_step(logic redirect_to, int unsigned target_serial, logic wrong, logic push,
+                             logic pop, va_t start, offset_t offset);
+    script_push = push;
+    script_pop = pop;
+    script_start = start;
+    script_offset = offset;
+    script_serial = target_serial;
+    script_wrong = wrong;
+    script_taken = 1'b0;
+    if (redirect_to) script_redirect = 1'b1;
+    else script_block = 1'b1;
+    while (!script_taken) tick();
+  endtask
+
+  typedef struct {
+    logic    push;
+    va_t     start;
+    offset_t offset;
+  } op_t;
+
+  // Run a call sequence with wrong-path blocks and check every real return
+  task automatic program_case(string name, int calls, int leaf_calls, int expect_correct,
+                              int expect_none);
+    op_t ops[$];
+    op_t op;
+    va_t truth[$];
+    int correct;
+    int none;
+    int wrong;
+    int i;
+    logic via_redirect;
+    int unsigned wrong_serial;
+
+    // Build the real path
+    op.start  = rand_pc();
+    op.offset = offset_t'($urandom());
+    op.push   = 1'b1;
+    if (leaf_calls == 0) begin
+      repeat (calls) begin
+        op.start  = rand_pc();
+        op.offset = offset_t'($urandom());
+        ops.push_back(op);
+      end
+      op.push = 1'b0;
+      repeat (calls) ops.push_back(op);
+    end else begin
+      ops.push_back(op);
+      repeat (leaf_calls) begin
+        op.push   = 1'b1;
+        op.start  = rand_pc();
+        op.offset = offset_t'($urandom());
+        ops.push_back(op);
+        op.push = 1'b0;
+        ops.push_back(op);
+      end
+      op.push = 1'b0;
+      ops.push_back(op);
+    end
+
+    script_mode = 1'b1;
+    p_redirect = 0;
+    p_retire = 50;
+    correct = 0;
+    none = 0;
+    wrong = 0;
+    via_redirect = 1'b0;
+    i = 0;
+    while (i < ops.size()) begin
+      op = ops[i];
+      script_step(via_redirect, wrong_serial, 1'b0, op.push, !op.push, op.start, op.offset);
+      if (!op.push) begin
+        if (truth.size() == 0) begin
+          fail($sformatf("%s: return with an empty program stack", name));
+        end else if (!seen_valid) begin
+          none++;
+        end else if (seen_top == truth[$]) begin
+          correct++;
+        end else begin
+          wrong++;
+        end
+        if (truth.size() != 0) void'(truth.pop_back());
+      end else begin
+        truth.push_back({op.start[VaWidth-1:WindowLsb], op.offset, 1'b0} + 48'd2);
+      end
+      i++;
+
+      // Run a wrong path of calls and returns, then redirect into the next real block
+      via_redirect = 1'b0;
+      if (i < ops.size() && chance(30)) begin
+        int unsigned length;
+        length = $urandom_range(8, 1);
+        for (int w = 0; w < length; w++) begin
+          logic push;
+          push = chance(50);
+          script_step(1'b0, 0, 1'b1, push, !push, rand_pc(), offset_t'($urandom()));
+          if (w == 0) wrong_serial = last_serial;
+        end
+        via_redirect = 1'b1;
+        wrong_paths++;
+      end
+    end
+    script_mode = 1'b0;
+    $display("%s: %0d returns predicted, %0d without prediction, %0d wrong", name, correct, none,
+             wrong);
+    if (correct != expect_correct || none != expect_none || wrong != 0) begin
+      fail(
+          $sformatf(
+          "%s: expected %0d predicted and %0d without prediction", name, expect_correct, expect_none
+          ));
+    end
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -238,6 +401,13 @@ module tb_sbp_ras;
     wraps = 0;
     redirects = 0;
     retires = 0;
+    wrong_paths = 0;
+    wrong_overflows = 0;
+    wrong_underflows = 0;
+    script_mode = 1'b0;
+    script_block = 1'b0;
+    script_redirect = 1'b0;
+    serial = 0;
     cfg = '1;
     redirect = '0;
     s3_push_addr = '0;
@@ -289,11 +459,23 @@ module tb_sbp_ras;
       end
     end
 
+    // Program cases with wrong paths
+    do_reset();
+    program_case("caller with 40 leaf calls", 0, 40, 41, 0);
+    do_reset();
+    program_case("recursion 32 deep", 32, 0, 32, 0);
+    do_reset();
+    program_case("recursion 40 deep", 40, 0, 32, 8);
+    $display(
+        "unit_ras: %0d wrong paths in the program cases, %0d calls past 32 levels and %0d returns below the bottom on them",
+        wrong_paths, wrong_overflows, wrong_underflows);
+
     $display("unit_ras: %0d cycles, %0d pushes, %0d pops, %0d redirects, %0d retires", cycle,
              pushes, pops, redirects, retires);
     $display("unit_ras: %0d pops with nothing below, %0d pushes past 32 levels, deepest %0d",
              underflows, wraps, max_depth_seen);
-    if (underflows == 0 || wraps == 0 || redirects == 0 || retires == 0) begin
+    if (underflows == 0 || wraps == 0 || redirects == 0 || retires == 0 ||
+        wrong_overflows == 0 || wrong_underflows == 0) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) begin
