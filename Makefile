@@ -82,3 +82,4 @@ list-tests:
 
 clean:
 	rm -rf build/infra
+include syn/synth.mk
