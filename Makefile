@@ -21,6 +21,7 @@ TEST_PREREQS :=
 TEST_ARGS    ?=
 
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
+include syn/synth.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test list-tests clean
 
@@ -82,4 +83,3 @@ list-tests:
 
 clean:
 	rm -rf build/infra
-include syn/synth.mk
