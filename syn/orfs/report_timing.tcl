@@ -1,9 +1,10 @@
-# Post-floorplan timing report
+# Timing report after synthesis or floorplan
 
+set stage [expr {[info exists ::env(SBP_STAGE)] ? $::env(SBP_STAGE) : "2_1_floorplan"}]
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+load_design $stage.odb $stage.sdc
 
-set report_file $::env(REPORTS_DIR)/sbp_timing.rpt
+set report_file $::env(REPORTS_DIR)/sbp_timing_$stage.rpt
 set top $::env(DESIGN_NAME)
 
 proc say { text } {
@@ -82,7 +83,7 @@ proc path_class { name from_pattern to_pattern } {
 set report [open $report_file w]
 
 # Summarize setup at the slow corner and hold at the fast corner
-say "design $top"
+say "design $top at $stage"
 say "setup worst slack [format %.1f [sta::worst_slack -max]] ps"
 say "setup total negative slack [format %.1f [sta::total_negative_slack -max]] ps"
 say "setup failing endpoints [sta::endpoint_violation_count max]"

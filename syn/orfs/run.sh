@@ -55,12 +55,15 @@ step() {
 
 echo "synth: $top from $filelist on $cores cores, at most ${limit}s a step"
 step yosys synth
-step floorplan 2_1_floorplan
 step flop_arrays run-yosys RUN_YOSYS_ARGS="-c $orfs_dir/flop_arrays.tcl"
-step timing run RUN_SCRIPT="$orfs_dir/report_timing.tcl" RUN_LOG_NAME_STEM=sbp_timing
-
-# Check the flop arrays and the slack
-echo "synth: $top: summary"
 python3 "$orfs_dir/flop_arrays.py" "$work/objects/asap7/$top/base/sbp_registers.json" "$top" \
   >"$work/flop_arrays.txt" || true
-python3 "$orfs_dir/summary.py" "$work" "$top"
+
+# Time the netlist as synthesized, then after the floorplan repair
+step timing_synth run RUN_SCRIPT="$orfs_dir/report_timing.tcl" SBP_STAGE=1_synth \
+  RUN_LOG_NAME_STEM=sbp_timing_synth
+python3 "$orfs_dir/summary.py" "$work" "$top" --stage 1_synth --timing-only
+step floorplan 2_1_floorplan
+step timing_floorplan run RUN_SCRIPT="$orfs_dir/report_timing.tcl" SBP_STAGE=2_1_floorplan \
+  RUN_LOG_NAME_STEM=sbp_timing_floorplan
+python3 "$orfs_dir/summary.py" "$work" "$top" --stage 2_1_floorplan

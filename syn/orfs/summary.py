@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Synthesis and timing summary
 
+import argparse
 import glob
 import os
 import re
@@ -84,28 +85,35 @@ def read_timing(path):
 
 
 def main():
-    work, top = sys.argv[1], sys.argv[2]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work")
+    parser.add_argument("top")
+    parser.add_argument("--stage", default="2_1_floorplan")
+    parser.add_argument("--timing-only", action="store_true",
+                        help="report this stage's timing without judging it")
+    args = parser.parse_args()
+    work, top, stage = args.work, args.top, args.stage
     failures = []
 
     modules, total = read_stat(one_file(work, f"reports/asap7/{top}/base/synth_stat.txt"))
-    summary, classes = read_timing(one_file(work, f"reports/asap7/{top}/base/sbp_timing.rpt"))
+    summary, classes = read_timing(one_file(work, f"reports/asap7/{top}/base/sbp_timing_{stage}.rpt"))
     arrays_path = os.path.join(work, "flop_arrays.txt")
     arrays = open(arrays_path).read() if os.path.exists(arrays_path) else ""
 
-    with open(os.path.join(work, "summary.txt"), "w") as out:
+    with open(os.path.join(work, f"summary_{stage}.txt"), "w") as out:
         def say(text):
-            print(f"synth: {top}: {text}")
+            print(f"synth: {top}: {stage}: {text}")
             out.write(text + "\n")
 
         # Report cells and area per module
         if total is None or not modules:
             failures.append("no cell report")
-        else:
+        elif not args.timing_only:
             say(f"total area {total:.1f} um2")
-        say(f"{'module':<44} {'cells':>8} {'area um2':>10} {'seq um2':>9}")
-        for name, figures in sorted(modules.items()):
-            say(f"{name:<44} {figures.get('cells', 0):>8} {figures.get('area', 0.0):>10.1f} "
-                f"{figures.get('sequential', 0.0):>9.1f}")
+            say(f"{'module':<44} {'cells':>8} {'area um2':>10} {'seq um2':>9}")
+            for name, figures in sorted(modules.items()):
+                say(f"{name:<44} {figures.get('cells', 0):>8} {figures.get('area', 0.0):>10.1f} "
+                    f"{figures.get('sequential', 0.0):>9.1f}")
 
         # Check the flop arrays
         over = re.search(r"flop arrays over (\d+) bits: (\d+)", arrays)
@@ -145,10 +153,13 @@ def main():
             say(f"class {entry['name']}: slack {entry['slack']:.1f} ps, {entry['cells']} cells, "
                 f"{entry.get('start')} -> {entry.get('end')} through {' '.join(entry['units']) or '-'}")
 
+    if args.timing_only:
+        failures = [failure for failure in failures if not failure.startswith("setup slack")
+                    and "flop arrays over" not in failure]
     if failures:
-        print(f"synth: {top}: FAILED: {'; '.join(failures)}")
+        print(f"synth: {top}: {stage}: FAILED: {'; '.join(failures)}")
         return 1
-    print(f"synth: {top}: passed")
+    print(f"synth: {top}: {stage}: passed")
     return 0
 
 
