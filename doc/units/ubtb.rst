@@ -144,7 +144,9 @@ Bits are set in three ways, and a set in the last cycle of an epoch survives the
 * The update engine ORs ``mask_set_i.set_mask`` into the entry whose tag matches ``mask_set_i.start_pc`` when it allocates in a tagged table for the block. When a training allocates a different entry in the same cycle, a set that matched the old contents is dropped.
 * A conditional misprediction sets the whole mask of the block (``train_i.mask_fill`` with ``train_i.start_pc``). The pipeline sends it only in a redirect cycle, when no training is sent.
 
-A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups, or whose mask is filled shortly before an epoch ends, can lose the bit before the table is read again and then pays one misprediction, after which the fill sets it again.
+A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups, or whose mask is filled shortly before an epoch ends, can lose the bit before the table is read again and then pays one misprediction, after which the fill sets it again. An entry that is not looked up during a whole epoch ends it with an empty mask, so its next lookups read no tagged table until a conditional misprediction fills it.
+
+Note that the fill costs power on blocks whose conditional branches mispredict often. Each fill keeps all eight tagged tables in the block's mask until the next epoch ends, so such a block reads close to the ungated count. With the ``top_workloads`` test of the top-level harness (``make test-top_workloads``) run on the counter loop trace alone, most micro-BTB hits read all eight tables for this reason, and the gating ratio of that trace was above the 50% limit. The fill is kept because it is what recovers a trimmed table that a rare path needs.
 
 Ports
 -----
