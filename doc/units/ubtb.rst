@@ -146,7 +146,7 @@ Bits are set in three ways, and a set in the last cycle of an epoch survives the
 
 A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups, or whose mask is filled shortly before an epoch ends, can lose the bit before the table is read again and then pays one misprediction, after which the fill sets it again. An entry that is not looked up during a whole epoch ends it with an empty mask, so its next lookups read no tagged table until a conditional misprediction fills it.
 
-Note that the fill costs power on blocks whose conditional branches mispredict often. Each fill keeps all eight tagged tables in the block's mask until the next epoch ends, so such a block reads close to the ungated count. With the ``top_workloads`` test of the top-level harness (``make test-top_workloads``) run on the counter loop trace alone, most micro-BTB hits read all eight tables for this reason, and the gating ratio of that trace was above the 50% limit. The fill is kept because it is what recovers a trimmed table that a rare path needs.
+Note that the fill costs power on blocks whose conditional branches mispredict often. Each fill keeps all eight tagged tables in the block's mask until the next epoch ends, so such a block reads close to the ungated count. With the ``top_workloads`` test of the top-level harness (``make test-top_workloads``) run on the counter loop trace alone, the gating ratio of that trace was above the 50% limit. Counters added to a simulation copy of the pipeline showed that 86% of its micro-BTB hits read all eight tables, and a copy without the fill read about 35% of the ungated count. The fill is kept because it is what recovers a trimmed table that a rare path needs.
 
 Ports
 -----
