@@ -1,7 +1,7 @@
 Value Predictor
 ===============
 
-``sbp_vp`` predicts the values of up to two loads in each fetch block. It holds 4,096 entries in 1,024 sets, and each set has three narrow ways (values that sign-extend from 16 bits) and one wide way (64-bit values). An entry is found by a 6-bit partial tag and the load's offset in its window. A stride prediction is formed in S4 from the entry's last value, its stride and the number of older instances of the same load that are still in flight. It is released to ``sbp_vpv`` in S5 only at full confidence. Trainings arrive from the commit port and land through a training queue and a write-back buffer of hot sets.
+``sbp_vp`` predicts the values of up to two loads in each fetch block. It holds 4,096 entries in 1,024 sets, and each set has three narrow ways (values that sign-extend from 16 bits) and one wide way (64-bit values). An entry is found by a 6-bit partial tag and the load's offset in its window. A stride prediction is formed in S4 from the entry's last value, its stride and the number of older instances of the same load that are still in flight. It is released to ``sbp_vpv`` in S5 only at full confidence and only while the stride has lasted no longer than its previous run, so that a loop that restarts its array does not mispredict its first element. Trainings arrive from the commit port and land through a training queue and a write-back buffer of hot sets.
 
 The stride component is built. The context component (four values, their recency order and a value-history pattern) and the 2-bit chooser have their fields in every entry, but the pattern table and the chooser logic are not built yet: the pattern and chooser fields are written as zero and every release comes from the stride component.
 
@@ -60,7 +60,7 @@ Ports
 Index and layout
 ----------------
 
-The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in two 256x256 macros and one 256x128 macro read and written together (12 macros in all). A row is 640 bits: ``{way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow and way 3 is wide.
+The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in three 256x256 macros read and written together (12 macros in all). A row is 712 bits: ``{way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow and way 3 is wide. The 56 bits above the row are written as zero.
 
 .. list-table:: Fields of a way, from the most significant bit
    :header-rows: 1
@@ -98,6 +98,14 @@ The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` a
      - 16
      - 16
      - Signed stride.
+   * - ``run``
+     - 9
+     - 9
+     - Correct trainings since the stride last broke, saturating at 511.
+   * - ``run_limit``
+     - 9
+     - 9
+     - Length of the previous run, 511 for no limit.
    * - ``rank[3:0]``
      - 8
      - 8
@@ -129,7 +137,7 @@ Lookup and prediction
    * - S3
      - The row is taken from the buffer when S2 found it there, else from the macro. A way *matches* when it is valid and its tag equals the block's tag. It is a *candidate* when its offset also lies between ``offset_of(s3_block_i.start_pc)`` and ``s3_block_i.end_off``. The first two candidates in offset order are *picked*. For every way the in-flight count and the uncounted flag are formed, and the block is written into the in-flight record.
    * - S4
-     - ``value = last + (count + 1) * stride``, with ``count + 1`` unsigned, ``stride`` signed, the product sign-extended and the sum taken modulo 2^64.
+     - ``value = last + (count + 1) * stride``, with ``count + 1`` unsigned, ``stride`` signed, the product sign-extended and the sum taken modulo 2^64. The pick is dropped unless ``run_limit`` is 511 or ``run + count + 1 <= run_limit``.
    * - S5
      - Each pick that may be released appears on ``release_o`` with its set and way.
 
@@ -185,8 +193,8 @@ A landing marks its slot dirty and recently used. When every valid slot is recen
 A landing applies the head to the row. A confidence reset clears ``conf`` of its way. A training runs as follows:
 
 #. The entry of the load is the way with its tag and offset, narrow or wide. None is a miss.
-#. On a miss the new entry has ``conf`` 0, state init, stride 0, every value slot equal to the value and ``rank[i] = i``.
-#. On a hit, ``delta = value - last``. The training is *correct* when the state is not init and ``delta`` equals the sign-extended stride. A correct training sets the state to steady and steps ``conf`` (see below). A wrong one clears ``conf``, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
+#. On a miss the new entry has ``conf`` 0, state init, stride 0, ``run`` 0, ``run_limit`` 511, every value slot equal to the value and ``rank[i] = i``.
+#. On a hit, ``delta = value - last``. The training is *correct* when the state is not init and ``delta`` equals the sign-extended stride. A correct training sets the state to steady, adds one to ``run`` unless it is 511 and steps ``conf`` (see below). A wrong one clears ``conf`` and ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
 #. The value takes the lowest slot that already holds it, else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one.
 #. A narrow value goes to the narrow way of the load, else to a new narrow way (the first invalid one, else the one with the lowest ``conf``, lowest number first), and a wide copy of the load is invalidated. A wide value goes to the wide way, and narrow copies of the load are invalidated. A value slot that does not fit a narrow way is replaced by the new value.
 
@@ -210,7 +218,7 @@ Performance outputs
 Storage
 -------
 
-``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern table has 64 entries of four 3-bit counters, and valid, chooser and confidence are added on both sides. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
+``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern table has 64 entries of four 3-bit counters, and valid, chooser, confidence, ``run`` and ``run_limit`` are added on both sides. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
 
 .. list-table::
    :header-rows: 1
@@ -220,19 +228,19 @@ Storage
      - Entry bits
      - Total bits
    * - Narrow (3,072 entries)
-     - 112
-     - 344,064
+     - 130
+     - 399,360
    * - Wide (1,024 entries)
-     - 304
-     - 311,296
+     - 322
+     - 329,728
    * - Full tag, full width (4,096 entries)
-     - 377
-     - 1,544,192
+     - 395
+     - 1,617,920
    * - Pattern table, each side
      -
      - 768
 
-The split table needs 656,128 bits against 1,544,960, which is 42.5% and within the 50% limit.
+The split table needs 729,856 bits against 1,618,688, which is 45.1% and within the 50% limit.
 
 Verification
 ------------
@@ -250,9 +258,9 @@ Verification
    * - landing
      - Negative stride with random commit delays, so that trainings land in varying cycles around lookups of the same entry. At least 50% released.
    * - flush
-     - Block with two loads, one of which jumps every 97 instances. Random branch redirects inside the block (6% of blocks) and gated lookups (4%). At least one redirect must cut a load of its own block and one replay must cut the second load of a two-load block. At least 20% released, and drops are not allowed because blocks are fetched every other cycle.
+     - Block with two loads, one of which jumps after runs of 150 and 90 instances in turn. Random branch redirects inside the block (6% of blocks) and gated lookups (4%). At least one redirect must cut a load of its own block and one replay must cut the second load of a two-load block. At least 20% released, and drops are not allowed because blocks are fetched every other cycle.
    * - twin
-     - Two loads in one block that both jump every 61 instances, so that two writebacks mismatch in the same cycle, fetched every other cycle. At least one such cycle and at least 20% released.
+     - Two loads in one block that both jump after runs of 150 and 90 instances in turn, so that two writebacks mismatch in the same cycle, fetched every other cycle. At least one such cycle and at least 20% released.
    * - cross
      - Loads that count up across 32,767, down across 32,768 and down across -32,768, fetched every other cycle. No drops, at least 40% released.
    * - multiset

@@ -3,8 +3,8 @@
 
 Both sides use the Hybrid bit-cost equation of Table 1 of "Cost Effective
 Value Prediction Microarchitecture using Partial-Tag and Narrow-Width
-Operands". Fields outside the equation (valid, chooser, entry confidence) are
-added to both sides. The load offset is counted as tag bits on our side,
+Operands". Fields outside the equation (valid, chooser, entry confidence, run
+length and run limit) are added to both sides. The load offset is counted as tag bits on our side,
 because a full tag already holds it.
 """
 
@@ -45,7 +45,7 @@ def main():
     print("vp_storage: reading %s and %s" % (SHARED_PKG.name, VP_PKG.name))
     shared = read_params(SHARED_PKG, ["VaWidth", "OffsetWidth", "VpSets", "VpNarrowWays",
                                       "VpTagWidth", "VpNarrowBits", "VpConfWidth"])
-    vp = read_params(VP_PKG, ["VpStrideWidth", "VpHistValues", "VpRankWidth",
+    vp = read_params(VP_PKG, ["VpStrideWidth", "VpRunWidth", "VpHistValues", "VpRankWidth",
                               "VpPatternWidth", "VpPatternEntries", "VpPatternCtrWidth",
                               "VpChooserWidth"])
     value_bits = read_width(SHARED_PKG, r"typedef\s+logic\s+\[(\d+):0\]\s+value_t", "value_t")
@@ -64,7 +64,7 @@ def main():
     lru_bits = vp["VpRankWidth"] * history
     pattern_index = vp["VpPatternWidth"]
     pattern_table = vp["VpPatternEntries"] * vp["VpPatternCtrWidth"] * history
-    extra = 1 + vp["VpChooserWidth"] + shared["VpConfWidth"]
+    extra = 1 + vp["VpChooserWidth"] + shared["VpConfWidth"] + 2 * vp["VpRunWidth"]
 
     # Partial tags, narrow and wide values
     tag_bits = shared["VpTagWidth"] + shared["OffsetWidth"]

@@ -37,6 +37,8 @@ module sbp_vp
     value_t                   last;
     logic [VpStrideWidth-1:0] stride;
     vp_count_t                count;
+    logic [VpRunWidth-1:0]    run;
+    logic [VpRunWidth-1:0]    run_limit;
   } s4_lane_t;
 
   typedef struct packed {
@@ -309,10 +311,12 @@ module sbp_vp
       s4_lane_d[l].last = vp_last_value(way);
       s4_lane_d[l].stride = way.meta.stride;
       s4_lane_d[l].count = record_count[pick_way[l]] + queue_count[pick_way[l]];
+      s4_lane_d[l].run = way.meta.run;
+      s4_lane_d[l].run_limit = way.meta.run_limit;
     end
   end
 
-  // S4: last value plus (count + 1) times the stride
+  // S4: last value plus (count + 1) times the stride, within the length of the last run
   s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_d;
   s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_q;
   logic                              s5_valid_q;
@@ -323,8 +327,12 @@ module sbp_vp
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
       logic signed [VpCountWidth+VpStrideWidth:0] product;
+      logic        [                VpRunWidth:0] position;
+      logic                                       within_run;
       product = $signed({1'b0, s4_lane_q[l].count + 1'b1}) * $signed(s4_lane_q[l].stride);
-      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].release_ok &&
+      position = {1'b0, s4_lane_q[l].run} + (VpRunWidth + 1)'(s4_lane_q[l].count) + 1'b1;
+      within_run = &s4_lane_q[l].run_limit || position <= {1'b0, s4_lane_q[l].run_limit};
+      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].release_ok && within_run &&
           !(redirect_valid_i && redirect_i.ftq_idx == s4_idx_q &&
             s4_lane_q[l].offset > redirect_i.offset);
       s5_lane_d[l].offset = s4_lane_q[l].offset;

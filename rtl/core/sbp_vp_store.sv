@@ -27,14 +27,14 @@ module sbp_vp_store
     output logic        [2:0] perf_sram_rd_o
 );
 
-  localparam int unsigned WideSlices = 2;
 
   // Macro ports per bank
   logic        [       VpBanks-1:0]                       bank_ce;
   logic        [       VpBanks-1:0]                       bank_we;
   logic        [       VpBanks-1:0][      VpRowWidth-1:0] bank_addr;
-  vp_row_t     [       VpBanks-1:0]                       bank_wdata;
-  vp_row_t     [       VpBanks-1:0]                       bank_rdata;
+  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_wdata;
+  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_rdata;
+  vp_row_t     [       VpBanks-1:0]                       bank_row;
 
   // Write-back buffer
   logic        [    VpWbbSlots-1:0]                       wbb_valid_q;
@@ -242,7 +242,7 @@ module sbp_vp_store
     head_pop_o = 1'b0;
     head_discard_o = 1'b0;
     lfsr_d = lfsr_q;
-    land_row = head_fetching ? bank_rdata[bank_of(fill_set_q)] : wbb_row(head_slot);
+    land_row = head_fetching ? bank_row[bank_of(fill_set_q)] : wbb_row(head_slot);
 
     if (sweep_busy_q || sweep_start_i) begin
       head_pop_o = head_valid_i;
@@ -260,7 +260,7 @@ module sbp_vp_store
         land_fill = head_valid_i && head_fetching;
         wbb_write = 1'b1;
         wbb_write_slot = fill_slot_q;
-        wbb_write_row = bank_rdata[bank_of(fill_set_q)];
+        wbb_write_row = bank_row[bank_of(fill_set_q)];
         wbb_valid_d[fill_slot_q] = 1'b1;
         wbb_dirty_d[fill_slot_q] = 1'b0;
         wbb_set_d[fill_slot_q] = fill_set_q;
@@ -342,36 +342,28 @@ module sbp_vp_store
         bank_ce[b] = 1'b1;
         bank_we[b] = 1'b1;
         bank_addr[b] = row_of(wbb_set_q[clean_slot]);
-        bank_wdata[b] = wbb_row(clean_slot);
+        bank_wdata[b] = VpLineBits'(wbb_row(clean_slot));
       end
     end
   end
 
   for (genvar b = 0; b < VpBanks; b++) begin : g_bank
-    for (genvar m = 0; m < WideSlices; m++) begin : g_wide
+    for (genvar m = 0; m < VpMacrosPerBank; m++) begin : g_macro
       sbp_sram_sp #(
           .Depth(VpRows),
-          .Width(VpWideMacroBits)
+          .Width(VpMacroBits)
       ) u_macro (
           .clk_i  (clk_i),
           .ce_i   (bank_ce[b]),
           .we_i   (bank_we[b]),
           .addr_i (bank_addr[b]),
-          .wdata_i(bank_wdata[b][m*VpWideMacroBits+:VpWideMacroBits]),
-          .rdata_o(bank_rdata[b][m*VpWideMacroBits+:VpWideMacroBits])
+          .wdata_i(bank_wdata[b][m*VpMacroBits+:VpMacroBits]),
+          .rdata_o(bank_rdata[b][m*VpMacroBits+:VpMacroBits])
       );
     end
-    sbp_sram_sp #(
-        .Depth(VpRows),
-        .Width(VpNarrowMacroBits)
-    ) u_macro_tail (
-        .clk_i  (clk_i),
-        .ce_i   (bank_ce[b]),
-        .we_i   (bank_we[b]),
-        .addr_i (bank_addr[b]),
-        .wdata_i(bank_wdata[b][WideSlices*VpWideMacroBits+:VpNarrowMacroBits]),
-        .rdata_o(bank_rdata[b][WideSlices*VpWideMacroBits+:VpNarrowMacroBits])
-    );
+
+    // The spare bits above the row are written as zero and never read
+    assign bank_row[b] = bank_rdata[b][VpRowBits-1:0];
   end
 
   // Capture the lookup view at the end of S2
@@ -384,7 +376,7 @@ module sbp_vp_store
   assign s3_slot_d = s2_install ? fill_slot_q : s2_slot;
 
   always_ff @(posedge clk_i) begin
-    s3_macro_q <= bank_rdata[bank_of(s2_set_i)];
+    s3_macro_q <= bank_row[bank_of(s2_set_i)];
     s3_slot_q  <= s3_slot_d;
     if (wbb_write) begin
       wbb_narrow_q[wbb_write_slot] <= wbb_write_row.narrow;
@@ -451,7 +443,7 @@ module sbp_vp_store
 
   `SBP_ASSERT_NEVER(FillHitsBuffer_A, fill_wait_q && !sweep_busy_q && |fill_match)
 `endif
-  `SBP_ASSERT(RowFitsMacros_A, VpRowBits == WideSlices * VpWideMacroBits + VpNarrowMacroBits)
+  `SBP_ASSERT(RowFitsMacros_A, VpRowBits <= VpLineBits)
   `SBP_ASSERT_NEVER(BufferSetTwice_A, head_valid_i && !$onehot0(head_match))
   `SBP_ASSERT_KNOWN(PopKnown_A, head_pop_o)
   `SBP_ASSERT_NEVER(SweepWhileRead_A, sweep_busy_q && s1_read)

@@ -5,6 +5,7 @@ package sbp_vp_pkg;
 
   // Entry fields
   localparam int unsigned VpStrideWidth = 16;
+  localparam int unsigned VpRunWidth = 9;
   localparam int unsigned VpHistValues = 4;
   localparam int unsigned VpRankWidth = 2;
   localparam int unsigned VpPatternWidth = 6;
@@ -21,8 +22,9 @@ package sbp_vp_pkg;
   localparam int unsigned VpBankWidth = 2;
   localparam int unsigned VpRows = 256;
   localparam int unsigned VpRowWidth = 8;
-  localparam int unsigned VpWideMacroBits = 256;
-  localparam int unsigned VpNarrowMacroBits = 128;
+  localparam int unsigned VpMacroBits = 256;
+  localparam int unsigned VpMacrosPerBank = 3;
+  localparam int unsigned VpLineBits = VpMacrosPerBank * VpMacroBits;
   localparam int unsigned VpTagLsb = VpSetWidth;
 
   // Buffers and queues
@@ -60,6 +62,8 @@ package sbp_vp_pkg;
     logic [VpChooserWidth-1:0]                chooser;
     stride_state_e                            state;
     logic [VpStrideWidth-1:0]                 stride;
+    logic [VpRunWidth-1:0]                    run;
+    logic [VpRunWidth-1:0]                    run_limit;
     logic [VpHistValues-1:0][VpRankWidth-1:0] rank;
     logic [VpPatternWidth-1:0]                pattern;
   } vp_meta_t;
@@ -218,6 +222,8 @@ package sbp_vp_pkg;
       next.meta.chooser = '0;
       next.meta.state = STRIDE_INIT;
       next.meta.stride = '0;
+      next.meta.run = '0;
+      next.meta.run_limit = '1;
       next.meta.pattern = '0;
       for (int i = 0; i < VpHistValues; i++) begin
         next.meta.rank[i] = VpRankWidth'(i);
@@ -232,13 +238,21 @@ package sbp_vp_pkg;
     delta_fits = (&delta[63:VpStrideWidth-1]) || !(|delta[63:VpStrideWidth-1]);
     correct = entry.meta.state != STRIDE_INIT && delta == vp_sext_stride(entry.meta.stride);
 
+    // A break of a steady stride ends the run, and its length limits the next run's releases
     if (correct) begin
       next.meta.state = STRIDE_STEADY;
+      if (entry.meta.run != '1) begin
+        next.meta.run = entry.meta.run + 1'b1;
+      end
       if (entry.meta.conf != VpConfMax && vp_conf_step(entry.meta.conf, lfsr)) begin
         next.meta.conf = entry.meta.conf + 1'b1;
       end
     end else begin
       next.meta.conf = '0;
+      next.meta.run  = '0;
+      if (entry.meta.state == STRIDE_STEADY) begin
+        next.meta.run_limit = entry.meta.run;
+      end
       if (delta_fits) begin
         next.meta.stride = delta[VpStrideWidth-1:0];
         next.meta.state  = STRIDE_TRANSIENT;

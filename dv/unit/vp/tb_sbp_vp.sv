@@ -34,6 +34,7 @@ module tb_sbp_vp;
     longint base;
     longint stride;
     int     jump_every;
+    int     jump_mid;
     longint jump_delta;
   } load_pc_t;
 
@@ -45,7 +46,11 @@ module tb_sbp_vp;
     longint value;
     value = pcs[pc].base + longint'(n) * pcs[pc].stride;
     if (pcs[pc].jump_every != 0) begin
-      value += longint'(n / pcs[pc].jump_every) * pcs[pc].jump_delta;
+      int jumps = n / pcs[pc].jump_every;
+      if (pcs[pc].jump_mid > 0 && n >= pcs[pc].jump_mid) begin
+        jumps += (n - pcs[pc].jump_mid) / pcs[pc].jump_every + 1;
+      end
+      value += longint'(jumps) * pcs[pc].jump_delta;
     end
     return value;
   endfunction
@@ -299,11 +304,13 @@ module tb_sbp_vp;
     windows.push_back(w);
   endfunction
 
-  function automatic int add_pc(longint base, longint stride, int jump_every, longint jump_delta);
+  function automatic int add_pc(longint base, longint stride, int jump_every, longint jump_delta,
+                                int jump_mid = 0);
     load_pc_t p;
     p.base = base;
     p.stride = stride;
     p.jump_every = jump_every;
+    p.jump_mid = jump_mid;
     p.jump_delta = jump_delta;
     pcs.push_back(p);
     exec_count.push_back(0);
@@ -335,7 +342,7 @@ module tb_sbp_vp;
         min_coverage_pct = 50;
       end
       "flush": begin
-        a = add_pc(64'h2000, 4, 97, 64'h40);
+        a = add_pc(64'h2000, 4, 240, 64'h40, 150);
         b = add_pc(-100, 1, 0, 0);
         add_window(48'h0000_4000_2000, 3, a, 9, b);
         branch_permille = 60;
@@ -356,8 +363,8 @@ module tb_sbp_vp;
         min_coverage_pct = 40;
       end
       "twin": begin
-        a = add_pc(64'h3000, 8, 61, 64'h100);
-        b = add_pc(64'h9000, -8, 61, -64'h100);
+        a = add_pc(64'h3000, 8, 240, 64'h100, 150);
+        b = add_pc(64'h9000, -8, 240, -64'h100, 150);
         add_window(48'h0000_4000_6000, 4, a, 11, b);
         fetch_every = 2;
         blocks_to_run = 4000;
