@@ -369,8 +369,8 @@ module sbp_upd
 
   btb_op_t   [UpdQueueDepth-1:0]                    btb_ops_q;
   bim_op_t   [UpdQueueDepth-1:0]                    bim_ops_q;
-  tage_op_t  [   TageTables-1:0][UpdQueueDepth-1:0] tage_ops_q;
-  itt_op_t   [    IttTables-1:0][UpdQueueDepth-1:0] itt_ops_q;
+  tage_op_t  [   TageTables-1:0]                    tage_next_op;
+  itt_op_t   [    IttTables-1:0]                    itt_next_op;
   va_t       [UpdQueueDepth-1:0]                    pc_q;
 
   // Keep each lane's oldest pending slot in flops. The slot after it is
@@ -437,14 +437,14 @@ module sbp_upd
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
       if (lane_take_next[LaneTage+t]) begin
-        tage_head_q[t] <= tage_ops_q[t][lane_next[LaneTage+t]];
+        tage_head_q[t] <= tage_next_op[t];
       end else if (lane_take_new[LaneTage+t]) begin
         tage_head_q[t] <= tage_op_new[t];
       end
     end
     for (int unsigned t = 0; t < IttTables; t++) begin
       if (lane_take_next[LaneItt+t]) begin
-        itt_head_q[t] <= itt_ops_q[t][lane_next[LaneItt+t]];
+        itt_head_q[t] <= itt_next_op[t];
       end else if (lane_take_new[LaneItt+t]) begin
         itt_head_q[t] <= itt_op_new[t];
       end
@@ -493,13 +493,32 @@ module sbp_upd
       btb_ops_q[tail_q] <= btb_op_new;
       bim_ops_q[tail_q] <= bim_op_new;
       pc_q[tail_q]      <= pc;
-      for (int unsigned t = 0; t < TageTables; t++) begin
-        tage_ops_q[t][tail_q] <= tage_op_new[t];
-      end
-      for (int unsigned t = 0; t < IttTables; t++) begin
-        itt_ops_q[t][tail_q] <= itt_op_new[t];
+    end
+  end
+
+  // Store TAGE and ITTAGE operations one table per array, each under 4 Kbit
+  for (genvar t = 0; t < TageTables; t++) begin : g_tage_ops
+    tage_op_t [UpdQueueDepth-1:0] ops_q;
+
+    always_ff @(posedge clk_i) begin
+      if (enqueue) begin
+        ops_q[tail_q] <= tage_op_new[t];
       end
     end
+
+    assign tage_next_op[t] = ops_q[lane_next[LaneTage+t]];
+  end
+
+  for (genvar t = 0; t < IttTables; t++) begin : g_itt_ops
+    itt_op_t [UpdQueueDepth-1:0] ops_q;
+
+    always_ff @(posedge clk_i) begin
+      if (enqueue) begin
+        ops_q[tail_q] <= itt_op_new[t];
+      end
+    end
+
+    assign itt_next_op[t] = ops_q[lane_next[LaneItt+t]];
   end
 
   //--------------------------------------------------------------------------
@@ -726,7 +745,7 @@ module sbp_upd
         .op_line_i  (tage_result[t].line),
         .op_done_o  (tage_done[t]),
         .pre_valid_i(lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
-        .pre_key_i  (tage_ops_q[t][lane_next[LaneTage+t]].idx),
+        .pre_key_i  (tage_next_op[t].idx),
         .req_valid_o(req_valid),
         .req_write_o(req_write),
         .req_row_o  (req_row),
@@ -841,7 +860,7 @@ module sbp_upd
         .op_line_i  (itt_apply(line, op)),
         .op_done_o  (lane_done[LaneItt+t]),
         .pre_valid_i(lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
-        .pre_key_i  (itt_ops_q[t][lane_next[LaneItt+t]].idx),
+        .pre_key_i  (itt_next_op[t].idx),
         .req_valid_o(req_valid),
         .req_write_o(req_write),
         .req_row_o  (req_row),
