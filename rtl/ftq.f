@@ -1,2 +1,3 @@
 core/sbp_ras.sv
+core/sbp_ftq_retire.sv
 core/sbp_ftq.sv

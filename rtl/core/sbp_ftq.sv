@@ -57,9 +57,6 @@ module sbp_ftq
   typedef logic [FtqIdxWidth:0] count_t;
 
   localparam count_t AllocLimit = count_t'(FtqAllocLimit);
-  localparam int unsigned MetaBits = $bits(pred_meta_t);
-  localparam int unsigned MetaWordBits = 64;
-  localparam int unsigned MetaMacros = (MetaBits + MetaWordBits - 1) / MetaWordBits;
 
   // Fetch range and push of the current prediction
   typedef struct packed {
@@ -281,13 +278,16 @@ module sbp_ftq
 
   // Form the corrected prediction of the entry
   entry_pred_t redirect_pred;
+  logic        last_halfword;
 
   always_comb begin
     redirect_pred = '0;
+    last_halfword = 1'b0;
     if (req_q.at_offset) begin
-      redirect_pred.straddle = !req_q.rvc && (req_q.offset == offset_t'(HalfwordsPerWindow - 1));
-      redirect_pred.end_off = (req_q.rvc || redirect_pred.straddle) ? req_q.offset :
-          req_q.offset + 1'b1;
+      // A 4-byte instruction at offset 15 straddles only when it is a CFI
+      last_halfword = req_q.offset == offset_t'(HalfwordsPerWindow - 1);
+      redirect_pred.straddle = !req_q.rvc && last_halfword && req_q.kind != CFI_NONE;
+      redirect_pred.end_off = (req_q.rvc || last_halfword) ? req_q.offset : req_q.offset + 1'b1;
     end else begin
       redirect_pred.end_off = offset_t'(HalfwordsPerWindow - 1);
     end
@@ -604,44 +604,11 @@ module sbp_ftq
   end
 
   //--------------------------------------------------------------------------
-  // Metadata register files
-  //--------------------------------------------------------------------------
-
-  logic [MetaMacros*MetaWordBits-1:0] meta_wdata;
-  // The pad above the metadata in the last macro is written as zero and never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [MetaMacros*MetaWordBits-1:0] meta_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign meta_wdata = {{(MetaMacros * MetaWordBits - MetaBits) {1'b0}}, s3_write_i.meta};
-
-  for (genvar m = 0; m < MetaMacros; m++) begin : g_meta
-    sbp_rf_1r1w #(
-        .Depth(64),
-        .Width(MetaWordBits)
-    ) u_meta (
-        .clk_i  (clk_i),
-        .we_i   (s3_write),
-        .waddr_i(s3_idx),
-        .wdata_i(meta_wdata[m*MetaWordBits+:MetaWordBits]),
-        .re_i   (retire),
-        .raddr_i(head_q),
-        .rdata_o(meta_rdata[m*MetaWordBits+:MetaWordBits])
-    );
-  end
-
-  //--------------------------------------------------------------------------
-  // Retire outputs, one cycle after the retire
+  // Retire record
   //--------------------------------------------------------------------------
 
   upd_record_t                record_d;
-  upd_record_t                record_q;
-  logic                       upd_valid_q;
-  ras_retire_t                ras_retire_d;
-  ras_retire_t                ras_retire_q;
-  logic                       ras_retire_valid_q;
   slot_pred_t  [NumSlots-1:0] head_slot;
-  pc_t                        call_pc;
 
   assign head_slot = commit_q[head_q].slot;
 
@@ -664,45 +631,19 @@ module sbp_ftq
     record_d.meta_valid = s3_done_q[head_q];
   end
 
-  // Push or pop the committed return stack with the taken CFI
-  always_comb begin
-    ras_retire_d = '0;
-    call_pc = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (head_slot[s].valid && head_slot[s].taken) begin
-        ras_retire_d.push = is_call(head_slot[s].kind);
-        ras_retire_d.pop = head_slot[s].kind == CFI_RET;
-        call_pc = {start_q[head_q][VaWidth-1:WindowLsb], head_slot[s].offset};
-        ras_retire_d.addr = {call_pc + (head_slot[s].rvc ? pc_t'(1) : pc_t'(2)), 1'b0};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      upd_valid_q <= 1'b0;
-      ras_retire_valid_q <= 1'b0;
-    end else begin
-      upd_valid_q <= retire;
-      ras_retire_valid_q <= retire && (ras_retire_d.push || ras_retire_d.pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (retire) begin
-      record_q <= record_d;
-      ras_retire_q <= ras_retire_d;
-    end
-  end
-
-  always_comb begin
-    upd_record_o = record_q;
-    upd_record_o.meta = record_q.meta_valid ? pred_meta_t'(meta_rdata[MetaBits-1:0]) : '0;
-  end
-
-  assign upd_valid_o = upd_valid_q;
-  assign ras_retire_valid_o = ras_retire_valid_q;
-  assign ras_retire_o = ras_retire_q;
+  sbp_ftq_retire u_retire (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .meta_we_i         (s3_write),
+      .meta_waddr_i      (s3_idx),
+      .meta_wdata_i      (s3_write_i.meta),
+      .retire_i          (retire),
+      .record_i          (record_d),
+      .upd_valid_o       (upd_valid_o),
+      .upd_record_o      (upd_record_o),
+      .ras_retire_valid_o(ras_retire_valid_o),
+      .ras_retire_o      (ras_retire_o)
+  );
 
   //--------------------------------------------------------------------------
   // Assertions

@@ -139,7 +139,7 @@ module tb_sbp_ftq;
     logic          was_valid;
   } model_req_t;
 
-  model_entry_t m_entry           [Depth];
+  model_entry_t m_entry             [Depth];
   int unsigned  m_head;
   int unsigned  m_tail;
   int unsigned  m_count;
@@ -181,6 +181,8 @@ module tb_sbp_ftq;
   int unsigned  s3_bypasses;
   int unsigned  both_ports;
   int unsigned  unseen_requests;
+  int unsigned  predecode_overrides;
+  int unsigned  offset15_redirects;
 
   function automatic int unsigned inc(int unsigned idx);
     return (idx + 1) % Depth;
@@ -316,7 +318,7 @@ module tb_sbp_ftq;
         e_corrected.straddle = 1'b0;
       end else if (!m_req.rvc && m_req.offset == 4'd15) begin
         e_corrected.end_off  = 4'd15;
-        e_corrected.straddle = 1'b1;
+        e_corrected.straddle = m_req.kind != CFI_NONE;
       end else begin
         e_corrected.end_off  = m_req.rvc ? m_req.offset : m_req.offset + 4'd1;
         e_corrected.straddle = 1'b0;
@@ -597,6 +599,10 @@ module tb_sbp_ftq;
     if (m_req_valid && !e_redirect) ignored++;
     if (m_req_valid && m_req.was_valid && e_retire && m_head == m_req.idx) retire_collisions++;
     if (e_s3_bypass) s3_bypasses++;
+    if (pd_valid && !be_valid && e_override && pd_redirect.ftq_idx == s3_write.ftq_idx) begin
+      predecode_overrides++;
+    end
+    if (e_redirect && !m_req.rvc && m_req.offset == 4'd15) offset15_redirects++;
     if (e_redirect && (be_valid && pd_valid)) both_ports++;
     for (int l = 0; l < CommitLanes; l++) begin
       if (e_redirect && commit[l].valid && int'(commit[l].ftq_idx) == m_req.idx) begin
@@ -824,7 +830,7 @@ module tb_sbp_ftq;
         be_redirect.ftq_idx = ftq_idx_t'(idx);
         be_redirect.offset = offset_t'($urandom_range(last_off(idx), next_off[idx]));
         be_redirect.kind = cfi_kind_e'($urandom_range(6));
-        be_redirect.rvc = (be_redirect.offset == 4'd15) ? 1'($urandom()) : 1'b1;
+        be_redirect.rvc = chance(70);
         be_redirect.taken = (be_redirect.kind == CFI_COND) ? 1'($urandom()) :
             (be_redirect.kind != CFI_NONE);
         be_redirect.replay = (be_redirect.kind == CFI_NONE) && chance(50);
@@ -1114,6 +1120,8 @@ module tb_sbp_ftq;
     s3_bypasses = 0;
     both_ports = 0;
     unseen_requests = 0;
+    predecode_overrides = 0;
+    offset15_redirects = 0;
     expect_fetch_cycle = '1;
     replay_after_last = 0;
     replay_mid_block = 0;
@@ -1159,6 +1167,9 @@ module tb_sbp_ftq;
         "unit_ftq: redirect meets retire %0d, meets commit %0d, entry in S3 %0d, both ports %0d",
         retire_collisions, commit_collisions, s3_bypasses, both_ports);
     $display("unit_ftq: requests for blocks not yet on the fetch port %0d", unseen_requests);
+    $display(
+        "unit_ftq: predecode meets override of its block %0d, 4-byte redirects at offset 15 %0d",
+        predecode_overrides, offset15_redirects);
     if (allocated != retired + squashed + m_count) begin
       fail($sformatf(
            "%0d allocated but %0d retired, %0d squashed and %0d live",
@@ -1171,7 +1182,8 @@ module tb_sbp_ftq;
     if (retired == 0 || redirects == 0 || early_retires == 0 || bypasses == 0 || ignored == 0 ||
         replay_after_last == 0 || replay_mid_block == 0 || full_checks < 2 ||
         retire_collisions == 0 || commit_collisions == 0 || s3_bypasses == 0 ||
-        both_ports == 0 || unseen_requests == 0) begin
+                both_ports == 0 || unseen_requests == 0 || predecode_overrides == 0 ||
+        offset15_redirects == 0) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) begin
