@@ -1,7 +1,7 @@
 Fetch target queue
 ==================
 
-``sbp_ftq`` holds the 48 fetch blocks that are in flight between prediction and retire. A block is allocated when it leaves S1, receives its final prediction at S3, is handed to fetch in order, is corrected by predecode and backend redirects, collects its commit outcome and retires in order. The fields used every cycle are flops. Each field has its own flop array, and no array exceeds 4,096 bits. The predictor metadata, which is read only at retire, is kept in five 64x64 register-file macros (``sbp_rf_1r1w``) placed side by side, since ``pred_meta_t`` is 284 bits wide.
+``sbp_ftq`` holds the 48 fetch blocks that are in flight between prediction and retire. A block is allocated when it leaves S1, receives its final prediction at S3, is handed to fetch in order, is corrected by predecode and backend redirects, collects its commit outcome and retires in order. The fields used every cycle are flops. Each field has its own flop array, and no array exceeds 4,096 bits. The predictor metadata, which is read only at retire, is kept in 64x64 register-file macros (``sbp_rf_1r1w``) placed side by side, as many as ``pred_meta_t`` needs (five for its 284 bits). The register files and the retire outputs are in ``sbp_ftq_retire``.
 
 Indexes are handed out in increasing order modulo 48. The *head* is the oldest valid entry and the *tail* is the index the next allocation takes. The *age* of an index is its distance from the head, (*i* − head) mod 48.
 
@@ -133,6 +133,8 @@ The push is built from the entry's slot predictions in slot order:
 
 ``bits[0]`` is pushed first, and unused bits are 0.
 
+A predecode correction that arrives in the cycle in which S3 overrides the same block is applied after the override, in the next cycle. The block is offered again with the override's range, and the correction then changes it.
+
 Entry correction
 ~~~~~~~~~~~~~~~~
 
@@ -145,7 +147,7 @@ In the redirect cycle the entry's prediction becomes the corrected one:
    * - Field
      - Value
    * - ``end_off``, ``straddle``
-     - *O* and no straddle for a 2-byte instruction. *O* + 1 for a 4-byte one, except at offset 15 where ``end_off`` is 15 and ``straddle`` is set. 15 and no straddle when predecode found no CFI.
+     - *O* and no straddle for a 2-byte instruction. *O* + 1 for a 4-byte one, except at offset 15 where ``end_off`` is 15 and ``straddle`` is set only when the instruction is a CFI (kind other than ``CFI_NONE``). 15 and no straddle when predecode found no CFI.
    * - ``taken``, ``cfi_off``, ``cfi_kind``, ``cfi_rvc``
      - Taken, *O*, kind and size of the request.
    * - target, push
@@ -296,6 +298,7 @@ Verification
 * both value-replay orderings: the load committed in the middle of the block, and the load was the block's last instruction;
 * a replay before the load commits;
 * requests for stale indexes and for allocated blocks that have not yet been offered on the fetch port, which are ignored;
+* a predecode correction on the port in the cycle in which S3 overrides the same block, and 4-byte redirects at offset 15;
 * a redirect in the same cycle as the retire of its entry, a redirect with commit lanes of its entry, a redirect of the entry in S3, and both request ports in one cycle;
 * reset in mid-traffic twice per seed, with the outputs checked low during reset;
 * the count of allocations against retires, squashes and live entries at the end.
