@@ -120,6 +120,11 @@ module sbp_pipe
   logic        [  NumSlots-1:0] slot_ends;
   logic        [  NumSlots-1:0] slot_pushes;
   logic        [  NumSlots-1:0] slot_straddles;
+  logic        [  NumSlots-1:0] slot_after_extra;
+  logic                         extra_valid;
+  logic                         extra_ends;
+  va_t                          extra_target;
+  logic                         extra_straddles;
   slot_pred_t  [  NumSlots-1:0] s3_slots;
   block_pred_t                  s3_pred;
   va_t                          s3_fall_through;
@@ -127,6 +132,7 @@ module sbp_pipe
   logic        [TageTables-1:0] s3_tage_hit;
   va_t                          s3_cfi_pc;
   logic                         cond_mispredict;
+  logic                         ubtb_drop;
 
   // Push with the bits past its count cleared, for comparison
   function automatic hist_push_t push_normal(hist_push_t push);
@@ -304,19 +310,51 @@ module sbp_pipe
     end
   end
 
-  // The first taken slot ends the block
+  // Keep a taken micro-BTB CFI that no BTB slot holds as a third candidate.
+  // A window can hold more CFIs than the BTB has slots, and dropping the one
+  // the micro-BTB learned would override a correct prediction.
   always_comb begin
-    slot_ends   = '0;
-    slot_pushes = '0;
+    logic      [NumSlots-1:0] slot_at_extra;
+    logic      [NumSlots-1:0] cond_before_extra;
+    cfi_kind_e                kind;
+    kind = s3_q.pred.cfi_kind;
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_at_extra[s] = btb_rsp_i.hit && btb_rsp_i.slot[s].valid &&
+          btb_rsp_i.slot[s].offset == s3_q.pred.cfi_off;
+      slot_after_extra[s] = btb_rsp_i.slot[s].offset > s3_q.pred.cfi_off;
+      cond_before_extra[s] = slot_in_block[s] && slot_cond[s] && !slot_after_extra[s];
+    end
+
+    // A conditional behind two conditional slots would push a third bit
+    extra_valid = s3_q.ubtb_hit && s3_q.pred.taken && s3_q.pred.cfi_off >= s3_start_off &&
+        !(|slot_at_extra) && !(kind == CFI_COND && &cond_before_extra);
+
+    extra_target = s3_q.pred.target;
+    if (is_indirect(kind) && itt_rsp_i.hit) begin
+      extra_target = itt_rsp_i.target;
+    end else if (kind == CFI_RET && ras_top_valid_i) begin
+      extra_target = ras_top_i;
+    end
+    extra_straddles = s3_q.pred.cfi_off == LastOffset && !s3_q.pred.cfi_rvc;
+  end
+
+  // The first taken candidate in offset order ends the block
+  always_comb begin
+    logic extra_blocked;
+    slot_ends     = '0;
+    slot_pushes   = '0;
+    extra_blocked = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       logic earlier_taken;
-      earlier_taken = 1'b0;
+      earlier_taken = extra_valid && slot_after_extra[s];
       for (int e = 0; e < s; e++) begin
         earlier_taken = earlier_taken || slot_taken[e];
       end
       slot_ends[s]   = slot_taken[s] && !earlier_taken;
       slot_pushes[s] = slot_in_block[s] && slot_cond[s] && !earlier_taken;
+      extra_blocked  = extra_blocked || (slot_taken[s] && !slot_after_extra[s]);
     end
+    extra_ends = extra_valid && !extra_blocked;
   end
 
   assign s3_fall_through = {
@@ -330,6 +368,15 @@ module sbp_pipe
     s3_pred.straddle = |slot_straddles;
     s3_pred.cfi_kind = CFI_NONE;
     s3_pred.target = s3_fall_through;
+    if (extra_ends) begin
+      s3_pred.taken    = 1'b1;
+      s3_pred.cfi_off  = s3_q.pred.cfi_off;
+      s3_pred.cfi_kind = s3_q.pred.cfi_kind;
+      s3_pred.cfi_rvc  = s3_q.pred.cfi_rvc;
+      s3_pred.target   = extra_target;
+      s3_pred.straddle = extra_straddles;
+      s3_pred.end_off  = s3_q.pred.end_off;
+    end
     for (int s = NumSlots - 1; s >= 0; s--) begin
       if (slot_ends[s]) begin
         s3_pred.taken    = 1'b1;
@@ -352,6 +399,10 @@ module sbp_pipe
         s3_pred.push.count = s3_pred.push.count + 1'b1;
       end
     end
+    if (extra_ends && s3_q.pred.cfi_kind == CFI_COND) begin
+      s3_pred.push.bits[s3_pred.push.count[0]] = 1'b1;
+      s3_pred.push.count = s3_pred.push.count + 1'b1;
+    end
   end
 
   // Slot predictions for the FTQ, up to and including the ending slot
@@ -362,6 +413,7 @@ module sbp_pipe
       for (int e = 0; e < s; e++) begin
         earlier_ends = earlier_ends || slot_ends[e];
       end
+      earlier_ends = earlier_ends || (extra_ends && slot_after_extra[s]);
       s3_slots[s] = '{
           valid: slot_in_block[s] && !earlier_ends,
           offset: btb_rsp_i.slot[s].offset,
@@ -413,19 +465,25 @@ module sbp_pipe
   assign cond_mispredict = redirect_valid_i && redirect_i.src == SRC_BACKEND &&
       redirect_i.kind == CFI_COND && !redirect_i.replay;
 
+  // Drop the micro-BTB entry of a block that predecode corrected. S3 keeps a
+  // micro-BTB CFI that the BTB does not hold, so only this drop removes a
+  // stale or aliased one.
+  assign ubtb_drop = redirect_valid_i && redirect_i.src == SRC_PREDECODE;
+
   // Micro-BTB training. A window whose BTB was read and missed gets empty
   // hints, because its first committed branch or load allocates a BTB entry
   // and the next lookup of the window writes the hints again.
   assign ubtb_train_o = '{
           valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
-          start_pc: cond_mispredict ? redirect_i.start_pc : s3_q.start_pc,
+          start_pc: redirect_valid_i ? redirect_i.start_pc : s3_q.start_pc,
           hit: s3_q.ubtb_hit,
           entry: s3_q.ubtb_entry,
           pred: s3_pred,
           hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
           tage_mask: s3_tage_hit,
           hint_valid: s3_go && s3_q.en.btb,
-          mask_fill: cond_mispredict
+          mask_fill: cond_mispredict,
+          drop: ubtb_drop
       };
 
   // History rebuild
@@ -494,6 +552,12 @@ module sbp_pipe
   `SBP_ASSERT_KNOWN(LookupValidKnown_A, lookup_o.valid)
   `SBP_ASSERT_KNOWN(CtrlKnown_A, ctrl_o)
   `SBP_ASSERT(S1PcKnown_A, s1_fire |-> !$isunknown(s1_pc))
+  `SBP_ASSERT(S1BlockShape_A, s1_fire |-> s1_pred.end_off >= offset_of(s1_pc
+                              ) && (!s1_pred.taken || (s1_pred.cfi_off >= offset_of(s1_pc
+                              ) && s1_pred.cfi_off <= s1_pred.end_off)))
+  `SBP_ASSERT(
+      S3BlockShape_A,
+      s3_valid_q |-> s3_pred.end_off >= s3_start_off && (!s3_pred.taken || (s3_pred.cfi_off >= s3_start_off && s3_pred.cfi_off <= s3_pred.end_off)))
   `SBP_ASSERT_NEVER(FillMeetsS3_A, cond_mispredict && s3_go)
   `SBP_ASSERT(GatedTageNeedsCond_A,
               lookup_o.valid && cfg_i.gate_en && |lookup_o.en.tage |-> ubtb_rsp_i.hints.has_cond)

@@ -23,6 +23,7 @@ module sbp_ubtb
 );
 
   localparam int unsigned TagWidth = 12;
+  localparam int unsigned WindowTagWidth = TagWidth - OffsetWidth;
   localparam int unsigned TargetLsb = 1;
   localparam int unsigned TargetMsb = 19;
   localparam int unsigned TargetLowWidth = TargetMsb - TargetLsb + 1;
@@ -83,9 +84,13 @@ module sbp_ubtb
   tag_t                     mask_tag;
   logic   [UbtbEntries-1:0] mask_match;
 
-  // Fold the start PC onto the partial tag
+  // Keep the start offset exact and fold the window address onto the rest.
+  // An alias then always starts at the same offset, so it can never predict a
+  // CFI before the start of the block it answers for.
   function automatic tag_t pc_tag(logic [VaWidth-1:1] pc);
-    return pc[12:1] ^ pc[24:13] ^ pc[36:25] ^ {1'b0, pc[47:37]};
+    logic [WindowTagWidth-1:0] window_fold;
+    window_fold = pc[12:5] ^ pc[20:13] ^ pc[28:21] ^ pc[36:29] ^ pc[44:37] ^ {5'b0, pc[47:45]};
+    return {window_fold, pc[WindowLsb-1:1]};
   endfunction
 
   function automatic index_t encode(logic [UbtbEntries-1:0] onehot);
@@ -334,7 +339,7 @@ module sbp_ubtb
     valid_d = valid_q;
     if (train_write) begin
       valid_d[train_index] = 1'b1;
-    end else if (train_i.valid) begin
+    end else if (train_i.valid || train_i.drop) begin
       valid_d = valid_q & ~train_match;
     end
 
@@ -375,7 +380,11 @@ module sbp_ubtb
   `SBP_ASSERT_NEVER(HitWhenDisabled_A, rsp_o.hit && !cfg_i.en_ubtb)
   `SBP_ASSERT_KNOWN(HitKnown_A, rsp_o.hit)
   `SBP_ASSERT(AnswerKnown_A, lookup_i.valid |-> !$isunknown(rsp_o))
+  `SBP_ASSERT(HitInsideBlock_A,
+              lookup_i.valid && rsp_o.hit && rsp_o.pred.taken |-> rsp_o.pred.cfi_off >= offset_of(
+              lookup_i.pc))
   `SBP_ASSERT_NEVER(FillWithTraining_A, train_i.mask_fill && (train_i.valid || train_i.hint_valid))
+  `SBP_ASSERT_NEVER(DropWithTraining_A, train_i.drop && (train_i.valid || train_i.hint_valid))
 
   // The entry drops the end offset and push bits, so they must follow from the rest
   `SBP_ASSERT(TrainEndDerived_A, train_i.valid |-> train_i.pred.end_off == end_of(

@@ -1,6 +1,6 @@
 # History unit testbench
 
-HIST_TB_DIR   := build/fe2/unit_hist
+HIST_TB_DIR   := build/fe3/unit_hist
 HIST_TB_SEEDS := 1 2 3
 HIST_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/core/sbp_hist.sv dv/unit/hist/tb_sbp_hist.sv
 

@@ -26,8 +26,10 @@ module tb_sbp_pipe;
     behavior_e behavior;
   } cfi_t;
 
+  // hidden is a CFI the program executes but the BTB does not hold
   typedef struct packed {
     cfi_t [NumSlots-1:0] slot;
+    cfi_t                hidden;
     logic                has_load;
   } window_desc_t;
 
@@ -215,6 +217,11 @@ module tb_sbp_pipe;
   int unsigned  watch_extra_reads;
   logic         measuring;
   logic         fill_expected;
+  logic         drop_pending;
+  va_t          drop_pc;
+  int unsigned  drops_checked;
+  int unsigned  drop_hits;
+  int unsigned  shape_errors;
 
   task automatic fail(input string text);
     errors++;
@@ -276,28 +283,43 @@ module tb_sbp_pipe;
     window_desc_t desc;
     outcome_t     result;
     logic         direction;
+    cfi_t         cfi            [NumSlots+1];
+    logic         not_taken_seen;
     desc = window_desc(pc);
     result = '0;
     result.next = next_window(pc);
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (desc.slot[s].valid && desc.slot[s].offset >= offset_of(pc)) begin
-        case (desc.slot[s].behavior)
+    not_taken_seen = 1'b0;
+    for (int s = 0; s < NumSlots; s++) cfi[s] = desc.slot[s];
+    cfi[NumSlots] = desc.hidden;
+
+    // Take the lowest taken CFI from the start offset on
+    for (int c = 0; c <= NumSlots; c++) begin
+      if (cfi[c].valid && cfi[c].offset >= offset_of(pc)) begin
+        case (cfi[c].behavior)
           DIR_NOT_TAKEN: direction = 1'b0;
           DIR_TAKEN: direction = 1'b1;
           default: direction = !loop_exit(count);
         endcase
-        if (desc.slot[s].kind != CFI_COND) direction = 1'b1;
-        if (desc.slot[s].behavior == DIR_LOOP && loop_exit(count)) result.exit = 1'b1;
-        if (direction) begin
+        if (cfi[c].kind != CFI_COND) direction = 1'b1;
+        if (cfi[c].behavior == DIR_LOOP && loop_exit(count)) result.exit = 1'b1;
+        if (direction && (!result.taken || cfi[c].offset < result.offset)) begin
           result.taken  = 1'b1;
-          result.next   = desc.slot[s].target;
-          result.offset = desc.slot[s].offset;
-          result.kind   = desc.slot[s].kind;
-          result.rvc    = desc.slot[s].rvc;
-        end else if (desc.slot[s].kind == CFI_COND && !result.taken) begin
-          result.offset = desc.slot[s].offset;
-          result.kind   = CFI_COND;
+          result.next   = cfi[c].target;
+          result.offset = cfi[c].offset;
+          result.kind   = cfi[c].kind;
+          result.rvc    = cfi[c].rvc;
         end
+      end
+    end
+
+    // Report the first conditional of a block that falls through
+    for (int c = 0; c <= NumSlots; c++) begin
+      if (!result.taken && cfi[c].valid && cfi[c].offset >= offset_of(
+              pc
+          ) && cfi[c].kind == CFI_COND && (!not_taken_seen || cfi[c].offset < result.offset)) begin
+        not_taken_seen = 1'b1;
+        result.offset  = cfi[c].offset;
+        result.kind    = CFI_COND;
       end
     end
     return result;
@@ -459,6 +481,31 @@ module tb_sbp_pipe;
       override_checks += (cycle == override_cycle + 2) ? 1 : 0;
     end
 
+    // A micro-BTB hit never predicts a CFI before the start offset
+    if (lookup.valid && ubtb_rsp.hit && (ubtb_rsp.pred.end_off < offset_of(
+            lookup.pc
+        ) || (ubtb_rsp.pred.taken && ubtb_rsp.pred.cfi_off < offset_of(
+            lookup.pc
+        )))) begin
+      shape_errors++;
+      fail($sformatf(
+           "micro-BTB answer for %h ends at %0d with CFI at %0d",
+           lookup.pc,
+           ubtb_rsp.pred.end_off,
+           ubtb_rsp.pred.cfi_off
+           ));
+    end
+
+    // A block that predecode corrected misses on its next lookup
+    if (lookup.valid && drop_pending && lookup.pc == drop_pc) begin
+      if (ubtb_rsp.hit) begin
+        drop_hits++;
+        fail($sformatf("micro-BTB still hits for %h after predecode", drop_pc));
+      end
+      drop_pending = 1'b0;
+      drops_checked++;
+    end
+
     // Read enables of every lookup
     if (lookup.valid) begin
       lookups++;
@@ -553,6 +600,7 @@ module tb_sbp_pipe;
       redirect_pending = '0;
       redirect_pending.src = $urandom_range(0, 1) == 0 ? SRC_BACKEND : SRC_PREDECODE;
       redirect_pending.ftq_idx = s3_m.idx;
+      redirect_pending.start_pc = s3_m.pc;
       redirect_pending.kind = CFI_JUMP;
       redirect_pending.taken = 1'b1;
       redirect_pending.target = target;
@@ -564,6 +612,10 @@ module tb_sbp_pipe;
       arch_pc = target;
     end
     if (redirect_now) redirects++;
+    if (redirect_now && redirect.src == SRC_PREDECODE) begin
+      drop_pending = 1'b1;
+      drop_pc = redirect.start_pc;
+    end
 
     // Expected S1 PC in the next cycle
     expect_s1_valid = 1'b0;
@@ -643,6 +695,10 @@ module tb_sbp_pipe;
     model_mask_set = 1'b0;
     measuring = 1'b0;
     fill_expected = 1'b0;
+    drop_pending = 1'b0;
+    drops_checked = 0;
+    drop_hits = 0;
+    shape_errors = 0;
     lookups = 0;
     s3_blocks = 0;
     overrides = 0;
@@ -750,6 +806,72 @@ module tb_sbp_pipe;
     if (stalls == 0 || redirects < 100 || overrides == 0)
       fail("stall or redirect cases not reached");
     if (collisions == 0) fail("no redirect met an override");
+    $display("unit_pipe:   %0d micro-BTB drops after predecode checked, %0d still hit",
+             drops_checked, drop_hits);
+    if (drops_checked < 20) fail("too few predecode drops checked");
+  endtask
+
+  // Two blocks whose start PCs share a micro-BTB tag except for the start offset
+  task automatic test_alias();
+    window_desc_t desc;
+    real          rate;
+    program_q.delete();
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd6, CFI_JUMP, 1'b0, va_t'(48'h12018), DIR_TAKEN);
+    program_q[window_of(va_t'(48'h2008))] = desc;
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd14, CFI_JUMP, 1'b0, va_t'(48'h2008), DIR_TAKEN);
+    program_q[window_of(va_t'(48'h12018))] = desc;
+    start_test("alias", va_t'(48'h2008), 1'b1);
+    run(200);
+    clear_counts();
+    run(2000);
+    rate = real'(s3_blocks) / 2000.0;
+    $display("unit_pipe:   %0d blocks in 2000 cycles (%.3f a cycle), %0d overrides, %0d bad shapes",
+             s3_blocks, rate, overrides, shape_errors);
+    if (rate < 0.95 || overrides != 0) fail("aliased blocks did not settle in the micro-BTB");
+  endtask
+
+  // Three CFIs in one window while the BTB holds two of them
+  task automatic load_three(input va_t base, input logic btb_has_last);
+    window_desc_t desc;
+    cfi_t         first;
+    cfi_t         jump;
+    cfi_t         last;
+    first = make_cfi(4'd6, CFI_COND, 1'b0, base + va_t'(48'h40), DIR_NOT_TAKEN);
+    jump  = make_cfi(4'd9, CFI_JUMP, 1'b1, base + va_t'(48'h18), DIR_TAKEN);
+    last  = make_cfi(4'd13, CFI_COND, 1'b0, base, DIR_TAKEN);
+    desc  = '0;
+    if (btb_has_last) begin
+      desc.slot[0] = jump;
+      desc.slot[1] = last;
+      desc.hidden  = first;
+    end else begin
+      desc.slot[0] = first;
+      desc.slot[1] = jump;
+      desc.hidden  = last;
+    end
+    program_q[window_of(base)] = desc;
+  endtask
+
+  // The micro-BTB keeps the CFI the BTB dropped, so the loop runs without bubbles
+  task automatic test_three_cfi();
+    va_t base;
+    real rate;
+    base = va_t'(48'h7000);
+    program_q.delete();
+    load_three(base, 1'b1);
+    start_test("three_cfi", base, 1'b1);
+    run(300);
+    load_three(base, 1'b0);
+    run(200);
+    clear_counts();
+    run(2000);
+    rate = real'(s3_blocks) / 2000.0;
+    $display("unit_pipe:   %0d blocks in 2000 cycles (%.3f a cycle, limit 0.95), %0d overrides",
+             s3_blocks, rate, overrides);
+    if (rate < 0.95) fail("window with three CFIs below 0.95 blocks a cycle");
+    if (overrides != 0) fail("S3 overrode a micro-BTB CFI that the BTB does not hold");
   endtask
 
   // A loop exit known only to table 4 stays predicted under gating
@@ -840,6 +962,8 @@ module tb_sbp_pipe;
     rst_n  = 1'b0;
 
     test_zero_bubble();
+    test_alias();
+    test_three_cfi();
     test_stall_redirect();
     test_loop_exit(1'b0, ungated_mispredicts);
     test_loop_exit(1'b1, gated_mispredicts);

@@ -1,6 +1,6 @@
 # Prediction pipeline and micro-BTB testbench
 
-PIPE_TB_DIR   := build/fe2/unit_pipe
+PIPE_TB_DIR   := build/fe3/unit_pipe
 PIPE_TB_SEEDS := 1 2
 PIPE_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/core/sbp_pipe.sv rtl/core/sbp_ubtb_hints.sv \
                  rtl/core/sbp_ubtb.sv dv/unit/pipe/tb_sbp_pipe.sv
