@@ -131,41 +131,51 @@ A block whose hints are stale reads too little only once. The S3 BTB answer rewr
 Final prediction
 ----------------
 
-In S3 the unit takes the BTB answer (``btb_rsp_i``) for the block's window. When the BTB misses, the final prediction is the next window, not taken, with no push. Otherwise each slot is resolved as follows.
+In S3 the unit takes the BTB answer (``btb_rsp_i``) for the block's window and the block's own S1 prediction. Each BTB slot is resolved as follows.
 
 * A slot is *in the block* when it is valid and its offset is at or after the offset of the block's start PC.
 * The direction of a conditional slot is ``tage_rsp_i.taken`` for that slot. Every other kind is taken.
 * The target is ``itt_rsp_i.target`` for an indirect jump or call when ITTAGE hits, ``ras_top_i`` for a return when ``ras_top_valid_i`` is set, and ``btb_rsp_i.target`` otherwise. The target is known when it came from ITTAGE or the return stack, or when ``btb_rsp_i.target_valid`` is set.
 * A slot is *predicted taken* when it is in the block, its direction is taken and its target is known. A CFI without a known target is predicted to fall through.
 
-The first slot predicted taken ends the block.
+A window can hold more CFIs than the BTB has slots. The taken CFI of the S1 prediction is therefore a third candidate, the *micro-BTB candidate*, when all of these hold:
+
+* The block hit in the micro-BTB and its S1 prediction is taken.
+* No valid BTB slot has the same offset, whatever its kind. When a slot sits there, the BTB and TAGE answer for that CFI.
+* It is not a conditional branch with two conditional slots of the block before it, because the block would then push three bits.
+
+The micro-BTB candidate is always predicted taken and keeps its offset, kind and size from the S1 prediction. Its target is ``itt_rsp_i.target`` for an indirect kind when ITTAGE hits, ``ras_top_i`` for a return when ``ras_top_valid_i`` is set, and the S1 target otherwise.
+
+The first candidate predicted taken in offset order ends the block. When nothing is taken, the final prediction is the next window, not taken, and a BTB miss gives no push. The S3 prediction thus never drops a CFI that the micro-BTB learned and the BTB does not hold, and it still overrides when a BTB slot at the same offset or an earlier taken slot disagrees.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
 
    * - Field
-     - Block ends at slot *s*
-     - No slot taken
+     - Block ends at candidate *s*
+     - Nothing taken
    * - ``taken``
      - 1
      - 0
    * - ``cfi_off``, ``cfi_kind``, ``cfi_rvc``
-     - From slot *s*
+     - From candidate *s*
      - 0, ``CFI_NONE``, 0
    * - ``end_off``
-     - Slot offset, plus 1 for a 4-byte CFI below offset 15
+     - CFI offset, plus 1 for a 4-byte CFI below offset 15
      - 15
    * - ``straddle``
-     - Slot *s* is a 4-byte CFI at offset 15
+     - Candidate *s* is a 4-byte CFI at offset 15
      - A slot in the block is a 4-byte CFI at offset 15
    * - ``target``
-     - Target of slot *s*
+     - Target of candidate *s*
      - Next window, plus 2 when straddling
 
-The push holds one bit for each conditional slot in the block up to and including the ending slot, in slot order. The bit is 1 for the ending slot and 0 for the others, so a block pushes 0, 1 or 2 bits. ``bits[0]`` is the first conditional slot, and bits beyond ``count`` are 0.
+The push holds one bit for each conditional candidate in the block up to and including the ending one, in offset order. The bit is 1 for the ending candidate and 0 for the others, so a block pushes 0, 1 or 2 bits. ``bits[0]`` is the first conditional candidate, and bits beyond ``count`` are 0.
 
-The slot predictions written to the FTQ (``ftq_s3_write_o.slot``) mark as valid every slot in the block up to and including the ending slot, and set ``taken`` only for the ending slot.
+The slot predictions written to the FTQ (``ftq_s3_write_o.slot``) mark as valid every slot in the block up to and including the ending candidate, and set ``taken`` only for an ending slot. A block that ends at the micro-BTB candidate has no taken slot, and the FTQ finds its CFI in ``pred``.
+
+Assertions check the shape of every S1 block that fires and of every S3 block: ``end_off`` is at or after the start offset, and a taken CFI lies between the start offset and ``end_off``.
 
 Override
 ~~~~~~~~
@@ -206,6 +216,8 @@ Redirects and kills
 -------------------
 
 A backend redirect of a conditional branch that is not a value replay (``src`` is ``SRC_BACKEND``, ``kind`` is ``CFI_COND`` and ``replay`` is clear) is a conditional misprediction. In the redirect cycle the unit drives ``ubtb_train_o.mask_fill`` with ``start_pc`` set to ``redirect_i.start_pc``, and the micro-BTB sets every tagged-table mask bit of that block. S3 is killed in that cycle, so the fill never meets an S3 training.
+
+A predecode redirect (``src`` is ``SRC_PREDECODE``) sets ``ubtb_train_o.drop`` in the redirect cycle with ``start_pc`` set to ``redirect_i.start_pc``, and the micro-BTB invalidates the entry of that block. This is needed because S3 keeps the micro-BTB candidate, so a stale or aliased micro-BTB CFI that the BTB does not hold would otherwise be fetched again and again.
 
 A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed only when they are strictly younger than the redirected entry. The age is measured from the redirected index towards ``ftq_tail_i``: a block at index *i* is younger when *i* differs from the redirected index *r* and (*i* − *r*) mod 48 is less than (``ftq_tail_i`` − *r*) mod 48, where a tail distance of 0 means the queue is full and every other index is younger.
 
@@ -351,9 +363,15 @@ Verification status
    * - ``zero_bubble``
      - Two-block taken loop held in the micro-BTB
      - 1.000 blocks a cycle (limit 0.95), no override in steady state
+   * - ``alias``
+     - Two blocks whose start PCs would share a tag if the start offset were folded (0x2008 and 0x12018)
+     - 1.000 blocks a cycle, no override, no micro-BTB answer with a CFI before its start offset
+   * - ``three_cfi``
+     - One window with a not-taken conditional, a jump and a taken conditional, as two blocks. The BTB first holds the last two CFIs, then the first two
+     - 1.000 blocks a cycle (limit 0.95) and no override after the BTB loses the last branch
    * - ``stall_redirect``
      - FTQ ready 70% of cycles, injected backend and predecode redirects (including a predecode return)
-     - Every check holds, and redirects meet overrides in the same cycle
+     - Every check holds, redirects meet overrides in the same cycle, and the first lookup of a block after its predecode redirect misses in the micro-BTB
    * - ``loop_exit``
      - Loop taken seven times of eight, exit known only to table 4, gating on and off
      - Every exit reads table 4 and no exit is mispredicted, gated or ungated. After the first epoch the loop reads only tables 1 and 4

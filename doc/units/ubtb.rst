@@ -53,13 +53,13 @@ The 16 bits of ``hit_seen`` and the mask fit because the target keeps 19 bits in
 Tag
 ~~~
 
-The 12-bit tag is an XOR of the start PC in 12-bit chunks:
+The 12-bit tag holds the start offset exactly and an XOR of the window address in 8-bit chunks:
 
 .. code-block:: text
 
-   tag = pc[12:1] ^ pc[24:13] ^ pc[36:25] ^ {1'b0, pc[47:37]}
+   tag = {pc[12:5] ^ pc[20:13] ^ pc[28:21] ^ pc[36:29] ^ pc[44:37] ^ {5'b0, pc[47:45]}, pc[4:1]}
 
-Two blocks with the same tag share an entry. The BTB check in S3 corrects the prediction when that happens.
+Two blocks with the same tag share an entry. They always start at the same offset, so a shared entry can give a wrong target or direction but never a CFI before the start of the block. Blocks within 8 KiB of each other never share a tag. An assertion checks that a taken hit never has ``cfi_off`` below the start offset.
 
 Lookup
 ------
@@ -121,7 +121,9 @@ The pipeline trains the unit from S3 (``train_i.valid``) when the block is not s
      - That entry is rewritten with the new prediction and hints. The mask is kept, and ``train_i.tage_mask`` is ORed into ``hit_seen``.
    * - No entry has the tag
      - An entry is allocated: the lowest-numbered invalid entry, or else the pseudo-LRU victim. Its mask is all ones and its ``hit_seen`` is ``train_i.tage_mask``.
-   * - The block is taken and ``target[47:22]`` differs from ``start_pc[47:22]``
+   * - ``train_i.drop`` (redirect cycle only)
+     - An entry with the tag of ``train_i.start_pc`` is invalidated.
+   * - The block is taken and ``target[47:20]`` differs from ``start_pc[47:20]``
      - Nothing is allocated, and an entry with the tag is invalidated, because the target cannot be stored.
 
 The written prediction is the S3 final prediction, so a block whose BTB entry was lost is written with the next-window answer and stops causing overrides.
