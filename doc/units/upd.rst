@@ -271,9 +271,14 @@ After each phase the banks are left idle for 3,000 cycles and every row that a l
 
 The testbench does not check the cycle in which an operation lands, only the final contents and the order of operations within a table. A fault that only changes when rows are filled or written back, such as a wrong look-ahead key, therefore passes it. The number of records dropped is checked exactly only in the capacity phase. Elsewhere the testbench checks that no record drops (sparse, hot) or that some do (flood).
 
+Synthesis
+~~~~~~~~~
+
+``make synth-upd`` synthesizes the unit alone on ASAP7. After synthesis it reports a worst setup slack of +331 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 16,063 registers and a largest flop array of 3,120 bits (the queued BTB operations).
+
 Known limitations
 -----------------
 
 * A lane applies one operation at a time and looks ahead by one operation only. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase of ``make test-unit_upd`` (seed 1: banks 50% busy, a record every other cycle, rows spread over many sets) no record drops. In the flood phase (banks 90% busy, a record every cycle) 363 of the 600 records drop.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The intake decode and the lane apply paths are long combinational paths (record decode to the queue flops, and buffer match, row update and dirty compare to the buffer flops). They have not been through synthesis at 333 MHz.
+* Timing has been checked after synthesis only. The unit run of ``make synth-upd`` stops at its per-unit path-class check before the floorplan step, so no timing after placement exists for the unit.
