@@ -215,8 +215,6 @@ A block in S3 *goes* when S3 is valid and not killed by a redirect. These output
 Redirects and kills
 -------------------
 
-A backend redirect of a conditional branch that is not a value replay (``src`` is ``SRC_BACKEND``, ``kind`` is ``CFI_COND`` and ``replay`` is clear) is a conditional misprediction. In the redirect cycle the unit drives ``ubtb_train_o.mask_fill`` with ``start_pc`` set to ``redirect_i.start_pc``, and the micro-BTB sets every tagged-table mask bit of that block. S3 is killed in that cycle, so the fill never meets an S3 training.
-
 A predecode redirect (``src`` is ``SRC_PREDECODE``) sets ``ubtb_train_o.drop`` in the redirect cycle with ``start_pc`` set to ``redirect_i.start_pc``, and the micro-BTB invalidates the entry of that block. This is needed because S3 keeps the micro-BTB candidate, so a stale or aliased micro-BTB CFI that the BTB does not hold would otherwise be fetched again and again.
 
 A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed only when they are strictly younger than the redirected entry. The age is measured from the redirected index towards ``ftq_tail_i``: a block at index *i* is younger when *i* differs from the redirected index *r* and (*i* − *r*) mod 48 is less than (``ftq_tail_i`` − *r*) mod 48, where a tail distance of 0 means the queue is full and every other index is younger.
@@ -233,6 +231,47 @@ A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed on
      - Redirect.
    * - ``kill_s4``, ``kill_s5``
      - Redirect, with a valid block in that stage that is younger than the redirected entry.
+
+Measured gating figures
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A conditional misprediction no longer sets the whole tagged-table mask of its block. A table comes back into the mask only through the update engine's mask change on allocation (``ubtb_mask_set``) or through a hit recorded in the epoch. The blanket fill made most micro-BTB hits read all eight tables. A fill of only the tables longer than the longest table that hit was also tried and read more than dropping the fill on every workload below.
+
+The figures below were measured with ``make test-top_workloads`` restricted to one trace at a time (seed 26). They are the SRAM read ratio gated over ungated (limit 0.5), the conditional mispredictions gated and ungated as absolute counts, and their rise (limit 1%). Because the counts are small on the loop workloads, the relative rise there is noisy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Trace
+     - Read ratio
+     - Mispredictions gated
+     - Mispredictions ungated
+     - Rise
+   * - ``counter_loop``
+     - 0.295
+     - 186
+     - 86
+     - 116%
+   * - ``many_functions``
+     - 0.572
+     - 407
+     - 390
+     - 4.4%
+   * - ``ubtb_loop``
+     - 0.555
+     - 111
+     - 54
+     - 106%
+   * - ``pointer_chase``
+     - 0.339
+     - 12,416
+     - 12,481
+     - −0.5%
+
+``many_functions`` and ``ubtb_loop`` are above the read limit, and ``counter_loop``, ``many_functions`` and ``ubtb_loop`` are above the misprediction limit. These limits are not met.
+
+On ``ubtb_loop`` the fetch rate is 0.853 committed blocks per unstalled cycle gated and 0.877 ungated (requirement 0.95), against 0.171 before the micro-BTB candidate was added to S3.
 
 Stall and clock gating
 ----------------------
@@ -376,8 +415,8 @@ Verification status
      - Loop taken seven times of eight, exit known only to table 4, gating on and off
      - Every exit reads table 4 and no exit is mispredicted, gated or ungated. After the first epoch the loop reads only tables 1 and 4
    * - ``mask_fill``
-     - Loop that does not exit for three epochs, then exits every eighth time
-     - One misprediction at the first exit, then the next lookup reads all eight tables and no exit is mispredicted again
+     - Loop that does not exit for three epochs, then exits every eighth time, with the update engine's mask change modelled 10 cycles after each mispredicted exit
+     - One misprediction at the first exit, then the next lookup after the mask change reads table 4 and no exit is mispredicted again
    * - ``many_windows``
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
      - Every miss in a window seen at S3 reads only the tables its kinds need, 0.280 of the ungated reads

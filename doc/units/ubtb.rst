@@ -1,7 +1,7 @@
 Micro-BTB
 =========
 
-``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC, and a 1,024-entry array of window kind hints for blocks it does not hold. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction. The update engine and conditional mispredictions set bits of their tagged-table masks.
+``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC, and a 1,024-entry array of window kind hints for blocks it does not hold. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction. The update engine sets bits of their tagged-table masks.
 
 Entry
 -----
@@ -144,11 +144,10 @@ Bits are set in three ways, and a set in the last cycle of an epoch survives the
 
 * An allocation sets the whole mask, so a new block reads every tagged table until its first epoch ends.
 * The update engine ORs ``mask_set_i.set_mask`` into the entry whose tag matches ``mask_set_i.start_pc`` when it allocates in a tagged table for the block. When a training allocates a different entry in the same cycle, a set that matched the old contents is dropped.
-* A conditional misprediction sets the whole mask of the block (``train_i.mask_fill`` with ``train_i.start_pc``). The pipeline sends it only in a redirect cycle, when no training is sent.
 
-A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups, or whose mask is filled shortly before an epoch ends, can lose the bit before the table is read again and then pays one misprediction, after which the fill sets it again. An entry that is not looked up during a whole epoch ends it with an empty mask, so its next lookups read no tagged table until a conditional misprediction fills it.
+A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups can lose the bit before the table is read again and then pays a misprediction. The bit returns only when the update engine allocates in that table and sends its mask change. An entry that is not looked up during a whole epoch ends it with an empty mask, so its next lookups read no tagged table until a mask change arrives.
 
-Note that the fill costs power on blocks whose conditional branches mispredict often. Each fill keeps all eight tagged tables in the block's mask until the next epoch ends, so such a block reads close to the ungated count. With the ``top_workloads`` test of the top-level harness (``make test-top_workloads``) run on the counter loop trace alone, the gating ratio of that trace was above the 50% limit. Counters added to a simulation copy of the pipeline showed that 86% of its micro-BTB hits read all eight tables, and a copy without the fill read about 35% of the ungated count. The fill is kept because it is what recovers a trimmed table that a rare path needs.
+Conditional mispredictions do not fill the mask. A fill of all eight tables after every conditional misprediction was used before and kept most micro-BTB hits reading all eight tables. The measured figures are in the pipeline chapter.
 
 Ports
 -----
@@ -176,10 +175,10 @@ Ports
    * - ``train_i``
      - in
      - ``ubtb_train_t``
-     - Training and window hints from S3, mask fill in a redirect cycle.
+     - Training and window hints from S3, entry drop in a redirect cycle.
    * - ``mask_set_i``
      - in
      - ``ubtb_mask_set_t``
      - Tagged-table mask bits from the update engine.
 
-The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a fill never comes with a training, that the end offset and push bits of every training follow from the stored fields, and that a bit seen in an epoch is still set after the epoch ends. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).
+The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a drop never comes with a training, that a taken hit never has its CFI before the start offset, that the end offset and push bits of every training follow from the stored fields, and that a bit seen in an epoch is still set after the epoch ends. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).

@@ -131,7 +131,6 @@ module sbp_pipe
   logic                         s3_differs;
   logic        [TageTables-1:0] s3_tage_hit;
   va_t                          s3_cfi_pc;
-  logic                         cond_mispredict;
   logic                         ubtb_drop;
 
   // Push with the bits past its count cleared, for comparison
@@ -460,11 +459,6 @@ module sbp_pipe
   assign ras_s3_pop_o = s3_go && s3_pred.taken && s3_pred.cfi_kind == CFI_RET;
   assign ras_s3_push_addr_o = s3_cfi_pc + (s3_pred.cfi_rvc ? VaWidth'(2) : VaWidth'(4));
 
-  // Fill the tagged-table mask of a block whose conditional branch was
-  // mispredicted. A redirect kills S3, so it never meets an S3 training.
-  assign cond_mispredict = redirect_valid_i && redirect_i.src == SRC_BACKEND &&
-      redirect_i.kind == CFI_COND && !redirect_i.replay;
-
   // Drop the micro-BTB entry of a block that predecode corrected. S3 keeps a
   // micro-BTB CFI that the BTB does not hold, so only this drop removes a
   // stale or aliased one.
@@ -482,7 +476,6 @@ module sbp_pipe
           hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
           tage_mask: s3_tage_hit,
           hint_valid: s3_go && s3_q.en.btb,
-          mask_fill: cond_mispredict,
           drop: ubtb_drop
       };
 
@@ -558,11 +551,11 @@ module sbp_pipe
   `SBP_ASSERT(
       S3BlockShape_A,
       s3_valid_q |-> s3_pred.end_off >= s3_start_off && (!s3_pred.taken || (s3_pred.cfi_off >= s3_start_off && s3_pred.cfi_off <= s3_pred.end_off)))
-  `SBP_ASSERT_NEVER(FillMeetsS3_A, cond_mispredict && s3_go)
+  `SBP_ASSERT_NEVER(DropMeetsS3_A, ubtb_drop && s3_go)
   `SBP_ASSERT(GatedTageNeedsCond_A,
               lookup_o.valid && cfg_i.gate_en && |lookup_o.en.tage |-> ubtb_rsp_i.hints.has_cond)
   `SBP_COVER(Override_C, override)
-  `SBP_COVER(MaskFill_C, cond_mispredict)
+  `SBP_COVER(UbtbDrop_C, ubtb_drop)
   `SBP_COVER(GatedMiss_C, lookup_o.valid && cfg_i.gate_en && !ubtb_rsp_i.hit)
   `SBP_COVER(Stall_C, stall_o)
 

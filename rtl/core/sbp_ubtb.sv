@@ -218,7 +218,7 @@ module sbp_ubtb
   // Training
   //--------------------------------------------------------------------------
 
-  // Find the entry that a training or a mask fill writes
+  // Find the entry that a training or a drop writes
   assign train_tag = pc_tag(train_i.start_pc[VaWidth-1:1]);
 
   always_comb begin
@@ -288,7 +288,7 @@ module sbp_ubtb
     end
   end
 
-  // Set bits on allocation and fill, record hits, and trim at the epoch end.
+  // Set bits on allocation and mask change, record hits, and trim at the epoch end.
   // A miss alone never clears a bit, because other histories of the same
   // block may need the table that missed.
   always_comb begin
@@ -300,8 +300,7 @@ module sbp_ubtb
 
       rewrite = train_write && train_found && train_match[i];
       allocate = train_write && !train_found && train_index == index_t'(i);
-      set_bits = (mask_match[i] ? mask_set_i.set_mask : '0) |
-          ((train_i.mask_fill && train_match[i]) ? '1 : '0);
+      set_bits = mask_match[i] ? mask_set_i.set_mask : '0;
       seen = entry_q[i].hit_seen | (rewrite ? train_i.tage_mask : '0);
 
       entry_d[i] = entry_q[i];
@@ -383,7 +382,6 @@ module sbp_ubtb
   `SBP_ASSERT(HitInsideBlock_A,
               lookup_i.valid && rsp_o.hit && rsp_o.pred.taken |-> rsp_o.pred.cfi_off >= offset_of(
               lookup_i.pc))
-  `SBP_ASSERT_NEVER(FillWithTraining_A, train_i.mask_fill && (train_i.valid || train_i.hint_valid))
   `SBP_ASSERT_NEVER(DropWithTraining_A, train_i.drop && (train_i.valid || train_i.hint_valid))
 
   // The entry drops the end offset and push bits, so they must follow from the rest

@@ -374,7 +374,6 @@ package sbp_pkg;
 
   // Micro-BTB training from S3. tage_mask holds the tagged tables that were
   // read and hit. hint_valid writes the window hints from an S3 BTB answer,
-  // and mask_fill (redirect cycle only) sets every mask bit of start_pc.
   // drop (redirect cycle only) invalidates the entry of start_pc.
   typedef struct packed {
     logic                  valid;
@@ -385,7 +384,6 @@ package sbp_pkg;
     hints_t                hints;
     logic [TageTables-1:0] tage_mask;
     logic                  hint_valid;
-    logic                  mask_fill;
     logic                  drop;
   } ubtb_train_t;
 

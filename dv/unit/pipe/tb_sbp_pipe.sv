@@ -548,8 +548,7 @@ module tb_sbp_pipe;
           watch_extra_reads++;
       end
       if (fill_expected && window_of(lookup.pc) == window_of(watch_pc)) begin
-        if (lookup.en.tage != '1)
-          fail("block read a partial mask after its conditional misprediction");
+        if (!lookup.en.tage[ExitTable]) fail("block did not read the table its mask change set");
         fill_expected = 1'b0;
         fills_checked++;
       end
@@ -579,7 +578,6 @@ module tb_sbp_pipe;
         redirect_pending.target = actual.next;
         if (actual.kind == CFI_COND) begin
           cond_mispredicts++;
-          if (window_of(s3_m.pc) == window_of(watch_pc)) fill_expected = 1'b1;
         end
         if (model_mask_set && actual.exit) begin
           mask_events.push_back('{cycle: cycle + MaskSetDelay, pc: s3_m.pc});
@@ -612,6 +610,11 @@ module tb_sbp_pipe;
       arch_pc = target;
     end
     if (redirect_now) redirects++;
+
+    // The next lookup of the window reads the table the mask change set
+    if (mask_set.valid && window_of(mask_set.start_pc) == window_of(watch_pc)) begin
+      fill_expected = 1'b1;
+    end
     if (redirect_now && redirect.src == SRC_PREDECODE) begin
       drop_pending = 1'b1;
       drop_pc = redirect.start_pc;
@@ -899,6 +902,7 @@ module tb_sbp_pipe;
     load_loop(va_t'(48'h5000));
     start_test("mask_fill", va_t'(48'h5000), 1'b1);
     loop_period = 0;
+    model_mask_set = 1'b1;
     run_lookups(3 * EpochLookups);
     loop_period = 8;
     clear_counts();
@@ -909,8 +913,9 @@ module tb_sbp_pipe;
     $display(
         "unit_pipe:   %0d fills checked, %0d exits, %0d unread, %0d conditional mispredictions",
         fills_checked, exits, exits_unread, cond_mispredicts);
-    if (fills_checked != 1) fail("mask fill after the misprediction was not seen");
-    if (cond_mispredicts != 1 || exits_unread != 0) fail("exit mispredicted again after the fill");
+    if (fills_checked != 1) fail("mask change after the misprediction was not seen");
+    if (cond_mispredicts != 1 || exits_unread != 0)
+      fail("exit mispredicted again after the mask change");
   endtask
 
   // Code larger than the micro-BTB reads by window hints
