@@ -1084,8 +1084,8 @@ module tb_sbp_upd;
     compare_tables("final");
     compare_masks("final");
 
-    // Reset in mid-traffic; the tables are swept afterwards, which the
-    // testbench stands in for by loading fresh contents while in reset
+    // Reset in mid-traffic. The tables are swept after a reset, and the
+    // testbench stands in for the sweep by loading fresh contents in reset.
     $display("phase reset: reset after 300 of 600 records, records continue through reset");
     set_busy(50, 30, 50, 50, 50);
     fork
