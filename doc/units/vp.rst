@@ -280,4 +280,5 @@ Known limitations
 * A drop with no free drop mark sweeps the whole table.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps or the exact cycle of each landing with a model.
+* The run limit holds every release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
 * The value stages have not been synthesized, so the S3 and S4 slack is not known.
