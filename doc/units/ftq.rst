@@ -310,4 +310,5 @@ Limitations
 
 * The commit port can carry more CFIs in one block than the two record slots. A third CFI replaces slot 1, so the update record then loses a not-taken conditional.
 * The predicted target of a not-taken committed slot is not kept. The record carries the target that the commit lane gave.
+* ``make synth-ftq`` stops in its per-unit timing report, which treats the flattened cells of the ``u_retire`` instance as units and cannot time them. No timing figure is therefore given for this unit.
 * The unit testbench model was written together with the RTL, from the rules in this chapter. The top-level reference model is the independent check.

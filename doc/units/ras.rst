@@ -136,6 +136,11 @@ Assertions
 
 With ``SBP_ASSERT_ON`` the unit checks that after every redirect the pointers equal the checkpoint plus the corrected call or return, that a followed link always names an older entry, that the queue never overflows, that a retire push always has an allocated queue entry, and that no event pushes and pops at once.
 
+Synthesis
+---------
+
+``make synth-ras`` synthesizes the unit alone on ASAP7 and times it after floorplan. It reports 4,144 registers, a largest flop array of 2,592 bits (the speculative queue), a worst setup slack of 1,246.6 ps at the slow corner and a worst hold slack of 50.9 ps at the fast corner with ideal clocks.
+
 Verification
 ------------
 
