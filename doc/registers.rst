@@ -100,7 +100,7 @@ CTRL
    * - 8
      - ``GATE_EN``
      - 1
-     - On a micro-BTB hit, SRAM chip enables are gated by the hit's hints and tagged-table mask. When clear, every enabled table is read for every block that fires in S1.
+     - SRAM chip enables are gated by kind hints and the tagged-table mask: on a micro-BTB hit by the hit's hints and mask, on a miss by the window hint array. When clear, every enabled table is read for every block that fires in S1.
 
 ``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep what they read. Clearing an enable also discards that component's updates from the next cycle. To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions.
 
