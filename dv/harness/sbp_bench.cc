@@ -117,6 +117,8 @@ class Phase {
   int full_state_ = 0;
   uint64_t full_wait_ = 0;
   uint64_t youngest_second_ = 0;
+  uint64_t out_of_reset_ = 0;
+  double cycle_expected_ = -1;
   std::map<std::string, uint64_t> counters_;
   int apb_checks_done_ = 0;
   bool verbose_ = getenv("SBP_VERBOSE") != nullptr;
@@ -187,6 +189,7 @@ void Phase::reset_cycles(int low_cycles) {
   model_.boot_known = true;
   model_.boot_addr = core_.boot_addr();
   first_cycle_ = true;
+  out_of_reset_ = cycle_;
 }
 
 void Phase::configure() {
@@ -202,7 +205,7 @@ void Phase::configure() {
 }
 
 void Phase::inject_ignored(PortsIn &in) {
-  if (in.be_valid || in.pd_valid || cycle_ % 23 != 0 || core_.live_blocks() > 24) return;
+  if (in.be_valid || in.pd_valid || cycle_ % 17 != 0) return;
   if (!model_.awaiting_redirect()) {
     int idx = -1;
     for (int tries = 0; tries < 8 && idx < 0; tries++) {
@@ -225,7 +228,8 @@ void Phase::inject_ignored(PortsIn &in) {
 }
 
 void Phase::full_ftq_step(PortsIn &in) {
-  // Fill the FTQ by holding commits, redirect to the youngest block twice, then drain
+  // Fill the queue by holding commits, redirect to the youngest of 47 blocks,
+  // then to the youngest of 48, which must wait for the first retire
   switch (full_state_) {
     case 0:
       if (cycle_ % 2000 == 1000) {
@@ -235,27 +239,37 @@ void Phase::full_ftq_step(PortsIn &in) {
       }
       break;
     case 1:
-      if (model_.in_flight() >= kFtqAllocLimit && !model_.awaiting_redirect()) {
-        if (core_.redirect_youngest(cycle_, in)) {
-          full_state_ = 2;
-          full_wait_ = cycle_;
-        }
+      if (model_.in_flight() == kFtqAllocLimit && !model_.awaiting_redirect() &&
+          core_.redirect_youngest(cycle_, in)) {
+        full_state_ = 2;
+        full_wait_ = cycle_;
       } else if (cycle_ > full_wait_ + 3000) {
-        full_state_ = 3;
+        full_state_ = 4;
+        full_wait_ = cycle_;
       }
       break;
     case 2:
-      if (cycle_ > full_wait_ + 4 && !model_.awaiting_redirect()) {
-        if (core_.redirect_youngest(cycle_, in)) youngest_second_++;
+      if (model_.in_flight() == kFtqDepth && !model_.awaiting_redirect() &&
+          core_.redirect_youngest(cycle_, in)) {
+        youngest_second_++;
         full_state_ = 3;
+        full_wait_ = cycle_;
+      } else if (cycle_ > full_wait_ + 50) {
+        full_state_ = 4;
+        full_wait_ = cycle_;
+      }
+      break;
+    case 3:
+      // Hold commits a while so that the corrected block has to wait
+      if (cycle_ > full_wait_ + 12) {
+        core_.hold_commits = false;
+        full_state_ = 4;
         full_wait_ = cycle_;
       }
       break;
     default:
-      if (cycle_ > full_wait_ + 6) {
-        core_.hold_commits = false;
-        full_state_ = 0;
-      }
+      core_.hold_commits = false;
+      if (cycle_ > full_wait_ + 20) full_state_ = 0;
       break;
   }
 }
@@ -264,11 +278,12 @@ void Phase::tick() {
   PortsIn in;
   in.rst_n = true;
   in.boot_addr = core_.boot_addr();
-  bool full_active = spec_.full_ftq && full_state_ >= 1 && full_state_ <= 2;
+  bool full_active = spec_.full_ftq && full_state_ >= 2 && full_state_ <= 4;
   core_.no_redirects = full_active || first_cycle_;
   core_.decide(cycle_, in);
   if (spec_.full_ftq) full_ftq_step(in);
-  if (spec_.ignored) inject_ignored(in);
+  if (spec_.ignored && !core_.finished()) inject_ignored(in);
+  if (spec_.stray_writebacks && !core_.finished() && cycle_ % 13 == 0) core_.stray_writeback(in);
   apb_.drive(in.apb);
 
   PortsOut out;
@@ -301,6 +316,9 @@ void Phase::read_counters() {
     apb_.read(addr, [this, key](uint32_t low, bool error) {
       if (error) log_.error(cycle_, "counter " + key + " read answered with PSLVERR");
       counters_[key] = low;
+
+      // The setup phase, one cycle before this access phase, captured the count
+      if (key == "cycle") cycle_expected_ = static_cast<double>(cycle_ - 1 - out_of_reset_);
     });
     apb_.read(addr + 4, [this, key](uint32_t high, bool error) {
       if (error) log_.error(cycle_, "counter " + key + " high word answered with PSLVERR");
@@ -381,8 +399,9 @@ PhaseResult Phase::run() {
   }
   result.finished = core_.finished();
 
-  // Drain, then read the counters
-  for (int i = 0; i < 64; i++) tick();
+  // Drain until the queue is full of blocks past the trace end, so that
+  // lookups and SRAM reads stop before the counters are read
+  for (int i = 0; i < 200; i++) tick();
   read_counters();
   uint64_t guard = cycle_ + 4000;
   while (!apb_.idle() && cycle_ < guard) tick();
@@ -423,6 +442,27 @@ PhaseResult Phase::run() {
   s["latency_mean"] = p.latency_samples ? static_cast<double>(p.latency_sum) / static_cast<double>(p.latency_samples) : 0;
   s["latency_exempt"] = static_cast<double>(p.latency_exempt);
   s["full_ftq_redirects"] = static_cast<double>(p.full_ftq_redirects);
+  s["full_first"] = static_cast<double>(p.full_first);
+  s["full_second"] = static_cast<double>(p.full_second);
+  s["full_second_checked"] = static_cast<double>(p.full_second_checked);
+  s["pd_override_meetings"] = static_cast<double>(p.pd_override_meetings);
+  s["meet_latency_max"] = static_cast<double>(p.meet_latency_max);
+  s["wb_redirect_meetings"] = static_cast<double>(c.wb_redirect_meetings);
+  s["stray_writebacks"] = static_cast<double>(c.stray_writebacks);
+  s["offset15_plain"] = static_cast<double>(c.offset15_plain);
+  s["offset15_continued"] = static_cast<double>(c.offset15_continued);
+  s["rename_hits"] = static_cast<double>(p.rename_hits);
+  s["wb_matched"] = static_cast<double>(p.wb_matched);
+  s["wb_stray"] = static_cast<double>(p.wb_stray);
+  s["vflush_cycles"] = static_cast<double>(p.vflush_cycles);
+  s["be_accepted"] = static_cast<double>(p.be_accepted);
+  s["pd_accepted"] = static_cast<double>(p.pd_accepted);
+  s["model_mispredict_cond"] = static_cast<double>(p.mispredict_cond);
+  s["model_mispredict_ind"] = static_cast<double>(p.mispredict_ind);
+  s["model_mispredict_ret"] = static_cast<double>(p.mispredict_ret);
+  s["model_mispredict_unsure"] = static_cast<double>(p.mispredict_unsure);
+  s["first_transfers"] = static_cast<double>(p.first_transfers);
+  s["cycle_expected"] = cycle_expected_;
   s["vflush_seen"] = static_cast<double>(p.vflush_seen);
   s["vflush_multi"] = static_cast<double>(p.vflush_multi);
   s["rename_repeats"] = static_cast<double>(p.rename_repeats);
@@ -444,8 +484,11 @@ PhaseResult Phase::run() {
   return result;
 }
 
-bool load_program(const std::string &program, uint64_t seed, uint64_t max_insts, Trace &trace) {
+bool load_program(const std::string &named, const std::string &trace_dir, uint64_t seed, uint64_t max_insts,
+                  Trace &trace) {
   std::string error;
+  std::string program = named;
+  if (program.rfind("trace:", 0) == 0) program = trace_dir + "/" + program.substr(6) + ".trace";
   if (program.find('/') != std::string::npos || program.find(".trace") != std::string::npos) {
     trace.name = program.substr(program.find_last_of('/') + 1);
     if (!trace.load(program, error)) {
@@ -475,6 +518,151 @@ std::vector<std::string> workload_traces(const std::string &dir) {
 
 double per_thousand(double count, double base) { return base > 0 ? 1000.0 * count / base : 0; }
 
+double counter_of(const PhaseResult &result, const std::string &name) {
+  auto found = result.counters.find(name);
+  return found == result.counters.end() ? -1 : static_cast<double>(found->second);
+}
+
+// Each counter against the definition in the register map, from the harness and the model
+std::vector<std::string> check_counters(const PhaseResult &result, const std::vector<std::string> &only) {
+  std::vector<std::string> problems;
+  const Stats &s = result.stats;
+  auto skipped = [&only](const std::string &name) {
+    return !only.empty() && std::find(only.begin(), only.end(), name) == only.end();
+  };
+  auto exact = [&](const std::string &name, double want, const std::string &meaning) {
+    if (skipped(name)) return;
+    double seen = counter_of(result, name);
+    if (seen != want) {
+      problems.push_back(name + " counter " + std::to_string(static_cast<int64_t>(seen)) + ", expected " +
+                         std::to_string(static_cast<int64_t>(want)) + " (" + meaning + ")");
+    }
+  };
+  auto range = [&](const std::string &name, double low, double high, const std::string &meaning) {
+    if (skipped(name)) return;
+    double seen = counter_of(result, name);
+    if (seen < low || seen > high) {
+      problems.push_back(name + " counter " + std::to_string(static_cast<int64_t>(seen)) + ", expected " +
+                         std::to_string(static_cast<int64_t>(low)) + " to " +
+                         std::to_string(static_cast<int64_t>(high)) + " (" + meaning + ")");
+    }
+  };
+  double unsure = s.at("model_mispredict_unsure");
+  exact("committed", s.at("committed"), "instructions the harness committed");
+  exact("redirect_ignored", s.at("ignored_expected"), "redirects and corrections for indexes not in flight");
+  exact("redirect_backend", s.at("be_accepted"), "accepted backend redirects");
+  exact("redirect_predecode", s.at("pd_accepted"), "accepted predecode corrections");
+  range("mispredict_cond", s.at("model_mispredict_cond"), s.at("model_mispredict_cond") + unsure,
+        "accepted backend redirects of a conditional branch that differ from the fetched prediction");
+  range("mispredict_ind", s.at("model_mispredict_ind"), s.at("model_mispredict_ind") + unsure,
+        "the same for indirect jumps and calls");
+  range("mispredict_ret", s.at("model_mispredict_ret"), s.at("model_mispredict_ret") + unsure,
+        "the same for returns");
+  exact("vp_used", s.at("rename_hits"), "rename answers with hit, every lane and every repeat");
+  exact("vp_correct", s.at("wb_matched"), "writebacks whose value matched the value handed out with their tag");
+  exact("vp_flush", s.at("vflush_cycles"), "cycles with a value flush request");
+  exact("cycle", s.at("cycle_expected"), "cycles out of reset before the capture cycle");
+  range("lookup", s.at("first_transfers"), 1e18, "at least one lookup for every block transferred");
+  range("override", s.at("override_flushes"), 1e18, "at least one override for every override flush");
+  range("idle", 0, counter_of(result, "cycle"), "at most the cycle count");
+  double parts = 0;
+  for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
+    parts += counter_of(result, name);
+  }
+  exact("sram_rd_total", parts, "sum of the five SRAM read counters");
+  return problems;
+}
+
+struct ProgramRow {
+  std::string name;
+  double inst_on = 0, inst_off = 0;
+  double sram_on = 0, sram_off = 0;
+  double miss_on = 0, miss_off = 0;
+  double loads = 0, used = 0, validated = 0, correct = 0;
+  double drops_on = 0, drops_off = 0, blocks_on = 0, blocks_off = 0;
+  double throughput = 0;
+  double latency_max = 0;
+  double sram_ratio() const {
+    return sram_off > 0 && inst_on > 0 ? (sram_on / inst_on) / (sram_off / inst_off) : -1;
+  }
+  double miss_rise() const {
+    double on = per_thousand(miss_on, inst_on);
+    double off = per_thousand(miss_off, inst_off);
+    return off > 0 ? (on - off) / off : (on > 0 ? 1.0 : 0.0);
+  }
+};
+
+ProgramRow program_row(const std::string &name, const PhaseResult &on, const PhaseResult &off) {
+  ProgramRow row;
+  row.name = name;
+  row.inst_on = on.stats.at("committed");
+  row.inst_off = off.stats.at("committed");
+  row.sram_on = counter_of(on, "sram_rd_total");
+  row.sram_off = counter_of(off, "sram_rd_total");
+  row.miss_on = on.stats.at("mispredict_cond");
+  row.miss_off = off.stats.at("mispredict_cond");
+  for (const PhaseResult *run : {&on, &off}) {
+    row.loads += run->stats.at("committed_loads");
+    row.used += run->stats.at("used_committed");
+    row.validated += run->stats.at("validated");
+    row.correct += run->stats.at("validated_correct");
+    row.latency_max = std::max(row.latency_max, run->stats.at("latency_max"));
+  }
+  row.drops_on = counter_of(on, "update_drop");
+  row.drops_off = counter_of(off, "update_drop");
+  row.blocks_on = on.stats.at("committed_blocks");
+  row.blocks_off = off.stats.at("committed_blocks");
+  row.throughput = on.stats.at("throughput");
+  return row;
+}
+
+// One table for the whole workload set; the set totals carry the limits
+std::vector<std::string> print_results(const std::vector<ProgramRow> &rows) {
+  std::vector<std::string> problems;
+  ProgramRow all;
+  all.name = "whole set";
+  for (const ProgramRow &row : rows) {
+    all.inst_on += row.inst_on;
+    all.inst_off += row.inst_off;
+    all.sram_on += row.sram_on;
+    all.sram_off += row.sram_off;
+    all.miss_on += row.miss_on;
+    all.miss_off += row.miss_off;
+    all.loads += row.loads;
+    all.used += row.used;
+    all.validated += row.validated;
+    all.correct += row.correct;
+    all.drops_on += row.drops_on;
+    all.drops_off += row.drops_off;
+    all.blocks_on += row.blocks_on;
+    all.blocks_off += row.blocks_off;
+    all.latency_max = std::max(all.latency_max, row.latency_max);
+  }
+  printf("\nResults (make test-top_workloads)\n");
+  printf("%-22s %9s %8s %8s %6s %8s %8s %7s %8s %7s %8s %7s %7s %6s %4s\n", "program", "insts", "rd/ki on",
+         "rd/ki off", "ratio", "cond on", "cond off", "mpki on", "mpki off", "rise%", "vp used", "acc%",
+         "cover%", "drop/kb", "lat");
+  auto line = [](const ProgramRow &row, bool whole) {
+    printf("%-22s %9.0f %8.1f %8.1f %6.3f %8.0f %8.0f %7.3f %8.3f %7.2f %8.0f %7.3f %7.2f %6.2f %4.0f", row.name.c_str(),
+           row.inst_on, per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off),
+           row.sram_ratio(), row.miss_on, row.miss_off, per_thousand(row.miss_on, row.inst_on),
+           per_thousand(row.miss_off, row.inst_off), 100.0 * row.miss_rise(), row.validated,
+           row.validated > 0 ? 100.0 * row.correct / row.validated : 0, row.loads > 0 ? 100.0 * row.used / row.loads : 0,
+           per_thousand(row.drops_on + row.drops_off, row.blocks_on + row.blocks_off), row.latency_max);
+    if (!whole) printf("  %.3f blk/cyc", row.throughput);
+    printf("\n");
+  };
+  for (const ProgramRow &row : rows) line(row, false);
+  line(all, true);
+  printf("Limits on the whole set: SRAM read ratio at most 0.5, conditional misprediction rise at most 1%%, "
+         "value accuracy at least 99.5%%, redirect latency at most 2 cycles.\n");
+  printf("Per program: SRAM read ratio at most 0.5 is checked, misprediction rise and blocks per cycle are "
+         "reported only (the 0.95 limit is checked by test-top_zero_bubble).\n\n");
+  if (all.sram_ratio() < 0 || all.sram_ratio() > 0.5) problems.push_back("whole set: gated SRAM reads above 50% of ungated");
+  if (all.miss_rise() > 0.01) problems.push_back("whole set: conditional mispredictions rise by more than 1% with gating");
+  return problems;
+}
+
 }  // namespace
 
 int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
@@ -496,10 +684,11 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
   }
 
   Stats totals;
+  std::vector<ProgramRow> rows;
   uint64_t program_seed = spec.seed;
   for (const std::string &program : programs) {
     Trace trace;
-    if (!load_program(program, program_seed++, spec.max_insts, trace)) {
+    if (!load_program(program, trace_dir, program_seed++, spec.max_insts, trace)) {
       fail("cannot load " + program);
       continue;
     }
@@ -537,6 +726,11 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
         printf("\n");
       }
       if (!result.finished) fail(trace.name + ": did not commit the whole trace");
+      if (spec.min_throughput > 0) {
+        printf("  %s: %.3f fetch blocks per unstalled cycle from cycle %" PRIu64 " (limit %.2f)\n", trace.name.c_str(),
+               s.at("throughput"), spec.core.measure_from, spec.min_throughput);
+        if (s.at("throughput") < spec.min_throughput) fail(trace.name + ": fetch blocks per unstalled cycle below the limit");
+      }
       results.push_back(result);
       for (const auto &[name, value] : s) {
         bool peak = name.find("max") != std::string::npos;
@@ -545,51 +739,37 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
       fflush(stdout);
     }
 
-    // Counter cross-checks
-    const PhaseResult &first = results.front();
-    auto counter = [&first](const std::string &name) -> double {
-      auto found = first.counters.find(name);
-      return found == first.counters.end() ? -1 : static_cast<double>(found->second);
-    };
-    if (spec.resets.empty()) {
-      double ignored = counter("redirect_ignored");
-      if (ignored != first.stats.at("ignored_expected")) {
-        fail(trace.name + ": ignored-redirect counter " + std::to_string(ignored) + ", expected " +
-             std::to_string(first.stats.at("ignored_expected")));
-      }
-      double committed = counter("committed");
-      if (committed != first.stats.at("committed")) {
-        fail(trace.name + ": committed-instruction counter " + std::to_string(committed) + ", harness committed " +
-             std::to_string(first.stats.at("committed")));
+    // Compare every counter with its definition in the register map
+    if (!spec.resets.empty()) {
+      printf("  counters not compared: the run contains resets\n");
+    } else {
+      if (!spec.counters_only.empty()) printf("  counters compared: only those the device models\n");
+      for (size_t run = 0; run < results.size(); run++) {
+        std::string where = trace.name + (run ? " (gating off)" : "") + ": ";
+        for (const std::string &problem : check_counters(results[run], spec.counters_only)) fail(where + problem);
       }
     }
 
     // Gating measurements
     if (spec.gate_compare && results.size() == 2) {
-      auto sram = [](const PhaseResult &r) {
-        auto found = r.counters.find("sram_rd_total");
-        return found == r.counters.end() ? -1.0 : per_thousand(static_cast<double>(found->second), r.stats.at("committed"));
-      };
-      double on = sram(results[0]);
-      double off = sram(results[1]);
-      double ratio = off > 0 ? on / off : -1;
-      double miss_on = per_thousand(results[0].stats.at("mispredict_cond"), results[0].stats.at("committed"));
-      double miss_off = per_thousand(results[1].stats.at("mispredict_cond"), results[1].stats.at("committed"));
-      double rise = miss_off > 0 ? (miss_on - miss_off) / miss_off : (miss_on > 0 ? 1.0 : 0.0);
-      auto drops = [](const PhaseResult &r) {
-        auto found = r.counters.find("update_drop");
-        return found == r.counters.end() ? -1.0 : per_thousand(static_cast<double>(found->second), r.stats.at("committed_blocks"));
-      };
+      ProgramRow row = program_row(trace.name, results[0], results[1]);
+      rows.push_back(row);
       printf("  %s: SRAM reads per 1000 instructions %.1f gated, %.1f ungated, ratio %.3f (limit 0.5)\n",
-             trace.name.c_str(), on, off, ratio);
-      printf("  %s: conditional mispredictions per 1000 instructions %.3f gated, %.3f ungated, rise %.2f%% (limit 1%%)\n",
-             trace.name.c_str(), miss_on, miss_off, 100.0 * rise);
-      printf("  %s: dropped updates per 1000 blocks %.2f gated, %.2f ungated\n", trace.name.c_str(),
-             drops(results[0]), drops(results[1]));
-      if (on < 0 || off <= 0) fail(trace.name + ": SRAM read counters missing or zero");
-      else if (ratio > 0.5) fail(trace.name + ": gated SRAM reads are above 50% of ungated");
-      if (rise > 0.01) fail(trace.name + ": conditional mispredictions rise by more than 1% with gating");
+             trace.name.c_str(), per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off),
+             row.sram_ratio());
+      printf("  %s: conditional mispredictions %.0f gated (%.3f per 1000), %.0f ungated (%.3f per 1000), rise %.2f%%\n",
+             trace.name.c_str(), row.miss_on, per_thousand(row.miss_on, row.inst_on), row.miss_off,
+             per_thousand(row.miss_off, row.inst_off), 100.0 * row.miss_rise());
+      if (row.sram_on < 0 || row.sram_off <= 0) {
+        fail(trace.name + ": SRAM read counters missing or zero");
+      } else if (row.sram_ratio() > 0.5) {
+        fail(trace.name + ": gated SRAM reads are above 50% of ungated");
+      }
     }
+  }
+
+  if (spec.gate_compare) {
+    for (const std::string &problem : print_results(rows)) fail(problem);
   }
 
   // Required figures and cover points
@@ -599,11 +779,6 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
   };
   if (spec.check_latency && value("latency_max") > 2) fail("redirect latency above two cycles");
   if (spec.check_latency && value("latency_samples") <= 0) fail("no redirect latency was measured");
-  if (spec.min_throughput > 0) {
-    double rate = value("window_unstalled") > 0 ? value("window_blocks") / value("window_unstalled") : 0;
-    printf("%s: %.3f fetch blocks per unstalled cycle (limit %.2f)\n", spec.name.c_str(), rate, spec.min_throughput);
-    if (rate < spec.min_throughput) fail("fetch blocks per unstalled cycle below the limit");
-  }
   if (spec.check_value_accuracy) {
     double validated = value("validated");
     double accuracy = validated > 0 ? value("validated_correct") / validated : 0;
@@ -643,7 +818,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
   spec.name = name;
   CoreConfig &core = spec.core;
   if (name == "top_zero_bubble") {
-    spec.programs = {"loop"};
+    spec.programs = {"loop", "trace:ubtb_loop"};
     spec.seed = 11;
     core.fetch_ready = 1.0;
     core.commit_stall = 0;
@@ -659,7 +834,9 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.programs = {"mixed", "jumptable"};
     spec.seed = 12;
     spec.max_insts = 60000;
-    spec.covers = {{"override_flushes", 20}};
+    core.pd_min = 2;
+    core.pd_max = 4;
+    spec.covers = {{"override_flushes", 20}, {"pd_override_meetings", 3}};
   } else if (name == "top_redirects") {
     spec.programs = {"mixed", "stride"};
     spec.seed = 13;
@@ -673,7 +850,8 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.max_insts = 60000;
     spec.full_ftq = true;
     core.fetch_ready = 1.0;
-    spec.covers = {{"youngest_redirects", 3}, {"youngest_second", 1}};
+    spec.covers = {{"youngest_redirects", 3}, {"full_first", 2}, {"full_second", 1}, {"youngest_second", 1},
+                   {"full_second_checked", 1}};
   } else if (name == "top_ras_calls") {
     spec.programs = {"calls"};
     spec.seed = 15;
@@ -694,7 +872,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
   } else if (name == "top_straddle") {
     spec.programs = {"straddle"};
     spec.seed = 17;
-    spec.covers = {{"straddle_blocks", 20}};
+    spec.covers = {{"straddle_blocks", 20}, {"offset15_plain", 20}, {"offset15_continued", 20}};
   } else if (name == "top_reset") {
     spec.programs = {"mixed"};
     spec.seed = 18;
@@ -709,17 +887,19 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.extra_redirect = 0.05;
     spec.covers = {{"used_committed", 1000}, {"vflush_seen", 1}};
   } else if (name == "top_value_dr7") {
-    spec.programs = {"stride"};
+    spec.programs = {"breaks"};
     spec.seed = 20;
     core.replay_min = 3;
     core.replay_max = 30;
     core.wb_min = 1;
     core.wb_max = 3;
-    spec.covers = {{"replays", 5}, {"replay_after_commit", 1}, {"replay_after_last", 1}};
+    core.wb_redirect_meet = 0.3;
+    spec.covers = {{"replays", 5}, {"replay_after_commit", 1}, {"replay_after_last", 1}, {"wb_redirect_meetings", 3}};
   } else if (name == "top_value_tracker_full") {
-    spec.programs = {"stride"};
+    spec.programs = {"pairs"};
     spec.seed = 21;
-    spec.max_insts = 60000;
+    core.rename_min = 8;
+    core.rename_max = 12;
     core.wb_min = 40;
     core.wb_max = 90;
     core.fetch_ready = 1.0;
@@ -745,17 +925,20 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.max_insts = 40000;
     spec.ignored = true;
     core.fetch_ready = 1.0;
-    spec.covers = {{"ignored_sent", 20}};
+    spec.covers = {{"ignored_sent", 20}, {"ignored_expected", 20}};
   } else if (name == "top_predictors_off") {
     spec.programs = {"mixed", "straddle"};
     spec.seed = 25;
     spec.max_insts = 30000;
     spec.predictors_off = true;
+    spec.stray_writebacks = true;
+    spec.covers = {{"stray_writebacks", 100}, {"offset15_plain", 20}, {"offset15_continued", 20}};
   } else if (name == "top_workloads") {
     spec.programs = {"workloads"};
     spec.seed = 26;
     spec.gate_compare = true;
     spec.check_value_accuracy = true;
+    core.measure_from = 4000;
     spec.max_cycles = 2000000;
   } else {
     return false;

@@ -43,6 +43,8 @@ struct TestSpec {
   bool ignored = false;
   bool apb = false;
   bool full_ftq = false;
+  bool stray_writebacks = false;
+  std::vector<std::string> counters_only;  // when set, compare only these counters
 
   double min_throughput = 0;
   bool check_latency = true;

@@ -29,8 +29,8 @@ void Core::reset() {
   for (RenameReq &req : last_req_) req = RenameReq{};
   for (RenameReq &req : prev_req_) req = RenameReq{};
   gate_valid_ = false;
-  first_cycle_pending_ = false;
   first_rename_check_ = false;
+  first_rename_sent_ = false;
 }
 
 uint64_t Core::boot_addr() const {
@@ -273,6 +273,7 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
       // The block starts inside a 4-byte instruction that ends the previous window
       const Inst &prior = trace_.insts[cursor_.tpos - 1];
       match = prior.size == 4 && !prior.taken && fb.start_pc == prior.pc + 2 && (fb.start_pc & 31) == 0;
+      if (match) stats_.offset15_continued++;
     }
     Block *prev = cursor_.prev >= 0 ? find(static_cast<uint64_t>(cursor_.prev)) : nullptr;
     if (match) {
@@ -294,6 +295,19 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
 
   if (block.on_path) {
     walk(block);
+
+    // A 4-byte non-CFI at offset 15 stays in this block, which does not straddle
+    uint64_t last_half = window_base(fb.start_pc) + 30;
+    for (size_t i = 0; i < block.count; i++) {
+      const Inst &inst = trace_.insts[block.tpos0 + i];
+      if (inst.pc != last_half || inst.size != 4 || is_cfi(inst.kind)) continue;
+      stats_.offset15_plain++;
+      if (fb.straddle) {
+        log_.error(cycle, "block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc) +
+                              " straddles over a 4-byte non-CFI at offset 15");
+      }
+    }
+
     cursor_ = Cursor{};
     cursor_.on_path = !block.diverged && block.count > 0;
     cursor_.tpos = block.tpos0 + block.count;
@@ -472,6 +486,40 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
     break;
   }
 
+  // Redirect at a mispredicted load in the cycle of its writeback
+  bool meet = false;
+  LoadKey meet_key{0, 0};
+  bool recent_mismatch = false;
+  for (const auto &[key, load] : loads_) {
+    if (load.wb_sent && cycle <= load.wb_cycle + 1 && load.predicted != trace_.insts[key.second].value) {
+      recent_mismatch = true;
+    }
+  }
+  if (config_.wb_redirect_meet > 0 && !have_be && !recent_mismatch) {
+    for (auto &[key, load] : loads_) {
+      if (!load.answered || !load.hit || load.wb_sent || load.flushed || load.wb_due > cycle) continue;
+      if (load.predicted == trace_.insts[key.second].value) continue;
+      int pos = find_pos(key.first);
+      if (pos < 0 || (replay_pos >= 0 && pos >= replay_pos)) continue;
+      const Block &block = blocks_[static_cast<size_t>(pos)];
+      if (!block.on_path || block.complete || !block.pd_done) continue;
+      if (!chance(config_.wb_redirect_meet)) continue;
+      bool unsettled = false;
+      for (auto it = loads_.lower_bound({key.first, 0}); it != loads_.end() && it->first.first == key.first &&
+                                                         it->first.second < key.second; ++it) {
+        if (it->second.wb_sent && cycle <= it->second.wb_cycle + 1) unsettled = true;
+      }
+      if (unsettled) continue;
+      meet = true;
+      meet_key = key;
+      have_be = true;
+      be_pos = static_cast<size_t>(pos);
+      be_tpos = key.second;
+      be_replay = false;
+      break;
+    }
+  }
+
   // Predecode corrections
   bool have_pd = false;
   size_t pd_pos = 0;
@@ -514,6 +562,15 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
       if (load.committed) stats_.replay_after_commit++;
       if (block.complete) stats_.replay_after_last++;
       if (gate_valid_ && gate_key_ == be_load) gate_valid_ = false;
+    } else if (meet) {
+      stats_.wb_redirect_meetings++;
+      Load &load = loads_[meet_key];
+      load.wb_sent = true;
+      load.wb_cycle = cycle;
+      in.wb[0].valid = true;
+      in.wb[0].tag = load.tag;
+      in.wb[0].value = trace_.insts[meet_key.second].value;
+      stats_.validated++;
     } else if (block.plan_extra) {
       stats_.extra_redirects++;
     } else if (trace_.insts[be_tpos].kind == Kind::Cond) {
@@ -618,7 +675,7 @@ bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {
   if (blocks_.empty() || in.be_valid || in.pd_valid) return false;
   size_t pos = blocks_.size() - 1;
   Block &block = blocks_[pos];
-  if (!block.on_path || block.count == 0 || block.complete || !block.pd_done) return false;
+  if (!block.on_path || block.count == 0 || block.complete) return false;
   size_t tpos = block.tpos0 + block.count - 1;
   in.be_valid = true;
   in.be = redirect_at(block, tpos);
@@ -627,6 +684,9 @@ bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {
   return true;
 }
 
+// Nothing is in flight in the first cycle after reset: the redirect must be
+// ignored, the rename request must miss and the writeback must be dropped.
+// A commit would be a protocol error, so none is sent.
 void Core::first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in) {
   if (!peek.fetch_valid || trace_.insts.empty()) return;
   in.fetch_ready = true;
@@ -640,30 +700,31 @@ void Core::first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &i
   in.be.rvc = inst.size == 2;
   in.be.taken = inst.taken;
   in.be.target = inst.next_pc();
-  in.commit[0] = CommitLane{};
-  in.commit[0].valid = true;
-  in.commit[0].ftq_idx = peek.fetch.ftq_idx;
-  in.commit[0].offset = offset;
-  in.commit[0].kind = inst.kind;
-  in.commit[0].rvc = inst.size == 2;
-  in.commit[0].taken = inst.taken;
-  in.commit[0].target = inst.taken ? inst.target : 0;
-  in.commit[0].is_load = inst.is_load;
-  in.commit[0].value = inst.value;
-  in.commit_count = 1;
   in.rename[0] = RenameReq{true, peek.fetch.ftq_idx, offset};
   last_req_[0] = in.rename[0];
   in.wb[0] = LoadWb{true, 0, 0x5a5a};
-  first_cycle_pending_ = true;
-  first_rename_check_ = true;
+  first_rename_sent_ = true;
   (void)cycle;
+}
+
+void Core::stray_writeback(PortsIn &in) {
+  for (LoadWb &wb : in.wb) {
+    if (wb.valid) continue;
+    wb = LoadWb{true, static_cast<int>(rng_() % 64), rng_()};
+    stats_.stray_writebacks++;
+    return;
+  }
 }
 
 void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   // Rename answers for last cycle's requests
-  if (first_rename_check_ && !first_cycle_pending_) {
+  if (first_rename_check_) {
     first_rename_check_ = false;
     if (out.rename[0].hit) log_.error(cycle, "rename hit for a load asked in the first cycle after reset");
+  }
+  if (first_rename_sent_) {
+    first_rename_sent_ = false;
+    first_rename_check_ = true;
   }
   for (int lane = 0; lane < kRenameLanes; lane++) {
     if (!prev_req_[lane].valid) continue;
@@ -703,26 +764,6 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   bool drop_transfer = sent_redirect_;
   if (out.flush_valid) flush(cycle, out.flush_idx, drop_transfer);
   if (out.fetch_valid && in.fetch_ready && !drop_transfer) transfer(cycle, out.fetch);
-
-  // First cycle after reset: the block on the port was redirected at its first instruction
-  if (first_cycle_pending_ && !blocks_.empty()) {
-    first_cycle_pending_ = false;
-    Block &block = blocks_.back();
-    if (block.on_path && block.count > 0) {
-      block.pd_done = true;
-      block.loads_made = true;
-      apply_be(cycle, blocks_.size() - 1, block.tpos0);
-      Block &kept = blocks_.back();
-      kept.committed = 1;
-      kept.complete = true;
-      commit_pos_++;
-      stats_.committed++;
-      stats_.committed_blocks++;
-      last_progress_ = cycle;
-    } else {
-      log_.error(cycle, "first block after reset is not on the committed path");
-    }
-  }
 
   // Throughput window
   if (cycle >= config_.measure_from) {

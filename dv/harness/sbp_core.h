@@ -31,6 +31,7 @@ struct CoreConfig {
   int replay_max = 5;
   bool force_pd_be = false;       // send a pending correction with every backend redirect
   double wb_squash_collide = 0.0; // send a writeback with the redirect that squashes it
+  double wb_redirect_meet = 0.0;  // redirect at a mispredicted load in the cycle of its writeback
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
 };
@@ -60,6 +61,10 @@ struct CoreStats {
   uint64_t wb_squash_collisions = 0;
   uint64_t max_outstanding = 0;
   uint64_t youngest_redirects = 0;
+  uint64_t wb_redirect_meetings = 0;
+  uint64_t stray_writebacks = 0;
+  uint64_t offset15_plain = 0;
+  uint64_t offset15_continued = 0;
   std::map<uint64_t, uint64_t> target_miss_by_pc;
 };
 
@@ -89,6 +94,8 @@ class Core {
 
   // Backend redirect at the last instruction of the youngest block, on the path
   bool redirect_youngest(uint64_t cycle, PortsIn &in);
+  // Writeback with a tag that no tracker entry can hold (value prediction disabled)
+  void stray_writeback(PortsIn &in);
 
  private:
   struct Cursor {
@@ -185,8 +192,8 @@ class Core {
   size_t hold_wb_tpos_ = 0;
   bool gate_valid_ = false;
   LoadKey gate_key_{0, 0};
-  bool first_cycle_pending_ = false;
   bool first_rename_check_ = false;
+  bool first_rename_sent_ = false;
 };
 
 }  // namespace sbp

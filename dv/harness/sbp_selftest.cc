@@ -130,6 +130,36 @@ int broken_sequences() {
     model.step(1, commit, PortsOut{});
     expect_error("commit for an index not in flight", log.errors());
   }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsOut answer;
+    answer.rename[1] = RenameRsp{true, 5, 9};
+    model.step(2, ready, answer);
+    expect_error("rename hit without a request", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    PortsIn redirect = ready;
+    redirect.pd_valid = true;
+    redirect.pd.ftq_idx = 0;
+    redirect.pd.cfi_valid = true;
+    redirect.pd.offset = 2;
+    redirect.pd.kind = Kind::Jump;
+    redirect.pd.target = 0x3000;
+    PortsOut override_flush;
+    override_flush.flush_valid = true;
+    override_flush.flush_idx = 0;
+    model.step(2, redirect, override_flush);
+    model.step(3, ready, block(0, 0x1000));
+    model.step(4, ready, PortsOut{});
+    expect_error("correction that met an override never applied", log.errors());
+  }
   return missed;
 }
 
@@ -166,10 +196,12 @@ int main(int argc, char **argv) {
     find_test(name, spec);
     spec.name = std::string("selftest_") + name;
     spec.covers.erase("override_flushes");
+    spec.covers.erase("pd_override_meetings");
     spec.covers.erase("max_return_misses_one_pc");
     spec.bounds.clear();
     spec.max_insts = spec.max_insts ? std::min<uint64_t>(spec.max_insts, 30000) : 30000;
     if (spec.resets.size()) spec.resets = {2000, 6000, 9000};
+    spec.counters_only = {"committed", "redirect_ignored"};
     BpuModel dut(spec.seed);
     failures += run_test(spec, dut, "") ? 1 : 0;
   }

@@ -83,7 +83,7 @@ void BpuModel::drive(const PortsIn &in, PortsOut &out) {
   }
 
   // A registered redirect voids every younger block this cycle
-  bool accepted = pending_.valid && ftq_[pending_.idx].valid;
+  bool accepted = pending_.valid && pending_.in_flight && ftq_[pending_.idx].valid;
   if (accepted) {
     out.flush_valid = true;
     out.flush_idx = ftq_inc(pending_.idx);
@@ -144,9 +144,14 @@ void BpuModel::clock() {
   }
   committed_ += static_cast<uint64_t>(in.commit_count);
 
+  // An index is in flight once its block was offered in an earlier cycle
+  int request_idx = in.be_valid ? in.be.ftq_idx : in.pd.ftq_idx;
+  bool request_in_flight = ftq_[request_idx].valid && ftq_[request_idx].offered;
+
   // Transfer, and S1 allocation
-  bool redirecting = pending_.valid && ftq_[pending_.idx].valid;
+  bool redirecting = pending_.valid && pending_.in_flight && ftq_[pending_.idx].valid;
   if (!redirecting) {
+    if (out_.fetch_valid && !show_s1_) ftq_[out_.fetch.ftq_idx].offered = true;
     if (out_.fetch_valid && in.fetch_ready && !show_s1_) ftq_[out_.fetch.ftq_idx].transferred = true;
     if (show_s1_) {
       Entry &entry = ftq_[tail_];
@@ -154,6 +159,7 @@ void BpuModel::clock() {
       entry.valid = true;
       entry.fb = s1_block_;
       entry.transferred = out_.fetch_valid && in.fetch_ready;
+      entry.offered = out_.fetch_valid;
       tail_ = ftq_inc(tail_);
       count_++;
       s1_pc_ = s1_next_;
@@ -186,12 +192,12 @@ void BpuModel::clock() {
   // Apply last cycle's redirect
   if (pending_.valid) {
     int idx = pending_.idx;
-    if (ftq_[idx].valid) {
+    if (ftq_[idx].valid && pending_.in_flight) {
       for (int i = age(idx) + 1, j = ftq_inc(idx); i < count_; i++, j = ftq_inc(j)) ftq_[j] = Entry{};
       count_ = age(idx) + 1;
       tail_ = ftq_inc(idx);
       if (pending_.offset <= ftq_[idx].high_committed) ftq_[idx].complete = true;
-      ftq_[idx].hold = false;
+      if (!pending_.keeps_hold) ftq_[idx].hold = false;
       s1_pc_ = pending_.target;
       extra_slot_ = count_ == kFtqAllocLimit;
     } else {
@@ -205,7 +211,8 @@ void BpuModel::clock() {
     Pending next;
     next.valid = true;
     next.backend = in.be_valid;
-    next.idx = in.be_valid ? in.be.ftq_idx : in.pd.ftq_idx;
+    next.idx = request_idx;
+    next.in_flight = request_in_flight;
     if (in.be_valid) {
       next.offset = in.be.offset;
       next.target = in.be.target;
@@ -216,7 +223,7 @@ void BpuModel::clock() {
       if (in.pd.cfi_valid && in.pd.kind == Kind::Ret) next.target = window_base(entry.fb.start_pc) + 32;
     }
     pending_ = next;
-    if (ftq_[next.idx].valid) squash_tracker(next.idx, next.offset);
+    if (request_in_flight) squash_tracker(next.idx, next.offset);
   }
 
   // Retire the head
@@ -247,6 +254,7 @@ void BpuModel::clock() {
   if (best >= 0) {
     vflush_valid_ = true;
     ftq_[vflush_.ftq_idx].hold = true;
+    if (pending_.valid) pending_.keeps_hold = true;
   }
 
   // Rename hand-out

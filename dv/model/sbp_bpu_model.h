@@ -26,6 +26,7 @@ class BpuModel : public Dut {
   struct Entry {
     bool valid = false;
     bool transferred = false;
+    bool offered = false;
     FetchBlock fb;
     bool complete = false;
     int high_committed = -1;
@@ -56,6 +57,8 @@ class BpuModel : public Dut {
     int idx = 0;
     int offset = 0;
     uint64_t target = 0;
+    bool in_flight = false;
+    bool keeps_hold = false;  // sent in the cycle of the writeback that raised the hold
   };
 
   FetchBlock predict(uint64_t pc, int idx, uint64_t &next) const;

@@ -3,6 +3,7 @@
 #include "sbp_port_model.h"
 
 #include <cinttypes>
+#include <algorithm>
 #include <cstdio>
 
 namespace sbp {
@@ -34,6 +35,11 @@ void PortModel::reset() {
   for (RenameReq &req : last_req_) req = RenameReq{};
   first_block_ = true;
   uncertain_valid_ = false;
+  expect_no_flush_ = false;
+  fresh_ = true;
+  offer_valid_ = false;
+  wait_idx_ = -1;
+  meet_active_ = false;
 }
 
 int PortModel::in_flight() const {
@@ -45,8 +51,22 @@ int PortModel::in_flight() const {
 // Indexes just ahead of the fetch port may already be allocated and shown
 // by the time the FTQ checks the registered redirect, so they count as unsure.
 bool PortModel::not_in_flight(int idx) const {
-  if (next_idx_ < 0 || position(idx, true) >= 0) return false;
+  if (next_idx_ < 0) return false;
+  int pos = position(idx, true);
+  if (pos >= 0) return retired(pos, cycle_);
   return (idx - next_idx_ + kFtqDepth) % kFtqDepth >= 4;
+}
+
+// The head retires at most once a cycle from the cycle after its last commit.
+// Allow eight cycles more for a value flush request that held it.
+bool PortModel::retired(int pos, uint64_t cycle) const {
+  uint64_t latest = 0;
+  for (int older = 0; older <= pos; older++) {
+    const Block &block = blocks_[older];
+    if (!block.complete || block.hold_offset >= 0) return false;
+    latest = std::max(latest, block.complete_cycle);
+  }
+  return cycle > latest + static_cast<uint64_t>(pos) + 9;
 }
 
 int PortModel::position(int idx, bool include_complete) const {
@@ -70,6 +90,47 @@ void PortModel::drop_from(size_t pos) {
     }
   }
   blocks_.resize(pos);
+}
+
+void PortModel::apply_pd_shape(FetchBlock &fb, const PdRedirect &pd) const {
+  fb.taken = pd.cfi_valid;
+  if (pd.cfi_valid) {
+    fb.cfi_off = pd.offset;
+    fb.cfi_kind = pd.kind;
+    fb.straddle = pd.offset == 15 && !pd.rvc;
+    fb.end_off = pd.offset + ((pd.rvc || fb.straddle) ? 0 : 1);
+  } else {
+    fb.end_off = 15;
+    fb.straddle = false;
+  }
+}
+
+// A backend redirect is a misprediction when its outcome differs from the
+// stored prediction: direction at its offset, or target when taken
+int PortModel::classify_mispredict(int pos, const BeRedirect &be) const {
+  int kind = 0;
+  if (be.kind == Kind::Cond) kind = 1;
+  if (be.kind == Kind::Ind || be.kind == Kind::ICall) kind = 2;
+  if (be.kind == Kind::Ret) kind = 3;
+  if (kind == 0 || be.replay || pos < 0) return 0;
+  const FetchBlock &fb = blocks_[pos].fb;
+  bool predicted_taken = fb.taken && fb.cfi_off == be.offset;
+  if (predicted_taken != be.taken) return kind;
+  if (!be.taken) return 0;
+  if (static_cast<size_t>(pos) + 1 >= blocks_.size()) return -1;
+  return blocks_[pos + 1].fb.start_pc == be.target ? 0 : kind;
+}
+
+void PortModel::count_accepted(const Redirect &redirect) {
+  if (redirect.backend) {
+    stats_.be_accepted++;
+  } else {
+    stats_.pd_accepted++;
+  }
+  if (redirect.mispredict == 1) stats_.mispredict_cond++;
+  if (redirect.mispredict == 2) stats_.mispredict_ind++;
+  if (redirect.mispredict == 3) stats_.mispredict_ret++;
+  if (redirect.mispredict < 0) stats_.mispredict_unsure++;
 }
 
 void PortModel::check_block_shape(uint64_t cycle, const FetchBlock &fb) {
@@ -127,6 +188,13 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
     if (lane.last) {
       block.complete = true;
       block.complete_cycle = cycle;
+
+      // Retire follows in the next cycle and the waiting block is allocated after it
+      if (block.idx == wait_idx_ && !pending_.empty() && pending_.front().exempt && block.hold_offset < 0) {
+        Redirect &waiting = pending_.front();
+        waiting.deadline = std::max(waiting.sent + 2, cycle + 2);
+        wait_idx_ = -1;
+      }
     }
   }
   if (in.commit_count < lanes || in.commit_count > kCommitMax) {
@@ -151,7 +219,8 @@ void PortModel::accept_redirect(uint64_t cycle, int pos, const Redirect &redirec
   drop_from(static_cast<size_t>(pos) + 1);
   pending_.clear();
   pending_.push_back(redirect);
-  if (pos + 1 == kFtqDepth) stats_.full_ftq_redirects++;
+  count_accepted(redirect);
+  if (redirect.exempt) stats_.full_ftq_redirects++;
   expect_flush_ = true;
   expect_flush_idx_ = ftq_inc(block.idx);
 }
@@ -167,6 +236,7 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
   Redirect redirect;
   redirect.sent = cycle;
   redirect.idx = idx;
+  redirect.backend = backend;
   if (backend) {
     redirect.target_known = true;
     redirect.target = in.be.target;
@@ -178,35 +248,65 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
     redirect.target = in.pd.target;
   }
 
+  // Correction in the cycle of the S3 override of its block: applied after the override
+  if (!backend && !fresh_ && idx == override_idx_now_) {
+    stats_.pd_override_meetings++;
+    redirect.meet = true;
+    redirect.deadline = cycle + 3;
+    if (!in.pd.cfi_valid) {
+      redirect.target_known = true;
+      redirect.target = window_base(overridden_start_) + 32;
+    }
+    pending_.clear();
+    pending_.push_back(redirect);
+    meet_active_ = true;
+    meet_flushed_ = false;
+    meet_idx_ = idx;
+    meet_sent_ = cycle;
+    meet_pd_ = in.pd;
+    uncertain_valid_ = false;
+    return;
+  }
+
   // Classify the index as in flight, not in flight or uncertain
   enum { kIn, kOut, kUnsure } status;
-  if (pos < 0) {
+  if (fresh_) {
+    status = kOut;
+  } else if (pos < 0) {
     status = not_in_flight(idx) ? kOut : kUnsure;
+  } else if (blocks_[pos].offered == cycle) {
+    status = kOut;
   } else if (!blocks_[pos].complete) {
     status = kIn;
   } else if (blocks_[pos].hold_offset >= 0 || blocks_[pos].complete_cycle == cycle) {
     status = kIn;
+  } else if (retired(pos, cycle)) {
+    status = kOut;
   } else {
     status = kUnsure;
   }
-  if (status == kIn && pos + 1 == kFtqDepth) redirect.exempt = true;
+  if (backend) redirect.mispredict = classify_mispredict(pos, in.be);
+
+  // Redirects to the youngest block of a full queue
+  if (status == kIn && static_cast<size_t>(pos) + 1 == blocks_.size()) {
+    int live = in_flight();
+    if (live == kFtqAllocLimit) stats_.full_first++;
+    if (live == kFtqDepth) {
+      stats_.full_second++;
+      redirect.exempt = true;
+      for (const Block &block : blocks_) {
+        if (!block.complete) {
+          wait_idx_ = block.idx;
+          break;
+        }
+      }
+    }
+  }
 
   if (status == kIn) {
     stats_.redirects_checked++;
     accept_redirect(cycle, pos, redirect, offset);
-    if (!backend && pos >= 0) {
-      FetchBlock &fb = blocks_[pos].fb;
-      fb.taken = in.pd.cfi_valid;
-      if (in.pd.cfi_valid) {
-        fb.cfi_off = in.pd.offset;
-        fb.cfi_kind = in.pd.kind;
-        fb.straddle = in.pd.offset == 15 && !in.pd.rvc;
-        fb.end_off = in.pd.offset + ((in.pd.rvc || fb.straddle) ? 0 : 1);
-      } else {
-        fb.end_off = 15;
-        fb.straddle = false;
-      }
-    }
+    if (!backend && pos >= 0) apply_pd_shape(blocks_[pos].fb, in.pd);
   } else if (status == kOut) {
     stats_.redirects_expected_ignored++;
     expect_no_flush_idx_ = ftq_inc(idx);
@@ -232,9 +332,15 @@ void PortModel::expect_vflush(uint64_t cycle, const PortsIn &in) {
         answer = &candidate;
       }
     }
-    if (!answer) continue;
+    if (!answer) {
+      stats_.wb_stray++;
+      continue;
+    }
     answer->written_back = true;
-    if (answer->rsp.value == wb.value) continue;
+    if (answer->rsp.value == wb.value) {
+      stats_.wb_matched++;
+      continue;
+    }
     mismatches++;
     int pos = position(answer->idx, true);
     if (pos < 0) continue;
@@ -280,6 +386,29 @@ void PortModel::check_vflush(uint64_t cycle, const PortsOut &out) {
 
 void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer) {
   drop_transfer = false;
+
+  // The correction that met an override flushes after the overridden block
+  if (meet_active_ && !meet_flushed_ && out.flush_valid && out.flush_idx == ftq_inc(meet_idx_)) {
+    meet_flushed_ = true;
+    Redirect &redirect = pending_.front();
+    redirect.flushed = true;
+    count_accepted(redirect);
+    stats_.redirects_checked++;
+    int pos = position(meet_idx_, false);
+    if (pos >= 0) {
+      drop_from(static_cast<size_t>(pos) + 1);
+      apply_pd_shape(blocks_[pos].fb, meet_pd_);
+      next_idx_ = out.flush_idx;
+      after_redirect_ = true;
+      overridden_ = false;
+      meet_active_ = false;
+      drop_transfer = true;
+    } else {
+      next_idx_ = meet_idx_;
+      drop_transfer = !(out.fetch_valid && out.fetch.ftq_idx == meet_idx_);
+    }
+    return;
+  }
   if (expect_flush_) {
     expect_flush_ = false;
     drop_transfer = true;
@@ -333,6 +462,7 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
   int pos = position(out.flush_idx, false);
   if (pos >= 0) {
     stats_.override_flushes++;
+    override_idx_now_ = out.flush_idx;
     overridden_ = true;
     overridden_start_ = blocks_[pos].fb.start_pc;
     drop_from(static_cast<size_t>(pos));
@@ -351,6 +481,7 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
 void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   const FetchBlock &fb = out.fetch;
   stats_.transfers++;
+  if (!overridden_) stats_.first_transfers++;
   check_block_shape(cycle, fb);
   std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
   if (next_idx_ >= 0 && fb.ftq_idx != next_idx_) {
@@ -406,6 +537,7 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   Block block;
   block.idx = fb.ftq_idx;
   block.fb = fb;
+  block.offered = overridden_ ? 0 : offer_since_;
   blocks_.push_back(block);
   if (in_flight() > kFtqDepth) log_.error(cycle, "more than 48 blocks in flight");
   next_idx_ = ftq_inc(fb.ftq_idx);
@@ -414,12 +546,34 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   first_block_ = false;
   after_redirect_ = false;
   overridden_ = false;
+
+  // Overridden block sent again after its correction was applied
+  if (meet_active_ && meet_flushed_ && fb.ftq_idx == meet_idx_) {
+    apply_pd_shape(blocks_.back().fb, meet_pd_);
+    after_redirect_ = true;
+    meet_active_ = false;
+  }
 }
 
 void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
+  cycle_ = cycle;
+  override_idx_now_ = -1;
+
+  // A block waiting on the fetch port keeps the cycle it was first offered
+  bool same_offer = offer_valid_ && out.fetch_valid && out.fetch.ftq_idx == offer_.ftq_idx &&
+                    out.fetch.start_pc == offer_.start_pc && !out.flush_valid;
+  if (out.fetch_valid && !same_offer) offer_since_ = cycle;
+  offer_valid_ = out.fetch_valid && !in.fetch_ready;
+  offer_ = out.fetch;
+  if (out.vflush_valid) stats_.vflush_cycles++;
+
   // Rename answers for last cycle's requests
   for (int lane = 0; lane < kRenameLanes; lane++) {
     const RenameReq &req = last_req_[lane];
+    if (out.rename[lane].hit) {
+      stats_.rename_hits++;
+      if (!req.valid) log_.error(cycle, "rename hit on lane " + std::to_string(lane) + " without a request");
+    }
     if (!req.valid) continue;
     const RenameRsp &rsp = out.rename[lane];
     int pos = position(req.ftq_idx, false);
@@ -461,6 +615,9 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
     uint64_t latency = cycle - redirect.sent;
     if (redirect.exempt) {
       stats_.latency_exempt++;
+      if (redirect.deadline && cycle <= redirect.deadline) stats_.full_second_checked++;
+    } else if (redirect.meet) {
+      stats_.meet_latency_max = std::max(stats_.meet_latency_max, latency);
     } else {
       stats_.latency_samples++;
       stats_.latency_sum += latency;
@@ -473,18 +630,26 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   apply_redirect(cycle, in);
   expect_vflush(cycle, in);
 
-  // Redirect deadline
+  // Redirect deadline: two cycles, three after meeting an override, and
+  // for a second full-queue redirect two cycles after the oldest block completes
   if (!pending_.empty()) {
-    const Redirect &redirect = pending_.front();
-    if (!redirect.exempt && cycle >= redirect.sent + 2 && redirect.flushed &&
-        !redirect.late_reported) {
-      if (!redirect.arrived && cycle == redirect.sent + 2) {
-        log_.error(cycle, "no block on the fetch port two cycles after the redirect to block " +
-                              std::to_string(redirect.idx));
-        pending_.front().late_reported = true;
-      }
+    Redirect &redirect = pending_.front();
+    uint64_t due = redirect.deadline ? redirect.deadline : redirect.sent + 2;
+    bool bounded = !redirect.exempt || redirect.deadline;
+    if (bounded && !redirect.arrived && !redirect.late_reported && cycle >= due) {
+      log_.error(cycle, "no block on the fetch port " + std::to_string(due - redirect.sent) +
+                            " cycles after the redirect to block " + std::to_string(redirect.idx) +
+                            (redirect.exempt ? " (second redirect to the youngest of a full queue, bound from the first retire)" : "") +
+                            (redirect.meet ? " (correction that met an S3 override)" : ""));
+      redirect.late_reported = true;
     }
   }
+  if (meet_active_ && !meet_flushed_ && cycle >= meet_sent_ + 2) {
+    log_.error(cycle, "predecode correction of block " + std::to_string(meet_idx_) +
+                          " that met its S3 override was not applied");
+    meet_active_ = false;
+  }
+  fresh_ = false;
 
   for (int lane = 0; lane < kRenameLanes; lane++) last_req_[lane] = in.rename[lane];
 }

@@ -42,6 +42,22 @@ struct PortStats {
   uint64_t rename_repeats = 0;
   uint64_t full_ftq_redirects = 0;
   uint64_t uncertain_ignored = 0;
+  uint64_t be_accepted = 0;
+  uint64_t pd_accepted = 0;
+  uint64_t mispredict_cond = 0;
+  uint64_t mispredict_ind = 0;
+  uint64_t mispredict_ret = 0;
+  uint64_t mispredict_unsure = 0;
+  uint64_t rename_hits = 0;
+  uint64_t wb_matched = 0;
+  uint64_t wb_stray = 0;
+  uint64_t vflush_cycles = 0;
+  uint64_t first_transfers = 0;
+  uint64_t full_first = 0;
+  uint64_t full_second = 0;
+  uint64_t full_second_checked = 0;
+  uint64_t pd_override_meetings = 0;
+  uint64_t meet_latency_max = 0;
 };
 
 // Follows the FTQ's in-flight set, index order, flushes, redirect latency and
@@ -73,6 +89,7 @@ class PortModel {
     int high_committed = -1;
     uint64_t complete_cycle = 0;
     int hold_offset = -1;  // outstanding value flush
+    uint64_t offered = 0;  // first cycle on the fetch port
   };
   struct LoadAnswer {
     int idx = 0;
@@ -86,6 +103,10 @@ class PortModel {
     bool target_known = false;
     uint64_t target = 0;
     bool exempt = false;
+    bool backend = false;
+    int mispredict = 0;  // 0 none, 1 cond, 2 indirect, 3 return, -1 unsure
+    uint64_t deadline = 0;
+    bool meet = false;  // predecode correction that met an S3 override of its block
     bool flushed = false;
     bool late_reported = false;
     bool arrived = false;
@@ -101,6 +122,9 @@ class PortModel {
   void apply_transfer(uint64_t cycle, const PortsOut &out);
   void check_block_shape(uint64_t cycle, const FetchBlock &fb);
   void drop_from(size_t pos);
+  bool retired(int pos, uint64_t cycle) const;
+  int classify_mispredict(int pos, const BeRedirect &be) const;
+  void count_accepted(const Redirect &redirect);
 
   Log &log_;
   PortStats stats_;
@@ -124,6 +148,20 @@ class PortModel {
   int uncertain_offset_ = 0;
   bool expect_no_flush_ = false;
   int expect_no_flush_idx_ = 0;
+  bool fresh_ = true;
+  bool pd_meets_override_ = false;
+  int wait_idx_ = -1;
+  int override_idx_now_ = -1;
+  uint64_t cycle_ = 0;
+  bool offer_valid_ = false;
+  FetchBlock offer_;
+  uint64_t offer_since_ = 0;
+  bool meet_active_ = false;
+  bool meet_flushed_ = false;
+  int meet_idx_ = 0;
+  uint64_t meet_sent_ = 0;
+  PdRedirect meet_pd_;
+  void apply_pd_shape(FetchBlock &fb, const PdRedirect &pd) const;  // oldest unfinished block when a second full-queue redirect was sent
 };
 
 }  // namespace sbp

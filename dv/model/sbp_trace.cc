@@ -355,6 +355,35 @@ void program_stride(Emitter &e, std::mt19937_64 &rng) {
   }
 }
 
+// Two stride loads in every block, for a full value tracker
+void program_pairs(Emitter &e, std::mt19937_64 &) {
+  e.jump(kBoot + 0x200, 4);
+  for (int i = 0; i < 6000; i++) {
+    e.load(0x40000000ull + 8ull * static_cast<uint64_t>(i), 4);
+    e.load(static_cast<uint64_t>(static_cast<int64_t>(-16) * i), 4);
+    e.plain(2);
+    e.cond(i < 5999, kBoot + 0x200, 2);
+  }
+}
+
+// Stride runs of random length, so that some released values are wrong
+void program_breaks(Emitter &e, std::mt19937_64 &rng) {
+  e.jump(kBoot + 0x200, 4);
+  uint64_t value = 1000;
+  int run = 16 + static_cast<int>(rng() % 33);
+  for (int i = 0; i < 8000; i++) {
+    e.load(value, 4);
+    e.plain(4);
+    e.plain(2);
+    e.cond(i < 7999, kBoot + 0x200, 2);
+    value += 24;
+    if (--run == 0) {
+      value += 4096 + 8 * (rng() % 1000);
+      run = 16 + static_cast<int>(rng() % 33);
+    }
+  }
+}
+
 // 4-byte CFIs at the last halfword of a window
 void program_straddle(Emitter &e, std::mt19937_64 &rng) {
   uint64_t head = kBoot + 0x3e0;  // window base, CFI at +30
@@ -412,7 +441,7 @@ void program_mixed(Emitter &e, std::mt19937_64 &rng) {
 }  // namespace
 
 std::vector<std::string> synthetic_programs() {
-  return {"loop", "calls", "recursion", "jumptable", "stride", "straddle", "mixed"};
+  return {"loop", "calls", "recursion", "jumptable", "stride", "straddle", "mixed", "pairs", "breaks"};
 }
 
 bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
@@ -420,7 +449,8 @@ bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
       {"loop", program_loop},           {"calls", program_calls},
       {"recursion", program_recursion}, {"jumptable", program_jumptable},
       {"stride", program_stride},       {"straddle", program_straddle},
-      {"mixed", program_mixed},
+      {"mixed", program_mixed},         {"pairs", program_pairs},
+      {"breaks", program_breaks},
   };
   auto found = table.find(program);
   if (found == table.end()) return false;
