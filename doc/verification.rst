@@ -38,11 +38,11 @@ The harness
    * - APB
      - A master with setup and access phases that allows one wait state.
    * - Reset
-     - Reset in mid-traffic, random inputs during reset, and a redirect, commit, rename request, writeback and APB read in the first cycle after reset. The trace resumes at the first instruction not yet committed, which is also the boot address.
+     - Reset in mid-traffic, random inputs during reset, and a redirect, rename request, writeback and APB read in the first cycle after reset. Nothing is in flight in that cycle, so the redirect must be ignored, the rename request must miss and the writeback must be dropped. No commit is sent, because a commit for an index not in flight is a protocol error. The trace resumes at the first instruction not yet committed, which is also the boot address.
    * - Watchdog
      - A run fails when no instruction commits for 4,000 cycles.
 
-The harness avoids three meetings whose outcome :doc:`interface` leaves open: a correction or redirect for a block in the cycle of that block's S3 override, a redirect at or after a load in the cycle of its mismatching writeback, and a redirect younger than a load with an outstanding value flush request.
+The harness drives the meetings that :doc:`interface` settles in its collision table. A predecode correction reaches the port in the cycle of the S3 override of its block (``test-top_override``). A backend redirect at a load's own offset is sent in the cycle of that load's mismatching writeback (``test-top_value_dr7``). Writebacks carry tags that no tracker entry holds (``test-top_predictors_off`` and the first cycle after reset). A 4-byte non-CFI instruction sits at offset 15 (``test-top_straddle`` and ``test-top_predictors_off``). The harness still avoids a redirect younger than a load with an outstanding value flush request, because the core it models never sends one.
 
 What the model checks
 ---------------------
@@ -52,12 +52,49 @@ The port model is exact for these rules:
 * indexes are transferred in order modulo 48, and an index is reused only after its block finished, with every older block finished first;
 * the shape of every block (end offset, taken CFI, straddle) and the fall-through start of the block after a not-taken block;
 * a fetch flush naming the redirected index plus one in the cycle after every accepted redirect, and an S3 override flush naming a transferred block, which is then sent again with the same start;
-* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, except after a second redirect to the youngest entry of a full FTQ;
+* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block, and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire;
+* a predecode correction that met an S3 override is applied to the block sent again, and the fetch flush after it follows within two cycles;
+* an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
-* redirects for indexes that are not in flight are ignored, and the ``REDIRECT_IGNORED`` counter equals their number;
+* redirects for indexes that are not in flight are ignored (never sent, squashed, or retired at least nine cycles plus the queue position after the last older commit);
 * a value flush request exactly one cycle after a mismatching writeback, naming the oldest mismatch and carrying the written-back value, and never after a matching writeback or for a load squashed in the writeback cycle;
-* commits only for indexes in flight, in program order, packed from lane 0, and the ``COMMITTED`` counter equals the instructions the harness committed;
+* commits only for indexes in flight, in program order, packed from lane 0;
+* a rename hit only on a lane that made a request in the cycle before;
+* a 4-byte non-CFI at offset 15 stays in the block where it starts, that block is not marked as straddling, and the next block starts at the window end inside the instruction;
 * with every predictor disabled by ``CTRL``, every block is a next-line block.
+
+Every counter is read at the end of a run without resets and compared with its definition in :doc:`registers`:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Expected value
+   * - ``COMMITTED``
+     - Instructions the harness committed.
+   * - ``REDIRECT_BACKEND``, ``REDIRECT_PREDECODE``
+     - Redirects and corrections that the model saw accepted (followed by their fetch flush).
+   * - ``REDIRECT_IGNORED``
+     - Redirects and corrections that the model saw ignored.
+   * - ``MISPREDICT_COND``, ``MISPREDICT_IND``, ``MISPREDICT_RET``
+     - Accepted backend redirects of that kind whose direction at the offset differs from the fetched block, or whose taken target differs from the start of the next fetched block. A taken redirect of the youngest block has no next block to compare with, so it widens the allowed range by one.
+   * - ``VP_USED``
+     - Rename answers with ``hit`` set, on every lane and for every repeated request.
+   * - ``VP_CORRECT``
+     - Writebacks whose value equals the value handed out with their tag. Writebacks of squashed loads and writebacks with unknown tags are not counted.
+   * - ``VP_FLUSH``
+     - Cycles with ``vflush_valid_o`` set.
+   * - ``CYCLE``
+     - Cycles from the first cycle after reset to the cycle before the capture (setup) cycle of the read.
+   * - ``SRAM_RD_TOTAL``
+     - The sum of the five SRAM read counters.
+   * - ``LOOKUP``, ``OVERRIDE``
+     - At least the blocks transferred for the first time, and at least the override flushes (a block overridden before its transfer raises no flush).
+   * - ``IDLE``
+     - At most ``CYCLE``.
+
+``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` count events that are not visible at the ports, so they are reported but not checked. The run drains for 200 cycles before the reads, so that the FTQ is full of blocks past the trace end and lookups have stopped.
 
 Predictions are not compared bit-exactly yet. The micro-BTB, BTB, bimodal, TAGE, ITTAGE, RAS and value predictor have no transaction-level model in the harness, so their predictions are judged only by their effect: mispredictions, flush requests and the measurements below. The retire order is seen only through index reuse, and the history invariant after a redirect only through the design's own assertion that compares the folded registers with a recomputation.
 
@@ -72,20 +109,20 @@ Tests
      - What it checks
      - Cover point
    * - ``test-harness_selftest``
-     - The harness and model against a behavioural stand-in of the block (no RTL), and seven broken port sequences that the model must report.
+     - The harness and model against a behavioural stand-in of the block (no RTL), and nine broken port sequences that the model must report. The stand-in models only ``COMMITTED`` and ``REDIRECT_IGNORED``, so only those counters are compared there.
      - every broken sequence caught
    * - ``test-top_zero_bubble``
-     - A taken loop resident in the micro-BTB, fetch never stalled, fast resolve.
+     - A taken loop resident in the micro-BTB and the ``ubtb_loop`` workload trace, fetch never stalled, fast resolve. Each program must reach the limit on its own.
      - 0.95 blocks per unstalled cycle
    * - ``test-top_override``
-     - S3 overrides with younger blocks in flight.
-     - 20 override flushes
+     - S3 overrides with younger blocks in flight, and predecode corrections two to four cycles after the transfer, so that some reach the port in the cycle of the S3 override of their block.
+     - 20 override flushes, 3 corrections meeting an override
    * - ``test-top_redirects``
      - Every redirect source, with predecode corrections forced into the cycle of each backend redirect.
      - 3 collisions, 1 replay
    * - ``test-top_latency_full``
-     - Commits held until the FTQ holds 47 blocks, then a redirect to the youngest, and a second one.
-     - 3 and 1 such redirects
+     - Commits held until 47 blocks are in flight, then a redirect to the youngest (checked at *t+2*), then a second redirect to the youngest of 48 while commits stay held for 12 more cycles (checked against the first retire).
+     - 2 redirects to the youngest of 47, 1 of 48 with its bound met
    * - ``test-top_ras_calls``
      - A caller that calls a leaf 40 times. No return is mispredicted more than twice at one address.
      - 
@@ -96,8 +133,8 @@ Tests
      - Redirects at 20% of correct instructions, fetch stalled 30% of cycles.
      - 200 such redirects
    * - ``test-top_straddle``
-     - 4-byte branches and jumps at the last halfword of a window.
-     - 20 straddling blocks
+     - 4-byte branches and jumps at the last halfword of a window, and 4-byte non-CFI instructions at offset 15.
+     - 20 straddling blocks, 20 blocks with a non-CFI at offset 15, 20 blocks that start inside one
    * - ``test-top_reset``
      - Three resets in mid-traffic with every port active in the first cycle after reset.
      - 3 resets, 4 first cycles
@@ -105,10 +142,10 @@ Tests
      - Stride loads with several instances in flight across redirects, and values that cross between narrow and wide.
      - 1,000 used, 1 flush request
    * - ``test-top_value_dr7``
-     - Replays delayed so that the load commits first, in the middle and at the end of its block.
-     - 1 of each ordering
+     - Stride runs of random length (program ``breaks``), replays delayed so that the load commits first, in the middle and at the end of its block, and redirects at a mispredicted load in the cycle of its writeback.
+     - 5 replays, 1 of each ordering, 3 redirect and writeback meetings
    * - ``test-top_value_tracker_full``
-     - Writebacks delayed by 40 to 90 cycles.
+     - Two stride loads in every block (program ``pairs``), rename requests 8 to 12 cycles after the transfer and writebacks delayed by 40 to 90 cycles.
      - 64 predictions outstanding
    * - ``test-top_value_squash``
      - A writeback sent in the cycle of the redirect that squashes its load.
@@ -117,13 +154,13 @@ Tests
      - ID, CTRL reset value, read back, byte strobe, PSLVERR on an unmapped address and on a write to ID.
      - 9 accesses
    * - ``test-top_ignored``
-     - Backend and predecode redirects for indexes that are not in flight.
-     - 20 sent
+     - Backend and predecode redirects for indexes that are not in flight, including squashed and retired ones.
+     - 20 sent and confirmed by the model
    * - ``test-top_predictors_off``
-     - Every predictor disabled, so every block is next-line.
-     - 
+     - Every predictor disabled, so every block is next-line, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
+     - 100 stray writebacks, 20 blocks with a non-CFI at offset 15
    * - ``test-top_workloads``
-     - Every trace in ``build/traces``, once with gating on and once off.
+     - Every trace in ``build/traces``, once with gating on and once off, ending with one results table.
      - 
 
 Synthetic programs come from the generator in ``dv/model/sbp_trace.cc`` (loop, calls, recursion, jumptable, stride, straddle, mixed). The workload traces come from ``make traces``.
@@ -138,31 +175,31 @@ Measurements
    * - Figure
      - Limit
      - Measured by
-   * - Committed fetch blocks per unstalled cycle on a micro-BTB-resident loop
+   * - Committed fetch blocks per unstalled cycle on the synthetic loop and on ``ubtb_loop``, each
      - at least 0.95
      - ``test-top_zero_bubble``
    * - Cycles from a backend redirect to the corrected block on the fetch port
      - at most 2
      - every test
-   * - ``SRAM_RD_TOTAL`` per 1,000 committed instructions, gating on over off
+   * - ``SRAM_RD_TOTAL`` per 1,000 committed instructions, gating on over off, for the whole workload set and for each program
      - at most 50%
      - ``test-top_workloads``
-   * - Conditional mispredictions per 1,000 instructions, rise with gating on
+   * - Conditional mispredictions per 1,000 instructions, rise with gating on, for the whole workload set
      - at most 1%
      - ``test-top_workloads``
-   * - Correct used value predictions
+   * - Correct used value predictions over the workload set (both runs of every program)
      - at least 99.5%
      - ``test-top_workloads``
-   * - Value coverage (used per committed load) and dropped updates per 1,000 blocks
-     - reported per program
+   * - Misprediction rise per program, value coverage (used per committed load) per program, dropped updates per 1,000 blocks, fetch blocks per unstalled cycle per program
+     - reported
      - ``test-top_workloads``
 
-The rise in conditional mispredictions is relative to the ungated run. A blocks-per-cycle window starts after 4,000 cycles and counts a cycle as unstalled when ``fetch_ready_i`` is high and fewer than 47 blocks are in flight.
+The rise in conditional mispredictions is relative to the ungated run, and the table prints the absolute counts beside it. Conditional mispredictions are counted by the harness (backend redirects at a mispredicted conditional branch), not read from ``MISPREDICT_COND``. ``test-top_workloads`` ends with one results table, which the README quotes. A blocks-per-cycle window starts after 4,000 cycles and counts a cycle as unstalled when ``fetch_ready_i`` is high and fewer than 47 blocks are in flight.
 
 Known issues
 ------------
 
-The results below come from runs of the targets above on the committed design, with ``+keep_going``.
+The results below come from one run of every target above on the current design, with the fixed seeds of the test list. ``dv/known_failures.txt`` lists the same tests.
 
 .. list-table::
    :header-rows: 1
@@ -170,23 +207,19 @@ The results below come from runs of the targets above on the committed design, w
 
    * - Target
      - Result
-   * - every RTL test
-     - The design's own assertion ``S3BlockAligned_A`` in ``sbp_vp`` fires from the first cycles, so every RTL test fails.
-   * - ``test-top_zero_bubble``
-     - 0.21 blocks per unstalled cycle. The loop branch is mispredicted in every iteration, so the loop never becomes resident.
-   * - ``test-top_history``, ``test-top_ignored``, ``test-top_override``, ``test-top_redirects``
-     - Blocks are transferred with an end offset before their start offset and a taken CFI before the start.
-   * - ``test-top_value_stride``, ``test-top_value_dr7``, ``test-top_value_squash``, ``test-top_redirects``
-     - Mismatching writebacks raise no value flush request, and ``test-top_value_squash`` sees requests after matching writebacks.
-   * - ``test-top_reset``
-     - A redirect in the first cycle after reset, to the block then on the fetch port, is ignored, and the run hangs.
-   * - ``test-top_straddle``
-     - No straddling block is ever predicted.
-   * - ``test-top_ras_calls``
-     - Not yet run on the split test. The combined run mispredicted one return 160 times, which includes the deliberate loss of the oldest returns in 40-deep recursion.
    * - ``test-top_latency_full``
-     - The harness did not reach a full FTQ before the watchdog fired, so the DR-8 case is not yet covered.
+     - The first redirect to the youngest of 47 blocks meets *t+2*. After the second redirect, to the youngest of 48 blocks, no instruction commits again and the watchdog fires, so the bound after the first retire is not checked. The cause is not yet isolated between the harness and the design.
+   * - ``test-top_override``
+     - A predecode correction that met the S3 override of its block missed the *t+3* bound, fetched blocks then left the committed path and the watchdog fired. The cause is not yet isolated between the harness and the design.
+   * - ``test-top_value_dr7``
+     - On the ``breaks`` program only 81 predictions are used and 21 of them are wrong. No redirect met a mismatching writeback, and no replay came after the last commit of its block.
    * - ``test-top_value_tracker_full``
-     - At most 47 predictions were outstanding, so a full tracker was not reached, and mismatching writebacks raised no request.
+     - No value prediction is used on the ``pairs`` program, so the tracker never fills.
+   * - ``test-top_value_squash``
+     - ``VP_CORRECT`` also counts matching writebacks of loads squashed in the same cycle (7,062 read, 6,774 expected). :doc:`registers` does not say whether such a writeback counts.
+   * - ``test-top_predictors_off``
+     - ``REDIRECT_PREDECODE`` reads 12,810 against 12,819 corrections that the model saw accepted, and ``SRAM_RD_TOTAL`` differs from the sum of the five SRAM read counters by 14.
    * - ``test-top_workloads``
-     - Not yet run on the design, so the gating, misprediction-rise and value-accuracy figures are not measured.
+     - Over the workload set, gating raises conditional mispredictions by 1.80% (18,857 against 18,523, limit 1%), and ``many_functions`` reads 0.576 of its ungated SRAM reads (limit 0.5). The SRAM read ratio over the set is 0.346 and value accuracy is 99.877%.
+
+The harness does not drive a redirect younger than a load with an outstanding value flush request. ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` are reported but not checked. The retire bound of a second full-queue redirect comes from the FTQ unit document (retire in the cycle after the last commit, allocation in the cycle after the retire), because :doc:`interface` says only that the block waits for a retire.
