@@ -208,7 +208,7 @@ The results below come from one run of every target above on the current design,
    * - Target
      - Result
    * - ``test-top_latency_full``
-     - The first redirect to the youngest of 47 blocks meets *t+2*. After the second redirect, to the youngest of 48 blocks, no instruction commits again and the watchdog fires, so the bound after the first retire is not checked. The cause is not yet isolated between the harness and the design.
+     - The first redirect to the youngest of 47 blocks meets *t+2*. After the second redirect, to the youngest of 48 blocks, the harness sends no further commit lane, so nothing retires and the watchdog fires. The bound after the first retire is therefore not checked. This is a fault of the harness.
    * - ``test-top_override``
      - A predecode correction that met the S3 override of its block missed the *t+3* bound, fetched blocks then left the committed path and the watchdog fired. The cause is not yet isolated between the harness and the design.
    * - ``test-top_value_dr7``
