@@ -242,7 +242,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 18
      - 0x190
      - ``VP_CORRECT``
-     - Writebacks that matched their predicted value (0 to 3).
+     - Writebacks that matched their predicted value (0 to 3). A writeback whose load is squashed by a redirect presented on the backend or predecode port in the same cycle is not counted, because the squash wins.
    * - 19
      - 0x198
      - ``VP_FLUSH``
