@@ -280,5 +280,6 @@ Known limitations
 -----------------
 
 * A lane applies one operation at a time and looks ahead by one operation only. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase of ``make test-unit_upd`` (seed 1: banks 50% busy, a record every other cycle, rows spread over many sets) no record drops. In the flood phase (banks 90% busy, a record every cycle) 363 of the 600 records drop.
+* A fill needs a cycle in which no lookup reads its bank. A loop whose lookups read the same TAGE row every cycle (a constant history) leaves that bank free only in pipeline bubbles, so the first allocation in such a row can wait for hundreds of cycles while the queue fills and records drop. Once the row is buffered, the loop trains without drops. The engine cannot take the row from the lookup's own read, because the bank ports do not say which row a lookup read.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
 * Timing has been checked after synthesis only. The unit run of ``make synth-upd`` stops at its per-unit path-class check before the floorplan step, so no timing after placement exists for the unit.
