@@ -161,7 +161,8 @@ The update engine has one request port per macro: ``bank_req_i[b]`` for BTB bank
 
 * ``bank_gnt_o[b]`` is asserted in the cycle of the request when ``bank_req_i[b].valid`` is set, no S1 lookup reads bank *b* in that cycle and no sweep is running. The grant is combinational.
 * ``tgt_bank_gnt_o[s]`` follows the same rule. A target-table lookup reads both banks, so it blocks both.
-* A granted read returns the row on ``bank_rdata_o[b]`` (or ``tgt_bank_rdata_o[s]``) in the next cycle. The output holds until that macro is read again, by a lookup or by a later granted read.
+* A granted read returns the row on ``bank_rdata_o[b].data`` (or ``tgt_bank_rdata_o[s]``) in the next cycle. The output holds until that macro is read again, by a lookup or by a later granted read.
+* ``bank_rdata_o[b].lookup`` is asserted in the cycle after a lookup read bank *b*, and ``bank_rdata_o[b].row`` then holds the row that the lookup read. Both come from flops loaded at the end of S1, so in that cycle ``data`` is exactly that row as the lookup saw it. In any other cycle ``lookup`` is clear and ``row`` has no meaning. The update engine uses this to fill its buffer from a lookup's read (see `Buffered rows`_).
 * A granted write is written at the end of the cycle. A lookup of the same row in a later cycle sees the new contents.
 
 The lookup always wins the bank, so an update read or write never shares a cycle with a lookup on one macro.
@@ -206,7 +207,7 @@ Ports
      - S3 answer and the metadata stored with the FTQ entry.
    * - ``bank_req_i``, ``bank_gnt_o``, ``bank_rdata_o``
      - in, out, out
-     - Update port of each BTB bank.
+     - Update port of each BTB bank. ``bank_rdata_o`` is a ``btb_bank_rsp_t`` (``lookup``, ``row``, ``data``).
    * - ``tgt_bank_req_i``, ``tgt_bank_gnt_o``, ``tgt_bank_rdata_o``
      - in, out, out
      - Update port of each target-table bank.
@@ -227,7 +228,9 @@ Buffered rows
 
 The update engine keeps recently updated BTB rows in its write-back buffer and offers them on ``fwd_i.btb``. In S2, the block's set is compared with every valid entry of ``fwd_i.btb``. On a match, the S3 flops load the buffered row instead of the macro row. The comparison uses ``fwd_i`` as it is in the S2 cycle, so a row that changes in the buffer after the block's S2 cycle is seen only by later blocks. The update engine must never offer one set in two entries. The target table has no buffered copy.
 
+A row that the update engine is filling is not offered yet, so a lookup of that row in S2 uses the macro row. When the engine takes that same macro output as its fill (``bank_rdata_o[b].lookup`` with a matching row), the lookup and the buffer start from identical contents, and the buffered copy is offered from the next cycle.
+
 Verification
 ------------
 
-The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero.
+The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read, lookup read report (``lookup``, ``row`` and ``data`` of ``bank_rdata_o``) and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero.

@@ -102,12 +102,12 @@ The answer is a hit when a provider exists. The predicted target is ``{target, 1
 Bank ports
 ----------
 
-The update engine has one request port per table (``bank_req_i[t]``). Its ``row`` field is 8 bits, and tables 0 and 1 use only bits 6:0. A grant is asserted, combinationally, in a cycle where the request is valid, no S1 lookup reads the tables and no sweep is running. A lookup reads all three macros, so it blocks all three ports. A granted read returns the entry on ``bank_rdata_o[t]`` in the next cycle, and the output holds until the macro is read again. A granted write lands at the end of the cycle.
+The update engine has one request port per table (``bank_req_i[t]``). Its ``row`` field is 8 bits, and tables 0 and 1 use only bits 6:0. A grant is asserted, combinationally, in a cycle where the request is valid, no S1 lookup reads the tables and no sweep is running. A lookup reads all three macros, so it blocks all three ports. A granted read returns the entry on ``bank_rdata_o[t].data`` in the next cycle, and the output holds until the macro is read again. A granted write lands at the end of the cycle. In the cycle after a lookup, ``bank_rdata_o[t].lookup`` is asserted and ``bank_rdata_o[t].row`` holds the row the lookup read (bit 7 is zero for tables 0 and 1), both from flops loaded at the end of S1, so ``data`` is that entry as the lookup saw it. In any other cycle ``lookup`` is clear. The update engine fills its buffer from these reads (see `Buffered entries`_).
 
 Buffered entries
 ----------------
 
-The update engine offers the entries held in its write-back buffers on ``fwd_i.itt[t]``, keyed by the table's 8-bit index. In S2, the block's index is compared with every valid entry, and on a match the S3 flops load the buffered entry instead of the macro entry. The comparison uses ``fwd_i`` as it is in the S2 cycle.
+The update engine offers the entries held in its write-back buffers on ``fwd_i.itt[t]``, keyed by the table's 8-bit index. In S2, the block's index is compared with every valid entry, and on a match the S3 flops load the buffered entry instead of the macro entry. The comparison uses ``fwd_i`` as it is in the S2 cycle. An entry that the update engine is filling is not offered yet, so a lookup in that cycle uses the macro entry, which is exactly what the engine installs when it fills from the lookup's read.
 
 Sweep
 -----
@@ -165,4 +165,4 @@ The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is 
 Verification
 ------------
 
-The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered entries are not checked there.
+The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered entries are not checked there.

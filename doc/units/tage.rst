@@ -155,7 +155,7 @@ Note that ``bim_ctr`` is taken at the slot's offset even when the BTB has no val
 Bank ports
 ----------
 
-The update engine has one request port per macro: ``bim_bank_req_i[b]`` for bimodal bank *b* and ``tage_bank_req_i[t][b]`` for bank *b* of tagged table *t*. A grant is asserted, combinationally, in a cycle where the request is valid, no S1 lookup reads that macro and no sweep is running. A granted read returns the row on the matching ``*_rdata_o`` in the next cycle, and the output holds until the macro is read again. A granted write lands at the end of the cycle. Because a lookup reads one bank per table, the other bank of the table stays free for updates in that cycle.
+The update engine has one request port per macro: ``bim_bank_req_i[b]`` for bimodal bank *b* and ``tage_bank_req_i[t][b]`` for bank *b* of tagged table *t*. A grant is asserted, combinationally, in a cycle where the request is valid, no S1 lookup reads that macro and no sweep is running. A granted read returns the row on ``data`` of the matching ``*_rdata_o`` in the next cycle, and the output holds until the macro is read again. A granted write lands at the end of the cycle. In the cycle after a lookup reads a macro, that macro's ``*_rdata_o`` also has ``lookup`` asserted and ``row`` set to the row the lookup read, both from flops loaded at the end of S1, so ``data`` is that row as the lookup saw it. In any other cycle ``lookup`` is clear. The update engine fills its buffer from these reads (see `Buffered rows`_). Because a lookup reads one bank per table, the other bank of the table stays free for updates in that cycle.
 
 Sweep
 -----
@@ -221,7 +221,9 @@ Buffered rows
 
 The update engine offers the rows held in its write-back buffers on ``fwd_i.bim`` (keyed by ``{bim_row, bim_bank}``, which equals ``window[9:0]``) and ``fwd_i.tage[t]`` (keyed by the 9-bit index). In S2, the block's key is compared with every valid entry, and on a match the S3 flops load the buffered row instead of the macro row. The comparison uses ``fwd_i`` as it is in the S2 cycle. The update engine must never offer one key in two entries of a buffer.
 
+A row that the update engine is filling is not offered yet, so a lookup of that row in S2 uses the macro row. When the engine takes that macro output as its fill, the lookup and the buffer start from identical contents, and the buffered copy is offered from the next cycle.
+
 Verification
 ------------
 
-The testbench in ``dv/unit/tage`` (``make test-unit_tage``) runs on seeds 1, 2 and 3. It writes bimodal and tagged rows through the bank ports, aimed at a set of lookup contexts so that providers, tagged alternates and the use-alt rule all occur, and it kills blocks, masks tables and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered rows are not checked there.
+The testbench in ``dv/unit/tage`` (``make test-unit_tage``) runs on seeds 1, 2 and 3. It writes bimodal and tagged rows through the bank ports, aimed at a set of lookup contexts so that providers, tagged alternates and the use-alt rule all occur, and it kills blocks, masks tables and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered rows are not checked there.

@@ -6,23 +6,23 @@ module sbp_btb
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
 (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  cfg_t                                          cfg_i,
-    input  lookup_req_t                                   lookup_i,
-    input  pipe_ctrl_t                                    ctrl_i,
-    input  upd_fwd_t                                      fwd_i,
-    output btb_rsp_t                                      rsp_o,
-    output btb_meta_t                                     meta_o,
-    input  btb_bank_req_t [BtbBanks-1:0]                  bank_req_i,
-    output logic          [BtbBanks-1:0]                  bank_gnt_o,
-    output logic          [BtbBanks-1:0][BtbLineBits-1:0] bank_rdata_o,
-    input  tgt_bank_req_t [TgtBanks-1:0]                  tgt_bank_req_i,
-    output logic          [TgtBanks-1:0]                  tgt_bank_gnt_o,
-    output tgt_entry_t    [TgtBanks-1:0]                  tgt_bank_rdata_o,
-    input  logic                                          sweep_req_i,
-    output logic                                          sweep_busy_o,
-    output logic          [         2:0]                  perf_sram_rd_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_t                         cfg_i,
+    input  lookup_req_t                  lookup_i,
+    input  pipe_ctrl_t                   ctrl_i,
+    input  upd_fwd_t                     fwd_i,
+    output btb_rsp_t                     rsp_o,
+    output btb_meta_t                    meta_o,
+    input  btb_bank_req_t [BtbBanks-1:0] bank_req_i,
+    output logic          [BtbBanks-1:0] bank_gnt_o,
+    output btb_bank_rsp_t [BtbBanks-1:0] bank_rdata_o,
+    input  tgt_bank_req_t [TgtBanks-1:0] tgt_bank_req_i,
+    output logic          [TgtBanks-1:0] tgt_bank_gnt_o,
+    output tgt_entry_t    [TgtBanks-1:0] tgt_bank_rdata_o,
+    input  logic                         sweep_req_i,
+    output logic                         sweep_busy_o,
+    output logic          [         2:0] perf_sram_rd_o
 );
 
   localparam int unsigned UpperLsb = BtbNearWidth + 1;
@@ -122,7 +122,28 @@ module sbp_btb
         .rdata_o(btb_rdata[b])
     );
 
-    assign bank_rdata_o[b] = btb_rdata[b];
+    assign bank_rdata_o[b].data = btb_rdata[b];
+  end
+
+  // Tell the update engine which row each lookup read, in step with its data
+  logic     [BtbBanks-1:0] snoop_valid_q;
+  btb_row_t                snoop_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_valid_q <= '0;
+      snoop_row_q   <= '0;
+    end else begin
+      snoop_valid_q <= lookup_rd;
+      if (lookup_ce) begin
+        snoop_row_q <= lookup_row;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_snoop
+    assign bank_rdata_o[b].lookup = snoop_valid_q[b];
+    assign bank_rdata_o[b].row    = snoop_row_q;
   end
 
   tgt_entry_t [TgtBanks-1:0] tgt_rdata;
@@ -377,6 +398,7 @@ module sbp_btb
   `SBP_ASSERT(WayMatchOneHot_A, $onehot0(way_match))
   `SBP_ASSERT_NEVER(ReadWhenDisabled_A, !cfg_i.en_btb && ((|lookup_rd) || tgt_lookup_ce))
   `SBP_ASSERT_NEVER(GrantOnLookupBank_A, |(bank_gnt_o & lookup_rd))
+  `SBP_ASSERT(SnoopOneBank_A, $onehot0(snoop_valid_q))
   `SBP_ASSERT_NEVER(GrantDuringSweep_A, sweep_busy_q && ((|bank_gnt_o) || (|tgt_bank_gnt_o)))
   `SBP_ASSERT_NEVER(HitDuringSweep_A, sweep_busy_q && rsp_o.hit)
   `SBP_ASSERT(SweepProgress_A, sweep_busy_q && !sweep_req_i |=> sweep_row_q == $past(sweep_row_q)

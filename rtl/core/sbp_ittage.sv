@@ -17,7 +17,7 @@ module sbp_ittage
     output itt_meta_t                     meta_o,
     input  itt_bank_req_t [IttTables-1:0] bank_req_i,
     output logic          [IttTables-1:0] bank_gnt_o,
-    output itt_entry_t    [IttTables-1:0] bank_rdata_o,
+    output itt_bank_rsp_t [IttTables-1:0] bank_rdata_o,
     input  logic                          sweep_req_i,
     output logic                          sweep_busy_o,
     output logic          [          1:0] perf_sram_rd_o
@@ -64,6 +64,7 @@ module sbp_ittage
   logic                       lookup_ce;
   itt_idx_t   [IttTables-1:0] lookup_idx;
   itt_tag_t   [IttTables-1:0] lookup_tag;
+  itt_idx_t   [IttTables-1:0] lookup_addr;
   itt_entry_t [IttTables-1:0] itt_rdata;
 
   assign lookup_ce = lookup_i.valid && lookup_i.en.ittage && cfg_i.en_ittage && !sweep_busy_q;
@@ -77,8 +78,9 @@ module sbp_ittage
     logic       [RowWidth-1:0] addr;
     itt_entry_t                wdata;
 
-    assign lookup_idx[t] = itt_idx(t, lookup_i.pc, path_hist_i);
-    assign lookup_tag[t] = itt_tag(t, lookup_i.pc, path_hist_i);
+    assign lookup_idx[t]  = itt_idx(t, lookup_i.pc, path_hist_i);
+    assign lookup_tag[t]  = itt_tag(t, lookup_i.pc, path_hist_i);
+    assign lookup_addr[t] = itt_idx_t'(lookup_idx[t][RowWidth-1:0]);
 
     // Sweep the smaller macros only once
     if (IttRows[t] < SweepRows) begin : g_short_sweep
@@ -114,7 +116,28 @@ module sbp_ittage
         .rdata_o(itt_rdata[t])
     );
 
-    assign bank_rdata_o[t] = itt_rdata[t];
+    assign bank_rdata_o[t].data = itt_rdata[t];
+  end
+
+  // Tell the update engine which entry each lookup read, in step with its data
+  logic                     snoop_valid_q;
+  itt_idx_t [IttTables-1:0] snoop_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_valid_q <= 1'b0;
+      snoop_row_q   <= '0;
+    end else begin
+      snoop_valid_q <= lookup_ce;
+      if (lookup_ce) begin
+        snoop_row_q <= lookup_addr;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < IttTables; t++) begin : g_snoop
+    assign bank_rdata_o[t].lookup = snoop_valid_q;
+    assign bank_rdata_o[t].row    = snoop_row_q[t];
   end
 
   // Count lookup chip enables

@@ -6,27 +6,27 @@ module sbp_tage
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
 (
-    input  logic                                                               clk_i,
-    input  logic                                                               rst_ni,
-    input  cfg_t                                                               cfg_i,
-    input  lookup_req_t                                                        lookup_i,
-    input  tage_folds_t                                                        folds_i,
-    input  pipe_ctrl_t                                                         ctrl_i,
-    input  upd_fwd_t                                                           fwd_i,
-    input  btb_rsp_t                                                           btb_rsp_i,
-    output tage_rsp_t                                                          rsp_o,
-    output tage_meta_t                                                         meta_o,
-    input  bim_bank_req_t  [  BimBanks-1:0]                                    bim_bank_req_i,
-    output logic           [  BimBanks-1:0]                                    bim_bank_gnt_o,
-    output logic           [  BimBanks-1:0][BimLineBits-1:0]                   bim_bank_rdata_o,
-    input  tage_bank_req_t [TageTables-1:0][  TageBanks-1:0]                   tage_bank_req_i,
-    output logic           [TageTables-1:0][  TageBanks-1:0]                   tage_bank_gnt_o,
-    output logic           [TageTables-1:0][  TageBanks-1:0][TageLineBits-1:0] tage_bank_rdata_o,
-    input  logic                                                               sweep_req_i,
-    output logic                                                               bim_sweep_busy_o,
-    output logic                                                               tage_sweep_busy_o,
-    output logic           [           1:0]                                    perf_sram_rd_bim_o,
-    output logic           [           3:0]                                    perf_sram_rd_tage_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  cfg_t                                           cfg_i,
+    input  lookup_req_t                                    lookup_i,
+    input  tage_folds_t                                    folds_i,
+    input  pipe_ctrl_t                                     ctrl_i,
+    input  upd_fwd_t                                       fwd_i,
+    input  btb_rsp_t                                       btb_rsp_i,
+    output tage_rsp_t                                      rsp_o,
+    output tage_meta_t                                     meta_o,
+    input  bim_bank_req_t  [  BimBanks-1:0]                bim_bank_req_i,
+    output logic           [  BimBanks-1:0]                bim_bank_gnt_o,
+    output bim_bank_rsp_t  [  BimBanks-1:0]                bim_bank_rdata_o,
+    input  tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_bank_req_i,
+    output logic           [TageTables-1:0][TageBanks-1:0] tage_bank_gnt_o,
+    output tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_bank_rdata_o,
+    input  logic                                           sweep_req_i,
+    output logic                                           bim_sweep_busy_o,
+    output logic                                           tage_sweep_busy_o,
+    output logic           [           1:0]                perf_sram_rd_bim_o,
+    output logic           [           3:0]                perf_sram_rd_tage_o
 );
 
   localparam int unsigned SweepRows = 256;
@@ -117,7 +117,28 @@ module sbp_tage
         .rdata_o(bim_rdata[b])
     );
 
-    assign bim_bank_rdata_o[b] = bim_rdata[b];
+    assign bim_bank_rdata_o[b].data = bim_rdata[b];
+  end
+
+  // Tell the update engine which row each lookup read, in step with its data
+  logic     [BimBanks-1:0] bim_snoop_valid_q;
+  bim_row_t                bim_snoop_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bim_snoop_valid_q <= '0;
+      bim_snoop_row_q   <= '0;
+    end else begin
+      bim_snoop_valid_q <= bim_lookup_rd;
+      if (bim_ce) begin
+        bim_snoop_row_q <= bim_lookup_row;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BimBanks; b++) begin : g_bim_snoop
+    assign bim_bank_rdata_o[b].lookup = bim_snoop_valid_q[b];
+    assign bim_bank_rdata_o[b].row    = bim_snoop_row_q;
   end
 
   //--------------------------------------------------------------------------
@@ -171,7 +192,32 @@ module sbp_tage
           .rdata_o(tage_rdata[t][b])
       );
 
-      assign tage_bank_rdata_o[t][b] = tage_rdata[t][b];
+      assign tage_bank_rdata_o[t][b].data = tage_rdata[t][b];
+    end
+  end
+
+  // Tell the update engine which row each lookup read, in step with its data
+  logic      [TageTables-1:0][TageBanks-1:0] tage_snoop_valid_q;
+  tage_row_t [TageTables-1:0]                tage_snoop_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tage_snoop_valid_q <= '0;
+      tage_snoop_row_q   <= '0;
+    end else begin
+      tage_snoop_valid_q <= tage_lookup_rd;
+      for (int unsigned t = 0; t < TageTables; t++) begin
+        if (tage_ce[t]) begin
+          tage_snoop_row_q[t] <= tage_row(lookup_idx[t]);
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_tage_snoop
+    for (genvar b = 0; b < TageBanks; b++) begin : g_bank
+      assign tage_bank_rdata_o[t][b].lookup = tage_snoop_valid_q[t][b];
+      assign tage_bank_rdata_o[t][b].row    = tage_snoop_row_q[t];
     end
   end
 

@@ -104,19 +104,19 @@ module sbp_top
 
   btb_bank_req_t  [BtbBanks-1:0]              btb_bank_req;
   logic           [BtbBanks-1:0]              btb_bank_gnt;
-  logic           [BtbBanks-1:0][BtbLineBits-1:0] btb_bank_rdata;
+  btb_bank_rsp_t  [BtbBanks-1:0]              btb_bank_rdata;
   tgt_bank_req_t  [TgtBanks-1:0]              tgt_bank_req;
   logic           [TgtBanks-1:0]              tgt_bank_gnt;
   tgt_entry_t     [TgtBanks-1:0]              tgt_bank_rdata;
   bim_bank_req_t  [BimBanks-1:0]              bim_bank_req;
   logic           [BimBanks-1:0]              bim_bank_gnt;
-  logic           [BimBanks-1:0][BimLineBits-1:0] bim_bank_rdata;
+  bim_bank_rsp_t  [BimBanks-1:0]              bim_bank_rdata;
   tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_bank_req;
   logic           [TageTables-1:0][TageBanks-1:0] tage_bank_gnt;
-  logic           [TageTables-1:0][TageBanks-1:0][TageLineBits-1:0] tage_bank_rdata;
+  tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_bank_rdata;
   itt_bank_req_t  [IttTables-1:0]             itt_bank_req;
   logic           [IttTables-1:0]             itt_bank_gnt;
-  itt_entry_t     [IttTables-1:0]             itt_bank_rdata;
+  itt_bank_rsp_t  [IttTables-1:0]             itt_bank_rdata;
   upd_fwd_t       upd_fwd;
 
   vp_stage_t   vp_s3_block;

@@ -7,31 +7,31 @@ module sbp_upd
   import sbp_hash_pkg::*;
   import sbp_upd_pkg::*;
 (
-    input  logic                                                               clk_i,
-    input  logic                                                               rst_ni,
-    input  cfg_t                                                               cfg_i,
-    input  logic                                                               record_valid_i,
-    input  upd_record_t                                                        record_i,
-    input  sweep_busy_t                                                        sweep_busy_i,
-    output btb_bank_req_t  [  BtbBanks-1:0]                                    btb_bank_req_o,
-    input  logic           [  BtbBanks-1:0]                                    btb_bank_gnt_i,
-    input  logic           [  BtbBanks-1:0][BtbLineBits-1:0]                   btb_bank_rdata_i,
-    output tgt_bank_req_t  [  TgtBanks-1:0]                                    tgt_bank_req_o,
-    input  logic           [  TgtBanks-1:0]                                    tgt_bank_gnt_i,
-    input  tgt_entry_t     [  TgtBanks-1:0]                                    tgt_bank_rdata_i,
-    output bim_bank_req_t  [  BimBanks-1:0]                                    bim_bank_req_o,
-    input  logic           [  BimBanks-1:0]                                    bim_bank_gnt_i,
-    input  logic           [  BimBanks-1:0][BimLineBits-1:0]                   bim_bank_rdata_i,
-    output tage_bank_req_t [TageTables-1:0][  TageBanks-1:0]                   tage_bank_req_o,
-    input  logic           [TageTables-1:0][  TageBanks-1:0]                   tage_bank_gnt_i,
-    input  logic           [TageTables-1:0][  TageBanks-1:0][TageLineBits-1:0] tage_bank_rdata_i,
-    output itt_bank_req_t  [ IttTables-1:0]                                    itt_bank_req_o,
-    input  logic           [ IttTables-1:0]                                    itt_bank_gnt_i,
-    input  itt_entry_t     [ IttTables-1:0]                                    itt_bank_rdata_i,
-    output upd_fwd_t                                                           fwd_o,
-    output ubtb_mask_set_t                                                     ubtb_mask_set_o,
-    output logic                                                               perf_drop_o,
-    output logic                                                               perf_discard_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  cfg_t                                           cfg_i,
+    input  logic                                           record_valid_i,
+    input  upd_record_t                                    record_i,
+    input  sweep_busy_t                                    sweep_busy_i,
+    output btb_bank_req_t  [  BtbBanks-1:0]                btb_bank_req_o,
+    input  logic           [  BtbBanks-1:0]                btb_bank_gnt_i,
+    input  btb_bank_rsp_t  [  BtbBanks-1:0]                btb_bank_rdata_i,
+    output tgt_bank_req_t  [  TgtBanks-1:0]                tgt_bank_req_o,
+    input  logic           [  TgtBanks-1:0]                tgt_bank_gnt_i,
+    input  tgt_entry_t     [  TgtBanks-1:0]                tgt_bank_rdata_i,
+    output bim_bank_req_t  [  BimBanks-1:0]                bim_bank_req_o,
+    input  logic           [  BimBanks-1:0]                bim_bank_gnt_i,
+    input  bim_bank_rsp_t  [  BimBanks-1:0]                bim_bank_rdata_i,
+    output tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_bank_req_o,
+    input  logic           [TageTables-1:0][TageBanks-1:0] tage_bank_gnt_i,
+    input  tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_bank_rdata_i,
+    output itt_bank_req_t  [ IttTables-1:0]                itt_bank_req_o,
+    input  logic           [ IttTables-1:0]                itt_bank_gnt_i,
+    input  itt_bank_rsp_t  [ IttTables-1:0]                itt_bank_rdata_i,
+    output upd_fwd_t                                       fwd_o,
+    output ubtb_mask_set_t                                 ubtb_mask_set_o,
+    output logic                                           perf_drop_o,
+    output logic                                           perf_discard_o
 );
 
   localparam int unsigned SlotIdxWidth = $clog2(NumSlots);
@@ -587,6 +587,16 @@ module sbp_upd
   logic [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
   logic [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
 
+  logic [     BtbBanks-1:0][BtbLineBits-1:0] btb_rdata;
+  logic [     BtbBanks-1:0]                  btb_snoop_valid;
+  logic [     BtbBanks-1:0][BtbRowWidth-1:0] btb_snoop_row;
+
+  for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_rsp
+    assign btb_rdata[b]       = btb_bank_rdata_i[b].data;
+    assign btb_snoop_valid[b] = btb_bank_rdata_i[b].lookup;
+    assign btb_snoop_row[b]   = btb_bank_rdata_i[b].row;
+  end
+
   assign btb_result = btb_apply(btb_line, btb_head_q);
 
   sbp_upd_wbb #(
@@ -595,27 +605,29 @@ module sbp_upd
       .KeyWidth (BtbSetWidth),
       .DataWidth(BtbLineBits)
   ) u_btb_wbb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (sweep_busy_i.btb),
-      .op_valid_i (lane_valid_q[LaneBtb]),
-      .op_key_i   (btb_head_q.set),
-      .op_ready_i (&tgt_room),
-      .op_hit_o   (btb_hit),
-      .op_line_o  (btb_line),
-      .op_line_i  (btb_result.line),
-      .op_done_o  (lane_done[LaneBtb]),
-      .pre_valid_i(lane_valid_q[LaneBtb] && lane_next_valid[LaneBtb]),
-      .pre_key_i  (btb_ops_q[lane_next[LaneBtb]].set),
-      .req_valid_o(btb_req_valid),
-      .req_write_o(btb_req_write),
-      .req_row_o  (btb_req_row),
-      .req_wdata_o(btb_req_wdata),
-      .gnt_i      (btb_bank_gnt_i),
-      .rdata_i    (btb_bank_rdata_i),
-      .fwd_valid_o(btb_fwd_valid),
-      .fwd_key_o  (btb_fwd_key),
-      .fwd_line_o (btb_fwd_line)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (sweep_busy_i.btb),
+      .op_valid_i   (lane_valid_q[LaneBtb]),
+      .op_key_i     (btb_head_q.set),
+      .op_ready_i   (&tgt_room),
+      .op_hit_o     (btb_hit),
+      .op_line_o    (btb_line),
+      .op_line_i    (btb_result.line),
+      .op_done_o    (lane_done[LaneBtb]),
+      .pre_valid_i  (lane_valid_q[LaneBtb] && lane_next_valid[LaneBtb]),
+      .pre_key_i    (btb_ops_q[lane_next[LaneBtb]].set),
+      .req_valid_o  (btb_req_valid),
+      .req_write_o  (btb_req_write),
+      .req_row_o    (btb_req_row),
+      .req_wdata_o  (btb_req_wdata),
+      .gnt_i        (btb_bank_gnt_i),
+      .rdata_i      (btb_rdata),
+      .snoop_valid_i(btb_snoop_valid),
+      .snoop_row_i  (btb_snoop_row),
+      .fwd_valid_o  (btb_fwd_valid),
+      .fwd_key_o    (btb_fwd_key),
+      .fwd_line_o   (btb_fwd_line)
   );
 
   for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_req
@@ -645,7 +657,15 @@ module sbp_upd
   logic [UpdWbbEntries-1:0]                  bim_fwd_valid;
   logic [UpdWbbEntries-1:0][BimKeyWidth-1:0] bim_fwd_key;
   logic [UpdWbbEntries-1:0][BimLineBits-1:0] bim_fwd_line;
+  logic [     BimBanks-1:0][BimLineBits-1:0] bim_rdata;
+  logic [     BimBanks-1:0]                  bim_snoop_valid;
+  logic [     BimBanks-1:0][BimRowWidth-1:0] bim_snoop_row;
 
+  for (genvar b = 0; b < BimBanks; b++) begin : g_bim_rsp
+    assign bim_rdata[b]       = bim_bank_rdata_i[b].data;
+    assign bim_snoop_valid[b] = bim_bank_rdata_i[b].lookup;
+    assign bim_snoop_row[b]   = bim_bank_rdata_i[b].row;
+  end
 
   sbp_upd_wbb #(
       .Entries  (UpdWbbEntries),
@@ -653,27 +673,29 @@ module sbp_upd
       .KeyWidth (BimKeyWidth),
       .DataWidth(BimLineBits)
   ) u_bim_wbb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (sweep_busy_i.bim),
-      .op_valid_i (lane_valid_q[LaneBim]),
-      .op_key_i   (bim_head_q.key),
-      .op_ready_i (1'b1),
-      .op_hit_o   (bim_hit),
-      .op_line_o  (bim_line),
-      .op_line_i  (bim_apply(bim_line, bim_head_q)),
-      .op_done_o  (lane_done[LaneBim]),
-      .pre_valid_i(lane_valid_q[LaneBim] && lane_next_valid[LaneBim]),
-      .pre_key_i  (bim_ops_q[lane_next[LaneBim]].key),
-      .req_valid_o(bim_req_valid),
-      .req_write_o(bim_req_write),
-      .req_row_o  (bim_req_row),
-      .req_wdata_o(bim_req_wdata),
-      .gnt_i      (bim_bank_gnt_i),
-      .rdata_i    (bim_bank_rdata_i),
-      .fwd_valid_o(bim_fwd_valid),
-      .fwd_key_o  (bim_fwd_key),
-      .fwd_line_o (bim_fwd_line)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (sweep_busy_i.bim),
+      .op_valid_i   (lane_valid_q[LaneBim]),
+      .op_key_i     (bim_head_q.key),
+      .op_ready_i   (1'b1),
+      .op_hit_o     (bim_hit),
+      .op_line_o    (bim_line),
+      .op_line_i    (bim_apply(bim_line, bim_head_q)),
+      .op_done_o    (lane_done[LaneBim]),
+      .pre_valid_i  (lane_valid_q[LaneBim] && lane_next_valid[LaneBim]),
+      .pre_key_i    (bim_ops_q[lane_next[LaneBim]].key),
+      .req_valid_o  (bim_req_valid),
+      .req_write_o  (bim_req_write),
+      .req_row_o    (bim_req_row),
+      .req_wdata_o  (bim_req_wdata),
+      .gnt_i        (bim_bank_gnt_i),
+      .rdata_i      (bim_rdata),
+      .snoop_valid_i(bim_snoop_valid),
+      .snoop_row_i  (bim_snoop_row),
+      .fwd_valid_o  (bim_fwd_valid),
+      .fwd_key_o    (bim_fwd_key),
+      .fwd_line_o   (bim_fwd_line)
   );
 
   for (genvar b = 0; b < BimBanks; b++) begin : g_bim_req
@@ -717,6 +739,15 @@ module sbp_upd
     logic [UpdWbbEntries-1:0][TageIdxWidth-1:0] fwd_key;
     logic [UpdWbbEntries-1:0][TageLineBits-1:0] fwd_line;
     logic [ TageIdxWidth-1:0]                   key;
+    logic [    TageBanks-1:0][TageLineBits-1:0] rdata;
+    logic [    TageBanks-1:0]                   snoop_valid;
+    logic [    TageBanks-1:0][TageRowWidth-1:0] snoop_row;
+
+    for (genvar b = 0; b < TageBanks; b++) begin : g_rsp
+      assign rdata[b]       = tage_bank_rdata_i[t][b].data;
+      assign snoop_valid[b] = tage_bank_rdata_i[t][b].lookup;
+      assign snoop_row[b]   = tage_bank_rdata_i[t][b].row;
+    end
 
     // Ageing runs only while the lane has no queued operation
     assign tage_age[t]           = !lane_valid_q[LaneTage+t] && age_active_q[t];
@@ -734,27 +765,29 @@ module sbp_upd
         .KeyWidth (TageIdxWidth),
         .DataWidth(TageLineBits)
     ) u_tage_wbb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (sweep_busy_i.tage),
-        .op_valid_i (tage_valid[t]),
-        .op_key_i   (key),
-        .op_ready_i (tage_ready[t]),
-        .op_hit_o   (tage_hit[t]),
-        .op_line_o  (tage_line[t]),
-        .op_line_i  (tage_result[t].line),
-        .op_done_o  (tage_done[t]),
-        .pre_valid_i(lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
-        .pre_key_i  (tage_next_op[t].idx),
-        .req_valid_o(req_valid),
-        .req_write_o(req_write),
-        .req_row_o  (req_row),
-        .req_wdata_o(req_wdata),
-        .gnt_i      (tage_bank_gnt_i[t]),
-        .rdata_i    (tage_bank_rdata_i[t]),
-        .fwd_valid_o(fwd_valid),
-        .fwd_key_o  (fwd_key),
-        .fwd_line_o (fwd_line)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (sweep_busy_i.tage),
+        .op_valid_i   (tage_valid[t]),
+        .op_key_i     (key),
+        .op_ready_i   (tage_ready[t]),
+        .op_hit_o     (tage_hit[t]),
+        .op_line_o    (tage_line[t]),
+        .op_line_i    (tage_result[t].line),
+        .op_done_o    (tage_done[t]),
+        .pre_valid_i  (lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
+        .pre_key_i    (tage_next_op[t].idx),
+        .req_valid_o  (req_valid),
+        .req_write_o  (req_write),
+        .req_row_o    (req_row),
+        .req_wdata_o  (req_wdata),
+        .gnt_i        (tage_bank_gnt_i[t]),
+        .rdata_i      (rdata),
+        .snoop_valid_i(snoop_valid),
+        .snoop_row_i  (snoop_row),
+        .fwd_valid_o  (fwd_valid),
+        .fwd_key_o    (fwd_key),
+        .fwd_line_o   (fwd_line)
     );
 
     for (genvar b = 0; b < TageBanks; b++) begin : g_req
@@ -849,27 +882,29 @@ module sbp_upd
         .KeyWidth (IttKeyWidth),
         .DataWidth(IttLineBits)
     ) u_itt_wbb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (sweep_busy_i.ittage),
-        .op_valid_i (lane_valid_q[LaneItt+t]),
-        .op_key_i   (op.idx),
-        .op_ready_i (1'b1),
-        .op_hit_o   (itt_hit[t]),
-        .op_line_o  (line),
-        .op_line_i  (itt_apply(line, op)),
-        .op_done_o  (lane_done[LaneItt+t]),
-        .pre_valid_i(lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
-        .pre_key_i  (itt_next_op[t].idx),
-        .req_valid_o(req_valid),
-        .req_write_o(req_write),
-        .req_row_o  (req_row),
-        .req_wdata_o(req_wdata),
-        .gnt_i      (itt_bank_gnt_i[t]),
-        .rdata_i    (itt_bank_rdata_i[t]),
-        .fwd_valid_o(fwd_valid),
-        .fwd_key_o  (fwd_key),
-        .fwd_line_o (fwd_line)
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .flush_i      (sweep_busy_i.ittage),
+        .op_valid_i   (lane_valid_q[LaneItt+t]),
+        .op_key_i     (op.idx),
+        .op_ready_i   (1'b1),
+        .op_hit_o     (itt_hit[t]),
+        .op_line_o    (line),
+        .op_line_i    (itt_apply(line, op)),
+        .op_done_o    (lane_done[LaneItt+t]),
+        .pre_valid_i  (lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
+        .pre_key_i    (itt_next_op[t].idx),
+        .req_valid_o  (req_valid),
+        .req_write_o  (req_write),
+        .req_row_o    (req_row),
+        .req_wdata_o  (req_wdata),
+        .gnt_i        (itt_bank_gnt_i[t]),
+        .rdata_i      (itt_bank_rdata_i[t].data),
+        .snoop_valid_i(itt_bank_rdata_i[t].lookup),
+        .snoop_row_i  (itt_bank_rdata_i[t].row),
+        .fwd_valid_o  (fwd_valid),
+        .fwd_key_o    (fwd_key),
+        .fwd_line_o   (fwd_line)
     );
 
     assign itt_bank_req_o[t].valid = req_valid[0];

@@ -39,6 +39,10 @@ module sbp_upd_wbb
     input  logic [Banks-1:0]                gnt_i,
     input  logic [Banks-1:0][DataWidth-1:0] rdata_i,
 
+    // Row a lookup read on each bank, whose data is on rdata_i now
+    input logic [Banks-1:0]               snoop_valid_i,
+    input logic [Banks-1:0][RowWidth-1:0] snoop_row_i,
+
     // Rows that lookups take over the macro
     output logic [Entries-1:0]                fwd_valid_o,
     output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
@@ -65,6 +69,10 @@ module sbp_upd_wbb
     return int'(key) & (Banks - 1);
   endfunction
 
+  function automatic logic [RowWidth-1:0] row_of(logic [KeyWidth-1:0] key);
+    return RowWidth'(key >> BankShift);
+  endfunction
+
   //--------------------------------------------------------------------------
   // Match the oldest operation
   //--------------------------------------------------------------------------
@@ -85,6 +93,19 @@ module sbp_upd_wbb
     assign row_empty[e] = state_q[e] == ROW_EMPTY;
     assign row_busy[e]  = (state_q[e] == ROW_READ) || (state_q[e] == ROW_WAIT);
     assign row_spare[e] = (state_q[e] == ROW_VALID) && !(op_valid_i && key_match[e]);
+  end
+
+  // A reading row takes the data of a lookup that read the same row
+  logic [Entries-1:0] row_snoop;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_snoop
+    assign row_snoop[e] = (state_q[e] == ROW_READ) && snoop_valid_i[bank_of(
+        key_q[e]
+    )] && (snoop_row_i[bank_of(
+        key_q[e]
+    )] == row_of(
+        key_q[e]
+    ));
   end
 
   assign fill_room  = $countones(row_busy) < MaxFills;
@@ -168,7 +189,7 @@ module sbp_upd_wbb
 
   for (genvar b = 0; b < Banks; b++) begin : g_req
     assign req_write_o[b] = req_is_write[b];
-    assign req_row_o[b]   = RowWidth'(key_q[req_entry[b]] >> BankShift);
+    assign req_row_o[b]   = row_of(key_q[req_entry[b]]);
     assign req_wdata_o[b] = line_q[req_entry[b]];
   end
 
@@ -197,9 +218,9 @@ module sbp_upd_wbb
     key_d   = key_q;
     line_d  = line_q;
 
-    // Install read data a cycle after the grant
+    // Install read data a cycle after the grant or the lookup read
     for (int unsigned e = 0; e < Entries; e++) begin
-      if (state_q[e] == ROW_WAIT) begin
+      if (state_q[e] == ROW_WAIT || row_snoop[e]) begin
         state_d[e] = ROW_VALID;
         dirty_d[e] = 1'b0;
         line_d[e] = rdata_i[bank_of(key_q[e])];
@@ -213,7 +234,7 @@ module sbp_upd_wbb
         if (req_is_write[b]) begin
           evict_d[req_entry[b]] = 1'b0;
           dirty_d[req_entry[b]] = 1'b0;
-        end else begin
+        end else if (!row_snoop[req_entry[b]]) begin
           state_d[req_entry[b]] = ROW_WAIT;
         end
       end
@@ -286,7 +307,13 @@ module sbp_upd_wbb
   //--------------------------------------------------------------------------
 
 `ifdef SBP_ASSERT_ON
-  logic keys_unique;
+  logic               keys_unique;
+  logic [Entries-1:0] row_wait_snooped;
+
+  // A granted read keeps lookups off its bank, so a waiting row never sees a lookup's data
+  for (genvar e = 0; e < Entries; e++) begin : g_wait_snoop
+    assign row_wait_snooped[e] = (state_q[e] == ROW_WAIT) && snoop_valid_i[bank_of(key_q[e])];
+  end
 
   always_comb begin
     keys_unique = 1'b1;
@@ -308,6 +335,8 @@ module sbp_upd_wbb
   `SBP_ASSERT(EvictValid_A, evict_q == (evict_q & fwd_valid_o))
   `SBP_ASSERT_KNOWN(ReqValidKnown_A, req_valid_o)
   `SBP_ASSERT(DoneNeedsHit_A, op_done_o |-> op_valid_i && (|row_hit))
+  `SBP_ASSERT_NEVER(SnoopOnWaitingRow_A, |row_wait_snooped)
   `SBP_COVER(Evict_C, |(req_valid_o & req_write_o & gnt_i))
+  `SBP_COVER(SnoopFill_C, |row_snoop)
 
 endmodule

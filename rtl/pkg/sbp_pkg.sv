@@ -620,6 +620,31 @@ package sbp_pkg;
     itt_entry_t wdata;
   } itt_bank_req_t;
 
+  // Macro read data of a bank, and the row when a lookup read it a cycle earlier
+  typedef struct packed {
+    logic                   lookup;
+    logic [BtbRowWidth-1:0] row;
+    logic [BtbLineBits-1:0] data;
+  } btb_bank_rsp_t;
+
+  typedef struct packed {
+    logic                   lookup;
+    logic [BimRowWidth-1:0] row;
+    logic [BimLineBits-1:0] data;
+  } bim_bank_rsp_t;
+
+  typedef struct packed {
+    logic                    lookup;
+    logic [TageRowWidth-1:0] row;
+    logic [TageLineBits-1:0] data;
+  } tage_bank_rsp_t;
+
+  typedef struct packed {
+    logic       lookup;
+    logic [7:0] row;
+    itt_entry_t data;
+  } itt_bank_rsp_t;
+
   // Write-back buffer rows of the update engine, which lookups take over the macro
   localparam int unsigned UpdWbbEntries = 4;
   localparam int unsigned BimKeyWidth = BimRowWidth + $clog2(BimBanks);

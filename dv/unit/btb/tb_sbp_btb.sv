@@ -13,24 +13,24 @@ module tb_sbp_btb;
   localparam int PoolSets = 12;
   localparam int ErrorLimit = 20;
 
-  logic                                          clk;
-  logic                                          rst_n;
+  logic                         clk;
+  logic                         rst_n;
 
-  cfg_t                                          cfg;
-  lookup_req_t                                   lookup;
-  pipe_ctrl_t                                    ctrl;
-  upd_fwd_t                                      fwd;
-  btb_rsp_t                                      rsp;
-  btb_meta_t                                     meta;
-  btb_bank_req_t [BtbBanks-1:0]                  bank_req;
-  logic          [BtbBanks-1:0]                  bank_gnt;
-  logic          [BtbBanks-1:0][BtbLineBits-1:0] bank_rdata;
-  tgt_bank_req_t [TgtBanks-1:0]                  tgt_req;
-  logic          [TgtBanks-1:0]                  tgt_gnt;
-  tgt_entry_t    [TgtBanks-1:0]                  tgt_rdata;
-  logic                                          sweep_req;
-  logic                                          sweep_busy;
-  logic          [         2:0]                  perf_sram_rd;
+  cfg_t                         cfg;
+  lookup_req_t                  lookup;
+  pipe_ctrl_t                   ctrl;
+  upd_fwd_t                     fwd;
+  btb_rsp_t                     rsp;
+  btb_meta_t                    meta;
+  btb_bank_req_t [BtbBanks-1:0] bank_req;
+  logic          [BtbBanks-1:0] bank_gnt;
+  btb_bank_rsp_t [BtbBanks-1:0] bank_rdata;
+  tgt_bank_req_t [TgtBanks-1:0] tgt_req;
+  logic          [TgtBanks-1:0] tgt_gnt;
+  tgt_entry_t    [TgtBanks-1:0] tgt_rdata;
+  logic                         sweep_req;
+  logic                         sweep_busy;
+  logic          [         2:0] perf_sram_rd;
 
   sbp_btb dut (
       .clk_i           (clk),
@@ -392,6 +392,12 @@ module tb_sbp_btb;
   tgt_entry_t [TgtBanks-1:0]                  tgt_read_expect;
 
   // Check grants, counters and read data, then apply this cycle's writes
+  // Lookup reads of last cycle, reported with their row
+  logic       [BtbBanks-1:0]                  snoop_due;
+  logic       [BtbBanks-1:0][BtbRowWidth-1:0] snoop_row;
+  logic       [BtbBanks-1:0][BtbLineBits-1:0] snoop_expect;
+  int                                         snoops_checked;
+
   task automatic check_cycle(logic sweep_now);
     logic [BtbBanks-1:0] lookup_banks;
     logic                btb_ce;
@@ -406,9 +412,17 @@ module tb_sbp_btb;
     check_answer();
 
     for (int b = 0; b < BtbBanks; b++) begin
+      check("bank_rdata.lookup", 64'(bank_rdata[b].lookup), 64'(snoop_due[b]));
+      if (snoop_due[b]) begin
+        check("bank_rdata.row", 64'(bank_rdata[b].row), 64'(snoop_row[b]));
+        for (int w = 0; w < BtbWays; w++) begin
+          check("bank_rdata.data", bank_rdata[b].data[w*64+:64], snoop_expect[b][w*64+:64]);
+        end
+        snoops_checked++;
+      end
       if (read_due[b]) begin
         for (int w = 0; w < BtbWays; w++) begin
-          check("bank_rdata", bank_rdata[b][w*64+:64], read_expect[b][w*64+:64]);
+          check("bank_rdata", bank_rdata[b].data[w*64+:64], read_expect[b][w*64+:64]);
         end
         reads_checked++;
       end
@@ -425,6 +439,13 @@ module tb_sbp_btb;
 
     read_due = '0;
     tgt_read_due = '0;
+    snoop_due = lookup_banks;
+    for (int b = 0; b < BtbBanks; b++) begin
+      if (lookup_banks[b]) begin
+        snoop_row[b] = BtbRowWidth'(set_of(lookup.pc) / BtbBanks);
+        snoop_expect[b] = btb_mem[b][set_of(lookup.pc)/BtbBanks];
+      end
+    end
     for (int b = 0; b < BtbBanks; b++) begin
       if (bank_req[b].valid && bank_gnt[b]) begin
         if (bank_req[b].write) begin
@@ -514,6 +535,8 @@ module tb_sbp_btb;
     sweep_req = 1'b0;
     read_due = '0;
     tgt_read_due = '0;
+    snoop_due = '0;
+    snoops_checked = 0;
     bank_done = '0;
     tgt_done = '0;
     s1_exp.valid = 1'b0;
@@ -577,10 +600,11 @@ module tb_sbp_btb;
     for (int i = 0; i < 200; i++) run_cycle(1'b1, 1'b0, 1'b0, 1'b0);
 
     $display("tb_sbp_btb: %0d lookups took a buffered row", forwarded);
+    $display("tb_sbp_btb: %0d lookup reads reported with their row", snoops_checked);
     if (hits_seen < 1000 || near_seen < 500 || far_seen < 100 || reads_checked < 2000 ||
-        forwarded < 500) begin
-      $display("ERROR: too little coverage: %0d hits, %0d near, %0d far, %0d reads", hits_seen,
-               near_seen, far_seen, reads_checked);
+        forwarded < 500 || snoops_checked < 2000) begin
+      $display("ERROR: too little coverage: %0d hits, %0d near, %0d far, %0d reads, %0d snoops",
+               hits_seen, near_seen, far_seen, reads_checked, snoops_checked);
       errors++;
     end
     $display("tb_sbp_btb: %0d checks, %0d errors, %0d hits, %0d near, %0d far, %0d reads", checks,

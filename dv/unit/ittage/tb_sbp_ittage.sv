@@ -27,7 +27,7 @@ module tb_sbp_ittage;
   itt_meta_t                     meta;
   itt_bank_req_t [IttTables-1:0] req;
   logic          [IttTables-1:0] gnt;
-  itt_entry_t    [IttTables-1:0] rdata;
+  itt_bank_rsp_t [IttTables-1:0] rdata;
   logic                          sweep_req;
   logic                          sweep_busy;
   logic          [          1:0] perf_sram_rd;
@@ -215,6 +215,12 @@ module tb_sbp_ittage;
     done = '0;
   endtask
 
+  // Lookup reads of last cycle, reported with their entry
+  logic                            snoop_due;
+  logic       [IttTables-1:0][7:0] snoop_row;
+  itt_entry_t [IttTables-1:0]      snoop_expect;
+  int                              snoops_checked;
+
   task automatic check_cycle(logic sweep_now);
     logic ce;
     ce = lookup.valid && lookup.en.ittage && cfg.en_ittage && sweep_left == 0;
@@ -222,13 +228,24 @@ module tb_sbp_ittage;
     check("perf_sram_rd", 64'(perf_sram_rd), ce ? 64'(3) : 64'(0));
     check_answer();
     for (int t = 0; t < IttTables; t++) begin
+      check("bank_rdata.lookup", 64'(rdata[t].lookup), 64'(snoop_due));
+      if (snoop_due) begin
+        check("bank_rdata.row", 64'(rdata[t].row), 64'(snoop_row[t]));
+        check("bank_rdata.data", 64'(rdata[t].data), 64'(snoop_expect[t]));
+        snoops_checked++;
+      end
       if (read_due[t]) begin
-        check("bank_rdata", 64'(rdata[t]), 64'(read_expect[t]));
+        check("bank_rdata", 64'(rdata[t].data), 64'(read_expect[t]));
         reads_checked++;
       end
       check("bank_gnt", 64'(gnt[t]), 64'(req[t].valid && !ce && sweep_left == 0));
     end
-    read_due = '0;
+    read_due  = '0;
+    snoop_due = ce;
+    for (int t = 0; t < IttTables; t++) begin
+      snoop_row[t] = ref_idx(t, lookup.pc, path);
+      snoop_expect[t] = mem[t][snoop_row[t]];
+    end
     for (int t = 0; t < IttTables; t++) begin
       if (req[t].valid && gnt[t]) begin
         if (req[t].write) mem[t][req[t].row] = req[t].wdata;
@@ -280,6 +297,8 @@ module tb_sbp_ittage;
     req = '0;
     done = '0;
     read_due = '0;
+    snoop_due = 1'b0;
+    snoops_checked = 0;
     sweep_req = 1'b0;
     s1_exp.valid = 1'b0;
     s2_exp.valid = 1'b0;
@@ -316,7 +335,9 @@ module tb_sbp_ittage;
     while (sweep_left > 0) run_cycle(1'b0);
     for (int i = 0; i < 200; i++) run_cycle(1'b0);
 
-    if (hits_seen < 1000 || alt_used_seen < 50 || reads_checked < 1000) begin
+    $display("tb_sbp_ittage: %0d lookup reads reported with their entry", snoops_checked);
+    if (hits_seen < 1000 || alt_used_seen < 50 || reads_checked < 1000 || snoops_checked < 1000)
+    begin
       $display("ERROR: too little coverage: %0d hits, %0d alternates, %0d reads", hits_seen,
                alt_used_seen, reads_checked);
       errors++;

@@ -12,28 +12,28 @@ module tb_sbp_tage;
   localparam int Contexts = 24;
   localparam int ErrorLimit = 20;
 
-  logic                                                               clk;
-  logic                                                               rst_n;
+  logic                                           clk;
+  logic                                           rst_n;
 
-  cfg_t                                                               cfg;
-  lookup_req_t                                                        lookup;
-  tage_folds_t                                                        folds;
-  pipe_ctrl_t                                                         ctrl;
-  upd_fwd_t                                                           fwd;
-  btb_rsp_t                                                           btb_rsp;
-  tage_rsp_t                                                          rsp;
-  tage_meta_t                                                         meta;
-  bim_bank_req_t  [  BimBanks-1:0]                                    bim_req;
-  logic           [  BimBanks-1:0]                                    bim_gnt;
-  logic           [  BimBanks-1:0][BimLineBits-1:0]                   bim_rdata;
-  tage_bank_req_t [TageTables-1:0][  TageBanks-1:0]                   tage_req;
-  logic           [TageTables-1:0][  TageBanks-1:0]                   tage_gnt;
-  logic           [TageTables-1:0][  TageBanks-1:0][TageLineBits-1:0] tage_rdata;
-  logic                                                               sweep_req;
-  logic                                                               bim_busy;
-  logic                                                               tage_busy;
-  logic           [           1:0]                                    perf_bim;
-  logic           [           3:0]                                    perf_tage;
+  cfg_t                                           cfg;
+  lookup_req_t                                    lookup;
+  tage_folds_t                                    folds;
+  pipe_ctrl_t                                     ctrl;
+  upd_fwd_t                                       fwd;
+  btb_rsp_t                                       btb_rsp;
+  tage_rsp_t                                      rsp;
+  tage_meta_t                                     meta;
+  bim_bank_req_t  [  BimBanks-1:0]                bim_req;
+  logic           [  BimBanks-1:0]                bim_gnt;
+  bim_bank_rsp_t  [  BimBanks-1:0]                bim_rdata;
+  tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_req;
+  logic           [TageTables-1:0][TageBanks-1:0] tage_gnt;
+  tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_rdata;
+  logic                                           sweep_req;
+  logic                                           bim_busy;
+  logic                                           tage_busy;
+  logic           [           1:0]                perf_bim;
+  logic           [           3:0]                perf_tage;
 
   sbp_tage dut (
       .clk_i              (clk),
@@ -345,6 +345,54 @@ module tb_sbp_tage;
     end
   endtask
 
+  // Lookup reads of last cycle, reported with their row
+  logic [  BimBanks-1:0]                                    bim_snoop_due;
+  logic [  BimBanks-1:0][BimRowWidth-1:0]                   bim_snoop_row;
+  logic [  BimBanks-1:0][BimLineBits-1:0]                   bim_snoop_expect;
+  logic [TageTables-1:0][  TageBanks-1:0]                   tage_snoop_due;
+  logic [TageTables-1:0][  TageBanks-1:0][TageRowWidth-1:0] tage_snoop_row;
+  logic [TageTables-1:0][  TageBanks-1:0][TageLineBits-1:0] tage_snoop_expect;
+  int                                                       snoops_checked;
+
+  task automatic check_snoops();
+    for (int b = 0; b < BimBanks; b++) begin
+      check("bim_bank_rdata.lookup", 64'(bim_rdata[b].lookup), 64'(bim_snoop_due[b]));
+      if (bim_snoop_due[b]) begin
+        check("bim_bank_rdata.row", 64'(bim_rdata[b].row), 64'(bim_snoop_row[b]));
+        check("bim_bank_rdata.data", 64'(bim_rdata[b].data), 64'(bim_snoop_expect[b]));
+        snoops_checked++;
+      end
+    end
+    for (int t = 0; t < TageTables; t++) begin
+      for (int b = 0; b < TageBanks; b++) begin
+        check("tage_bank_rdata.lookup", 64'(tage_rdata[t][b].lookup), 64'(tage_snoop_due[t][b]));
+        if (tage_snoop_due[t][b]) begin
+          check("tage_bank_rdata.row", 64'(tage_rdata[t][b].row), 64'(tage_snoop_row[t][b]));
+          check("tage_bank_rdata.data", tage_rdata[t][b].data, tage_snoop_expect[t][b]);
+          snoops_checked++;
+        end
+      end
+    end
+  endtask
+
+  task automatic note_snoops(logic bim_ce, logic [TageTables-1:0][TageBanks-1:0] tage_rd);
+    bim_snoop_due = '0;
+    if (bim_ce) begin
+      bim_snoop_due[lookup.pc[6:5]] = 1'b1;
+      bim_snoop_row[lookup.pc[6:5]] = lookup.pc[14:7];
+      bim_snoop_expect[lookup.pc[6:5]] = bim_mem[lookup.pc[6:5]][lookup.pc[14:7]];
+    end
+    tage_snoop_due = tage_rd;
+    for (int t = 0; t < TageTables; t++) begin
+      for (int b = 0; b < TageBanks; b++) begin
+        if (tage_rd[t][b]) begin
+          tage_snoop_row[t][b] = TageRowWidth'(ref_idx(t, lookup.pc, folds.idx[t]) >> 1);
+          tage_snoop_expect[t][b] = tage_mem[t][b][ref_idx(t, lookup.pc, folds.idx[t])>>1];
+        end
+      end
+    end
+  endtask
+
   task automatic check_cycle(logic sweep_now);
     logic                                 bim_ce;
     logic [TageTables-1:0]                tage_ce;
@@ -366,10 +414,11 @@ module tb_sbp_tage;
     check("perf_sram_rd_bim", 64'(perf_bim), 64'(bim_ce));
     check("perf_sram_rd_tage", 64'(perf_tage), 64'(tage_count));
     check_answer();
+    check_snoops();
 
     for (int b = 0; b < BimBanks; b++) begin
       if (bim_read_due[b]) begin
-        check("bim_bank_rdata", 64'(bim_rdata[b]), 64'(bim_read_expect[b]));
+        check("bim_bank_rdata", 64'(bim_rdata[b].data), 64'(bim_read_expect[b]));
         reads_checked++;
       end
       check("bim_bank_gnt", 64'(bim_gnt[b]),
@@ -378,7 +427,7 @@ module tb_sbp_tage;
     for (int t = 0; t < TageTables; t++) begin
       for (int b = 0; b < TageBanks; b++) begin
         if (tage_read_due[t][b]) begin
-          check("tage_bank_rdata", tage_rdata[t][b], tage_read_expect[t][b]);
+          check("tage_bank_rdata", tage_rdata[t][b].data, tage_read_expect[t][b]);
           reads_checked++;
         end
         check("tage_bank_gnt", 64'(tage_gnt[t][b]),
@@ -386,6 +435,7 @@ module tb_sbp_tage;
       end
     end
 
+    note_snoops(bim_ce, tage_rd);
     bim_read_due  = '0;
     tage_read_due = '0;
     for (int b = 0; b < BimBanks; b++) begin
@@ -458,6 +508,9 @@ module tb_sbp_tage;
     tage_done = '0;
     bim_read_due = '0;
     tage_read_due = '0;
+    bim_snoop_due = '0;
+    tage_snoop_due = '0;
+    snoops_checked = 0;
     s1_exp.valid = 1'b0;
     s2_exp.valid = 1'b0;
     s3_exp.valid = 1'b0;
@@ -491,8 +544,9 @@ module tb_sbp_tage;
     while (sweep_left > 0) run_cycle(1'b1, 1'b0);
     for (int i = 0; i < 300; i++) run_cycle(1'b0, 1'b0);
 
+    $display("tb_sbp_tage: %0d lookup reads reported with their row", snoops_checked);
     if (provider_seen < 1000 || alt_tagged_seen < 300 || use_alt_seen < 50 ||
-        reads_checked < 2000) begin
+        reads_checked < 2000 || snoops_checked < 2000) begin
       $display("ERROR: too little coverage: %0d providers, %0d alternates, %0d use-alt, %0d reads",
                provider_seen, alt_tagged_seen, use_alt_seen, reads_checked);
       errors++;

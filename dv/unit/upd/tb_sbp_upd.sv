@@ -23,29 +23,29 @@ module tb_sbp_upd;
   // Device under test
   //--------------------------------------------------------------------------
 
-  cfg_t                                                               cfg;
-  logic                                                               record_valid;
-  upd_record_t                                                        record;
-  sweep_busy_t                                                        sweep_busy;
-  btb_bank_req_t  [  BtbBanks-1:0]                                    btb_req;
-  logic           [  BtbBanks-1:0]                                    btb_gnt;
-  logic           [  BtbBanks-1:0][BtbLineBits-1:0]                   btb_rdata;
-  tgt_bank_req_t  [  TgtBanks-1:0]                                    tgt_req;
-  logic           [  TgtBanks-1:0]                                    tgt_gnt;
-  tgt_entry_t     [  TgtBanks-1:0]                                    tgt_rdata;
-  bim_bank_req_t  [  BimBanks-1:0]                                    bim_req;
-  logic           [  BimBanks-1:0]                                    bim_gnt;
-  logic           [  BimBanks-1:0][BimLineBits-1:0]                   bim_rdata;
-  tage_bank_req_t [TageTables-1:0][  TageBanks-1:0]                   tage_req;
-  logic           [TageTables-1:0][  TageBanks-1:0]                   tage_gnt;
-  logic           [TageTables-1:0][  TageBanks-1:0][TageLineBits-1:0] tage_rdata;
-  itt_bank_req_t  [ IttTables-1:0]                                    itt_req;
-  logic           [ IttTables-1:0]                                    itt_gnt;
-  itt_entry_t     [ IttTables-1:0]                                    itt_rdata;
-  upd_fwd_t                                                           fwd;
-  ubtb_mask_set_t                                                     mask_set;
-  logic                                                               perf_drop;
-  logic                                                               perf_discard;
+  cfg_t                                           cfg;
+  logic                                           record_valid;
+  upd_record_t                                    record;
+  sweep_busy_t                                    sweep_busy;
+  btb_bank_req_t  [  BtbBanks-1:0]                btb_req;
+  logic           [  BtbBanks-1:0]                btb_gnt;
+  btb_bank_rsp_t  [  BtbBanks-1:0]                btb_rdata;
+  tgt_bank_req_t  [  TgtBanks-1:0]                tgt_req;
+  logic           [  TgtBanks-1:0]                tgt_gnt;
+  tgt_entry_t     [  TgtBanks-1:0]                tgt_rdata;
+  bim_bank_req_t  [  BimBanks-1:0]                bim_req;
+  logic           [  BimBanks-1:0]                bim_gnt;
+  bim_bank_rsp_t  [  BimBanks-1:0]                bim_rdata;
+  tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_req;
+  logic           [TageTables-1:0][TageBanks-1:0] tage_gnt;
+  tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_rdata;
+  itt_bank_req_t  [ IttTables-1:0]                itt_req;
+  logic           [ IttTables-1:0]                itt_gnt;
+  itt_bank_rsp_t  [ IttTables-1:0]                itt_rdata;
+  upd_fwd_t                                       fwd;
+  ubtb_mask_set_t                                 mask_set;
+  logic                                           perf_drop;
+  logic                                           perf_discard;
 
   sbp_upd u_dut (
       .clk_i            (clk),
@@ -79,11 +79,11 @@ module tb_sbp_upd;
   // Bank models with a lookup generator
   //--------------------------------------------------------------------------
 
-  logic [BtbLineBits-1:0] btb_mem [BtbBanks][BtbRows];
-  tgt_entry_t             tgt_mem [TgtBanks][TgtRows];
-  logic [BimLineBits-1:0] bim_mem [BimBanks][BimRows];
+  logic [BtbLineBits-1:0] btb_mem[BtbBanks][BtbRows];
+  tgt_entry_t tgt_mem[TgtBanks][TgtRows];
+  logic [BimLineBits-1:0] bim_mem[BimBanks][BimRows];
   logic [TageLineBits-1:0] tage_mem[TageTables][TageBanks][TageRows];
-  itt_entry_t             itt_mem [IttTables][256];
+  itt_entry_t itt_mem[IttTables][256];
 
   // Percent of cycles in which a lookup owns each bank
   int unsigned btb_busy_pct;
@@ -98,18 +98,41 @@ module tb_sbp_upd;
   logic [TageTables-1:0][TageBanks-1:0] tage_busy;
   logic [IttTables-1:0] itt_busy;
 
+  // Row each lookup reads: random, or one fixed row per bank in hot-row mode
+  bit hot_rows;
+  logic [BtbBanks-1:0][BtbRowWidth-1:0] btb_hot_row;
+  logic [BimBanks-1:0][BimRowWidth-1:0] bim_hot_row;
+  logic [TageTables-1:0][TageBanks-1:0][TageRowWidth-1:0] tage_hot_row;
+  logic [IttTables-1:0][7:0] itt_hot_row;
+  logic [BtbBanks-1:0][BtbRowWidth-1:0] btb_look_row;
+  logic [BimBanks-1:0][BimRowWidth-1:0] bim_look_row;
+  logic [TageTables-1:0][TageBanks-1:0][TageRowWidth-1:0] tage_look_row;
+  logic [IttTables-1:0][7:0] itt_look_row;
+
   function automatic logic roll(int unsigned pct);
     return ($urandom_range(99) < pct);
   endfunction
 
   // Draw the lookups of the coming cycle
   always @(negedge clk) begin
-    for (int b = 0; b < BtbBanks; b++) btb_busy[b] <= roll(btb_busy_pct);
+    for (int b = 0; b < BtbBanks; b++) begin
+      btb_busy[b] <= roll(btb_busy_pct);
+      btb_look_row[b] <= hot_rows ? btb_hot_row[b] : BtbRowWidth'($urandom());
+    end
     for (int b = 0; b < TgtBanks; b++) tgt_busy[b] <= roll(tgt_busy_pct);
-    for (int b = 0; b < BimBanks; b++) bim_busy[b] <= roll(bim_busy_pct);
+    for (int b = 0; b < BimBanks; b++) begin
+      bim_busy[b] <= roll(bim_busy_pct);
+      bim_look_row[b] <= hot_rows ? bim_hot_row[b] : BimRowWidth'($urandom());
+    end
     for (int t = 0; t < TageTables; t++)
-    for (int b = 0; b < TageBanks; b++) tage_busy[t][b] <= roll(tage_busy_pct);
-    for (int t = 0; t < IttTables; t++) itt_busy[t] <= roll(itt_busy_pct);
+    for (int b = 0; b < TageBanks; b++) begin
+      tage_busy[t][b] <= roll(tage_busy_pct);
+      tage_look_row[t][b] <= hot_rows ? tage_hot_row[t][b] : TageRowWidth'($urandom());
+    end
+    for (int t = 0; t < IttTables; t++) begin
+      itt_busy[t] <= roll(itt_busy_pct);
+      itt_look_row[t] <= hot_rows ? itt_hot_row[t] : 8'($urandom_range(IttRowsOf[t] - 1));
+    end
   end
 
   // Tables grant nothing while the engine is in reset
@@ -117,10 +140,10 @@ module tb_sbp_upd;
     for (int b = 0; b < BtbBanks; b++) btb_gnt[b] = btb_req[b].valid && !btb_busy[b];
     for (int b = 0; b < TgtBanks; b++) tgt_gnt[b] = tgt_req[b].valid && !tgt_busy[b];
     for (int b = 0; b < BimBanks; b++)
-      bim_gnt[b] = bim_req[b].valid && !bim_busy[b] && !sweep_busy.bim;
+    bim_gnt[b] = bim_req[b].valid && !bim_busy[b] && !sweep_busy.bim;
     for (int t = 0; t < TageTables; t++)
     for (int b = 0; b < TageBanks; b++)
-      tage_gnt[t][b] = tage_req[t][b].valid && !tage_busy[t][b] && !sweep_busy.tage;
+    tage_gnt[t][b] = tage_req[t][b].valid && !tage_busy[t][b] && !sweep_busy.tage;
     for (int t = 0; t < IttTables; t++) itt_gnt[t] = itt_req[t].valid && !itt_busy[t];
     if (rst_n !== 1'b1) begin
       btb_gnt  = '0;
@@ -131,12 +154,24 @@ module tb_sbp_upd;
     end
   end
 
-  // A lookup leaves unrelated data on the macro output
+  // A lookup reads its own row and reports it with the data, as the table units do.
+  // A lookup while the table sweeps reads nothing, because the units block lookups then.
   always @(posedge clk) begin
     for (int b = 0; b < BtbBanks; b++) begin
-      if (btb_busy[b]) btb_rdata[b] <= {8{$urandom()}};
-      else if (btb_gnt[b] && btb_req[b].write) btb_mem[b][btb_req[b].row] <= btb_req[b].wdata;
-      else if (btb_gnt[b]) btb_rdata[b] <= btb_mem[b][btb_req[b].row];
+      btb_rdata[b].lookup <= 1'b0;
+      if (btb_busy[b]) begin
+        if (!sweep_busy.btb) begin
+          btb_rdata[b] <= '{
+              lookup: 1'b1,
+              row: btb_look_row[b],
+              data: btb_mem[b][btb_look_row[b]]
+          };
+        end
+      end else if (btb_gnt[b] && btb_req[b].write) begin
+        btb_mem[b][btb_req[b].row] <= btb_req[b].wdata;
+      end else if (btb_gnt[b]) begin
+        btb_rdata[b].data <= btb_mem[b][btb_req[b].row];
+      end
     end
     for (int b = 0; b < TgtBanks; b++) begin
       if (tgt_busy[b]) tgt_rdata[b] <= {$urandom(), $urandom()};
@@ -144,22 +179,54 @@ module tb_sbp_upd;
       else if (tgt_gnt[b]) tgt_rdata[b] <= tgt_mem[b][tgt_req[b].row];
     end
     for (int b = 0; b < BimBanks; b++) begin
-      if (bim_busy[b]) bim_rdata[b] <= $urandom();
-      else if (bim_gnt[b] && bim_req[b].write) bim_mem[b][bim_req[b].row] <= bim_req[b].wdata;
-      else if (bim_gnt[b]) bim_rdata[b] <= bim_mem[b][bim_req[b].row];
+      bim_rdata[b].lookup <= 1'b0;
+      if (bim_busy[b]) begin
+        if (!sweep_busy.bim) begin
+          bim_rdata[b] <= '{
+              lookup: 1'b1,
+              row: bim_look_row[b],
+              data: bim_mem[b][bim_look_row[b]]
+          };
+        end
+      end else if (bim_gnt[b] && bim_req[b].write) begin
+        bim_mem[b][bim_req[b].row] <= bim_req[b].wdata;
+      end else if (bim_gnt[b]) begin
+        bim_rdata[b].data <= bim_mem[b][bim_req[b].row];
+      end
     end
     for (int t = 0; t < TageTables; t++) begin
       for (int b = 0; b < TageBanks; b++) begin
-        if (tage_busy[t][b]) tage_rdata[t][b] <= {$urandom(), $urandom()};
-        else if (tage_gnt[t][b] && tage_req[t][b].write)
+        tage_rdata[t][b].lookup <= 1'b0;
+        if (tage_busy[t][b]) begin
+          if (!sweep_busy.tage) begin
+            tage_rdata[t][b] <= '{
+                lookup: 1'b1,
+                row: tage_look_row[t][b],
+                data: tage_mem[t][b][tage_look_row[t][b]]
+            };
+          end
+        end else if (tage_gnt[t][b] && tage_req[t][b].write) begin
           tage_mem[t][b][tage_req[t][b].row] <= tage_req[t][b].wdata;
-        else if (tage_gnt[t][b]) tage_rdata[t][b] <= tage_mem[t][b][tage_req[t][b].row];
+        end else if (tage_gnt[t][b]) begin
+          tage_rdata[t][b].data <= tage_mem[t][b][tage_req[t][b].row];
+        end
       end
     end
     for (int t = 0; t < IttTables; t++) begin
-      if (itt_busy[t]) itt_rdata[t] <= {$urandom(), $urandom()};
-      else if (itt_gnt[t] && itt_req[t].write) itt_mem[t][itt_req[t].row] <= itt_req[t].wdata;
-      else if (itt_gnt[t]) itt_rdata[t] <= itt_mem[t][itt_req[t].row];
+      itt_rdata[t].lookup <= 1'b0;
+      if (itt_busy[t]) begin
+        if (!sweep_busy.ittage) begin
+          itt_rdata[t] <= '{
+              lookup: 1'b1,
+              row: itt_look_row[t],
+              data: itt_mem[t][itt_look_row[t]]
+          };
+        end
+      end else if (itt_gnt[t] && itt_req[t].write) begin
+        itt_mem[t][itt_req[t].row] <= itt_req[t].wdata;
+      end else if (itt_gnt[t]) begin
+        itt_rdata[t].data <= itt_mem[t][itt_req[t].row];
+      end
     end
   end
 
@@ -167,22 +234,22 @@ module tb_sbp_upd;
   // Reference contents, computed from the records alone
   //--------------------------------------------------------------------------
 
-  logic [BtbLineBits-1:0] btb_ref [BtbBanks][BtbRows];
-  tgt_entry_t             tgt_ref [TgtBanks][TgtRows];
-  logic [BimLineBits-1:0] bim_ref [BimBanks][BimRows];
-  logic [TageLineBits-1:0] tage_ref[TageTables][TageBanks][TageRows];
-  itt_entry_t             itt_ref [IttTables][256];
+  logic        [ BtbLineBits-1:0] btb_ref           [  BtbBanks] [   BtbRows];
+  tgt_entry_t                     tgt_ref           [  TgtBanks] [   TgtRows];
+  logic        [ BimLineBits-1:0] bim_ref           [  BimBanks] [   BimRows];
+  logic        [TageLineBits-1:0] tage_ref          [TageTables] [ TageBanks] [TageRows];
+  itt_entry_t                     itt_ref           [ IttTables] [       256];
 
-  int unsigned errors;
-  int unsigned records_sent;
-  int unsigned records_dropped;
-  int unsigned records_discarded;
-  int unsigned expected_discards;
-  int unsigned ref_failures;
-  int unsigned ref_ageings;
-  int unsigned drop_index[$];
-  int unsigned mask_expected[va_t][TageTables];
-  int unsigned mask_seen[va_t][TageTables];
+  int unsigned                    errors;
+  int unsigned                    records_sent;
+  int unsigned                    records_dropped;
+  int unsigned                    records_discarded;
+  int unsigned                    expected_discards;
+  int unsigned                    ref_failures;
+  int unsigned                    ref_ageings;
+  int unsigned                    drop_index        [         $];
+  int unsigned                    mask_expected     [      va_t] [TageTables];
+  int unsigned                    mask_seen         [      va_t] [TageTables];
 
   function automatic void fail(string msg);
     errors++;
@@ -273,7 +340,7 @@ module tb_sbp_upd;
     int allocated = 0;
     for (int t = 0; t < TageTables; t++) begin
       plan[t].use_alt = 0;
-      plan[t].alloc = 0;
+      plan[t].alloc   = 0;
       for (int s = 0; s < NumSlots; s++) begin
         plan[t].ctr[s] = 0;
         plan[t].useful[s] = 0;
@@ -284,7 +351,7 @@ module tb_sbp_upd;
       int j = known_slot(r, i);
       if (j < 0) continue;
       for (int t = 0; t < TageTables; t++)
-        plan[t].alloc_ctr[j] = r.slot[i].taken ? WeakTaken : WeakNotTaken;
+      plan[t].alloc_ctr[j] = r.slot[i].taken ? WeakTaken : WeakNotTaken;
     end
     for (int i = 0; i < NumSlots; i++) begin
       int j = known_slot(r, i);
@@ -396,8 +463,7 @@ module tb_sbp_upd;
     // Remove stale slots
     for (int s = 0; s < NumSlots; s++)
     for (int j = 0; j < NumSlots; j++)
-    if (slot_stale(r, j) && entry.slot[s].offset == r.pred_slot[j].offset)
-      entry.slot[s].valid = 0;
+    if (slot_stale(r, j) && entry.slot[s].offset == r.pred_slot[j].offset) entry.slot[s].valid = 0;
 
     // Committed CFIs, then surviving slots
     for (int i = 0; i < NumSlots; i++) begin
@@ -418,7 +484,7 @@ module tb_sbp_upd;
       end else begin
         for (int s = 0; s < NumSlots; s++)
         if (entry.slot[s].valid && entry.slot[s].offset == c.offset) begin
-          c.far = entry.slot[s].far;
+          c.far  = entry.slot[s].far;
           c.near = entry.slot[s].near;
         end
       end
@@ -451,8 +517,8 @@ module tb_sbp_upd;
       kept_src[1] = tsrc;
     end
     entry.hints.has_cond = 0;
-    entry.hints.has_ind = 0;
-    entry.hints.has_far = 0;
+    entry.hints.has_ind  = 0;
+    entry.hints.has_far  = 0;
     for (int s = 0; s < NumSlots; s++) begin
       entry.slot[s] = kept[s];
       if (kept[s].valid) begin
@@ -492,25 +558,28 @@ module tb_sbp_upd;
     int bank = idx[0];
     int row = idx[TageIdxWidth-1:1];
     int w = r.meta.tage.hit_way[t];
-    for (int v = 0; v < TageWays; v++) ways[v] = tage_ref[t][bank][row][v*TageEntryBits+:TageEntryBits];
+    for (int v = 0; v < TageWays; v++)
+    ways[v] = tage_ref[t][bank][row][v*TageEntryBits+:TageEntryBits];
     if (ways[w].valid && ways[w].tag == r.meta.tage.tag[t]) begin
       for (int s = 0; s < NumSlots; s++)
       if (plan.ctr[s] != 0) ways[w].ctr[s] = 3'(bump({1'b0, ways[w].ctr[s]}, plan.ctr[s] > 0, 7));
       for (int s = 0; s < NumSlots; s++)
-      if (plan.useful[s] != 0) ways[w].useful = 2'(bump({2'b0, ways[w].useful}, plan.useful[s] > 0, 3));
+      if (plan.useful[s] != 0)
+        ways[w].useful = 2'(bump({2'b0, ways[w].useful}, plan.useful[s] > 0, 3));
     end
     if (plan.use_alt != 0) ways[0].pad[3:0] = bump(ways[0].pad[3:0], plan.use_alt > 0, 15);
     if (plan.alloc) begin
       int victim = -1;
       bit present = 0;
-      for (int v = 0; v < TageWays; v++) present |= ways[v].valid && ways[v].tag == r.meta.tage.tag[t];
+      for (int v = 0; v < TageWays; v++)
+      present |= ways[v].valid && ways[v].tag == r.meta.tage.tag[t];
       for (int v = 0; v < TageWays; v++) if (victim < 0 && !ways[v].valid) victim = v;
       for (int v = 0; v < TageWays; v++) if (victim < 0 && ways[v].useful == 0) victim = v;
       if (present) begin
         mask_expected[r.start_pc][t]++;
       end else if (victim >= 0) begin
         ways[victim].valid = 1;
-        ways[victim].tag = r.meta.tage.tag[t];
+        ways[victim].tag   = r.meta.tage.tag[t];
         for (int s = 0; s < NumSlots; s++) ways[victim].ctr[s] = plan.alloc_ctr[s];
         ways[victim].useful = 0;
         mask_expected[r.start_pc][t]++;
@@ -519,7 +588,8 @@ module tb_sbp_upd;
         ref_failures++;
       end
     end
-    for (int v = 0; v < TageWays; v++) tage_ref[t][bank][row][v*TageEntryBits+:TageEntryBits] = ways[v];
+    for (int v = 0; v < TageWays; v++)
+    tage_ref[t][bank][row][v*TageEntryBits+:TageEntryBits] = ways[v];
   endfunction
 
   function automatic void ref_age_all();
@@ -574,7 +644,8 @@ module tb_sbp_upd;
     if (w.bim) ref_bim(r);
     tage_plan(r, plan);
     failures_before = ref_failures;
-    for (int t = 0; t < TageTables; t++) if (w.tage[t]) ref_tage_row(t, r.meta.tage.idx[t], plan[t], r);
+    for (int t = 0; t < TageTables; t++)
+    if (w.tage[t]) ref_tage_row(t, r.meta.tage.idx[t], plan[t], r);
     if (failures_before < AgeThreshold && ref_failures >= AgeThreshold) begin
       if (!allow_ageing) fail("usefulness ageing triggered outside the ageing phase");
       ref_age_all();
@@ -622,11 +693,11 @@ module tb_sbp_upd;
       if (perf_drop) begin
         records_dropped++;
         drop_index.push_back(records_sent);
-      end
-      else if (has_work) ref_apply(record, w);
+      end else if (has_work) ref_apply(record, w);
     end
     if (rst_n && mask_set.valid) begin
-      for (int t = 0; t < TageTables; t++) if (mask_set.set_mask[t]) mask_seen[mask_set.start_pc][t]++;
+      for (int t = 0; t < TageTables; t++)
+      if (mask_set.set_mask[t]) mask_seen[mask_set.start_pc][t]++;
     end
   end
 
@@ -690,9 +761,9 @@ module tb_sbp_upd;
         r.pred_slot[j].rvc = r.slot[j].rvc;
         r.pred_slot[j].taken = r.slot[j].taken;
       end else begin
-        r.pred_slot[j].valid = $urandom_range(1);
+        r.pred_slot[j].valid  = $urandom_range(1);
         r.pred_slot[j].offset = offset_t'($urandom_range(15));
-        r.pred_slot[j].kind = random_kind();
+        r.pred_slot[j].kind   = random_kind();
       end
     end
     r.mispredict = hot ? ($urandom_range(9) == 0) : $urandom_range(1);
@@ -705,9 +776,9 @@ module tb_sbp_upd;
     // TAGE metadata
     for (int t = 0; t < TageTables; t++) begin
       r.meta.tage.idx[t] = hot ? tage_idx_pool[t][0] :
-          tage_idx_pool[t][$urandom_range(tage_idx_pool[t].size() - 1)];
+          tage_idx_pool[t][$urandom_range(tage_idx_pool[t].size()-1)];
       r.meta.tage.tag[t] = hot ? tage_tag_pool[0] :
-          tage_tag_pool[$urandom_range(tage_tag_pool.size() - 1)];
+          tage_tag_pool[$urandom_range(tage_tag_pool.size()-1)];
       r.meta.tage.hit_way[t] = $urandom_range(1);
       r.meta.tage.hit[t] = $urandom_range(3) == 0;
     end
@@ -751,17 +822,17 @@ module tb_sbp_upd;
 
   task automatic set_busy(int unsigned btb_pct, int unsigned tgt_pct, int unsigned bim_pct,
                           int unsigned tage_pct, int unsigned itt_pct);
-    btb_busy_pct = btb_pct;
-    tgt_busy_pct = tgt_pct;
-    bim_busy_pct = bim_pct;
+    btb_busy_pct  = btb_pct;
+    tgt_busy_pct  = tgt_pct;
+    bim_busy_pct  = bim_pct;
     tage_busy_pct = tage_pct;
-    itt_busy_pct = itt_pct;
+    itt_busy_pct  = itt_pct;
   endtask
 
   // Send a stream of records back to back with a given gap
   task automatic stream(int unsigned count, int unsigned gap, bit hot);
     for (int unsigned n = 0; n < count; n++) begin
-      va_t window = hot ? window_pool[0] : window_pool[$urandom_range(window_pool.size() - 1)];
+      va_t window = hot ? window_pool[0] : window_pool[$urandom_range(window_pool.size()-1)];
       @(negedge clk);
       record_valid = 1'b1;
       record = random_record(window, hot);
@@ -780,15 +851,15 @@ module tb_sbp_upd;
   //--------------------------------------------------------------------------
 
   task automatic compare_tables(string phase);
-    logic [BtbLineBits-1:0] btb_view [BtbBanks][BtbRows];
-    logic [BimLineBits-1:0] bim_view [BimBanks][BimRows];
+    logic [BtbLineBits-1:0] btb_view[BtbBanks][BtbRows];
+    logic [BimLineBits-1:0] bim_view[BimBanks][BimRows];
     logic [TageLineBits-1:0] tage_view[TageTables][TageBanks][TageRows];
     itt_entry_t itt_view[IttTables][256];
     int unsigned mismatches = 0;
-    btb_view = btb_mem;
-    bim_view = bim_mem;
+    btb_view  = btb_mem;
+    bim_view  = bim_mem;
     tage_view = tage_mem;
-    itt_view = itt_mem;
+    itt_view  = itt_mem;
     // Buffered rows hide the macro rows
     for (int e = 0; e < UpdWbbEntries; e++) begin
       if (fwd.btb[e].valid) btb_view[fwd.btb[e].set[1:0]][fwd.btb[e].set[9:2]] = fwd.btb[e].line;
@@ -800,50 +871,70 @@ module tb_sbp_upd;
       if (fwd.itt[t][e].valid) itt_view[t][fwd.itt[t][e].idx] = fwd.itt[t][e].entry;
     end
     for (int b = 0; b < BtbBanks; b++)
-    for (int row = 0; row < BtbRows; row++)
-    if (btb_view[b][row] !== btb_ref[b][row]) begin
-      mismatches++;
-      if (mismatches <= 5) fail($sformatf("%s: BTB bank %0d row %0d differs", phase, b, row));
-    end
+      for (int row = 0; row < BtbRows; row++)
+        if (btb_view[b][row] !== btb_ref[b][row]) begin
+          mismatches++;
+          if (mismatches <= 5) fail($sformatf("%s: BTB bank %0d row %0d differs", phase, b, row));
+        end
     for (int b = 0; b < TgtBanks; b++)
-    for (int row = 0; row < TgtRows; row++)
-    if (tgt_mem[b][row] !== tgt_ref[b][row]) begin
-      mismatches++;
-      if (mismatches <= 5) fail($sformatf("%s: target bank %0d row %0d differs", phase, b, row));
-    end
+      for (int row = 0; row < TgtRows; row++)
+        if (tgt_mem[b][row] !== tgt_ref[b][row]) begin
+          mismatches++;
+          if (mismatches <= 5)
+            fail($sformatf("%s: target bank %0d row %0d differs", phase, b, row));
+        end
     for (int b = 0; b < BimBanks; b++)
-    for (int row = 0; row < BimRows; row++)
-    if (bim_view[b][row] !== bim_ref[b][row]) begin
-      mismatches++;
-      if (mismatches <= 5)
-        fail($sformatf("%s: bimodal bank %0d row %0d is %h, expected %h", phase, b, row,
-                       bim_view[b][row], bim_ref[b][row]));
-    end
+      for (int row = 0; row < BimRows; row++)
+        if (bim_view[b][row] !== bim_ref[b][row]) begin
+          mismatches++;
+          if (mismatches <= 5)
+            fail($sformatf(
+                 "%s: bimodal bank %0d row %0d is %h, expected %h",
+                 phase,
+                 b,
+                 row,
+                 bim_view[b][row],
+                 bim_ref[b][row]
+                 ));
+        end
     for (int t = 0; t < TageTables; t++)
-    for (int b = 0; b < TageBanks; b++)
-    for (int row = 0; row < TageRows; row++)
-    if (tage_view[t][b][row] !== tage_ref[t][b][row]) begin
-      mismatches++;
-      if (mismatches <= 5)
-        fail($sformatf("%s: TAGE %0d bank %0d row %0d is %h, expected %h", phase, t, b, row,
-                       tage_view[t][b][row], tage_ref[t][b][row]));
-    end
+      for (int b = 0; b < TageBanks; b++)
+        for (int row = 0; row < TageRows; row++)
+          if (tage_view[t][b][row] !== tage_ref[t][b][row]) begin
+            mismatches++;
+            if (mismatches <= 5)
+              fail($sformatf(
+                   "%s: TAGE %0d bank %0d row %0d is %h, expected %h",
+                   phase,
+                   t,
+                   b,
+                   row,
+                   tage_view[t][b][row],
+                   tage_ref[t][b][row]
+                   ));
+          end
     for (int t = 0; t < IttTables; t++)
-    for (int row = 0; row < IttRowsOf[t]; row++)
-    if (itt_view[t][row] !== itt_ref[t][row]) begin
-      mismatches++;
-      if (mismatches <= 5) fail($sformatf("%s: ITTAGE %0d row %0d differs", phase, t, row));
-    end
-    $display("%s: %0d rows differ, %0d records sent, %0d dropped, %0d discarded", phase, mismatches,
-             records_sent, records_dropped, records_discarded);
+      for (int row = 0; row < IttRowsOf[t]; row++)
+        if (itt_view[t][row] !== itt_ref[t][row]) begin
+          mismatches++;
+          if (mismatches <= 5) fail($sformatf("%s: ITTAGE %0d row %0d differs", phase, t, row));
+        end
+    $display("%s: %0d rows differ, %0d records sent, %0d dropped, %0d discarded", phase,
+             mismatches, records_sent, records_dropped, records_discarded);
   endtask
 
   task automatic compare_masks(string phase);
     foreach (mask_expected[pc, t]) begin
       int unsigned seen = mask_seen.exists(pc) ? mask_seen[pc][t] : 0;
       if (seen != mask_expected[pc][t])
-        fail($sformatf("%s: mask set for %h table %0d seen %0d times, expected %0d", phase, pc, t,
-                       seen, mask_expected[pc][t]));
+        fail($sformatf(
+             "%s: mask set for %h table %0d seen %0d times, expected %0d",
+             phase,
+             pc,
+             t,
+             seen,
+             mask_expected[pc][t]
+             ));
     end
     foreach (mask_seen[pc, t]) begin
       if (!mask_expected.exists(pc) && mask_seen[pc][t] != 0)
@@ -858,41 +949,41 @@ module tb_sbp_upd;
   // Random table contents, shared by the memories and the reference
   task automatic load_tables();
     for (int b = 0; b < BtbBanks; b++)
-    for (int row = 0; row < BtbRows; row++) begin
-      logic [BtbLineBits-1:0] line;
-      for (int k = 0; k < BtbLineBits / 32; k++) line[k*32+:32] = $urandom();
-      btb_mem[b][row] = line;
-    end
+      for (int row = 0; row < BtbRows; row++) begin
+        logic [BtbLineBits-1:0] line;
+        for (int k = 0; k < BtbLineBits / 32; k++) line[k*32+:32] = $urandom();
+        btb_mem[b][row] = line;
+      end
     for (int b = 0; b < TgtBanks; b++)
-    for (int row = 0; row < TgtRows; row++) tgt_mem[b][row] = {$urandom(), $urandom()};
+      for (int row = 0; row < TgtRows; row++) tgt_mem[b][row] = {$urandom(), $urandom()};
     for (int b = 0; b < BimBanks; b++)
-    for (int row = 0; row < BimRows; row++) bim_mem[b][row] = $urandom();
+      for (int row = 0; row < BimRows; row++) bim_mem[b][row] = $urandom();
     load_tage();
     for (int t = 0; t < IttTables; t++)
-    for (int row = 0; row < 256; row++) begin
-      itt_mem[t][row] = {$urandom(), $urandom()};
-      itt_mem[t][row].tag = IttTagWidth'($urandom_range(3));
-    end
-    btb_ref = btb_mem;
-    tgt_ref = tgt_mem;
-    bim_ref = bim_mem;
+      for (int row = 0; row < 256; row++) begin
+        itt_mem[t][row] = {$urandom(), $urandom()};
+        itt_mem[t][row].tag = IttTagWidth'($urandom_range(3));
+      end
+    btb_ref  = btb_mem;
+    tgt_ref  = tgt_mem;
+    bim_ref  = bim_mem;
     tage_ref = tage_mem;
-    itt_ref = itt_mem;
+    itt_ref  = itt_mem;
   endtask
 
   // Random TAGE rows with few useful entries
   task automatic load_tage();
-      for (int t = 0; t < TageTables; t++)
+    for (int t = 0; t < TageTables; t++)
       for (int b = 0; b < TageBanks; b++)
-      for (int row = 0; row < TageRows; row++) begin
-        tage_entry_t ways[TageWays];
-        for (int v = 0; v < TageWays; v++) begin
-          ways[v] = $urandom();
-          ways[v].tag = TageTagWidth'($urandom_range(3));
-          ways[v].useful = ($urandom_range(7) == 0) ? 2'd1 : 2'd0;
-          tage_mem[t][b][row][v*TageEntryBits+:TageEntryBits] = ways[v];
+        for (int row = 0; row < TageRows; row++) begin
+          tage_entry_t ways[TageWays];
+          for (int v = 0; v < TageWays; v++) begin
+            ways[v] = $urandom();
+            ways[v].tag = TageTagWidth'($urandom_range(3));
+            ways[v].useful = ($urandom_range(7) == 0) ? 2'd1 : 2'd0;
+            tage_mem[t][b][row][v*TageEntryBits+:TageEntryBits] = ways[v];
+          end
         end
-      end
   endtask
 
   // With every bank taken by lookups and the buffers emptied by a sweep, no
@@ -904,7 +995,7 @@ module tb_sbp_upd;
     idle(4);
     load_tables();
     ref_failures = 0;
-    sweep_busy = '0;
+    sweep_busy   = '0;
     set_busy(100, 100, 100, 100, 100);
     idle(2);
     drop_index.delete();
@@ -912,15 +1003,51 @@ module tb_sbp_upd;
     for (int unsigned n = 0; n < QueueDepth + 8; n++) begin
       upd_record_t r = '0;
       r.start_pc = {16'h5a00 + 16'(n), 32'h0100_0000 + (32'(n) << 12)};
-      r.slot[0] = '{valid: 1, offset: 4'd9, kind: CFI_COND, rvc: 0, taken: 0};
+      r.slot[0]  = '{valid: 1, offset: 4'd9, kind: CFI_COND, rvc: 0, taken: 0};
       send(r);
     end
     idle(2);
     if (drop_index.size() != 8)
       fail($sformatf("capacity: %0d records dropped, expected 8", drop_index.size()));
     else if (drop_index[0] != first + QueueDepth + 1)
-      fail($sformatf("capacity: first drop at record %0d, expected %0d", drop_index[0] - first,
-                     QueueDepth + 1));
+      fail($sformatf(
+           "capacity: first drop at record %0d, expected %0d", drop_index[0] - first, QueueDepth + 1
+           ));
+    set_busy(0, 0, 0, 0, 0);
+    idle(DrainCycles);
+  endtask
+
+  // Point every lookup at one fixed row per bank, the window's own row where the bank holds it
+  task automatic aim_lookups(va_t window);
+    for (int b = 0; b < BtbBanks; b++) btb_hot_row[b] = btb_row(window);
+    for (int b = 0; b < BimBanks; b++) bim_hot_row[b] = bim_row(window);
+    for (int t = 0; t < TageTables; t++)
+      for (int b = 0; b < TageBanks; b++) tage_hot_row[t][b] = tage_row(tage_idx_pool[t][0]);
+    for (int t = 0; t < IttTables; t++) itt_hot_row[t] = 8'(t);
+    hot_rows = 1;
+  endtask
+
+  // Lookups read the rows of the hot window in every cycle, and the buffers
+  // start empty, so a lane can fill its row only from a lookup's own read
+  task automatic hot_row_phase();
+    int unsigned drops_before;
+    $display(
+        "phase hotrow: sweep every table, then 1000 records of one window, lookups on its rows every cycle");
+    sweep_busy = '1;
+    idle(4);
+    load_tables();
+    ref_failures = 0;
+    sweep_busy   = '0;
+    aim_lookups(window_pool[0]);
+    set_busy(100, 20, 100, 100, 100);
+    idle(2);
+    drops_before = records_dropped;
+    stream(1000, 0, 1);
+    idle(200);
+    if (records_dropped != drops_before)
+      fail($sformatf("hotrow: %0d records dropped", records_dropped - drops_before));
+    compare_tables("hotrow");
+    hot_rows = 0;
     set_busy(0, 0, 0, 0, 0);
     idle(DrainCycles);
   endtask
@@ -935,16 +1062,16 @@ module tb_sbp_upd;
     idle(4);
     load_tage();
     for (int b = 0; b < TageBanks; b++)
-    for (int row = 0; row < TageRows; row++) begin
-      tage_entry_t ways[TageWays];
-      for (int v = 0; v < TageWays; v++) begin
-        ways[v] = tage_mem[table_id][b][row][v*TageEntryBits+:TageEntryBits];
-        ways[v].valid = 1;
-        ways[v].useful = 2'd3;
-        ways[v].tag = TageTagWidth'(12'hf00 + v);
-        tage_mem[table_id][b][row][v*TageEntryBits+:TageEntryBits] = ways[v];
+      for (int row = 0; row < TageRows; row++) begin
+        tage_entry_t ways[TageWays];
+        for (int v = 0; v < TageWays; v++) begin
+          ways[v] = tage_mem[table_id][b][row][v*TageEntryBits+:TageEntryBits];
+          ways[v].valid = 1;
+          ways[v].useful = 2'd3;
+          ways[v].tag = TageTagWidth'(12'hf00 + v);
+          tage_mem[table_id][b][row][v*TageEntryBits+:TageEntryBits] = ways[v];
+        end
       end
-    end
     tage_ref = tage_mem;
     ref_failures = 0;
     sweep_busy.tage = 0;
@@ -995,6 +1122,7 @@ module tb_sbp_upd;
     rst_n = 1'b0;
     errors = 0;
     allow_ageing = 0;
+    hot_rows = 0;
     record_valid = 1'b0;
     record = '0;
     sweep_busy = '0;
@@ -1054,6 +1182,9 @@ module tb_sbp_upd;
       fail($sformatf("hot window dropped %0d records", records_dropped - drops_before));
     idle(DrainCycles);
     compare_tables("hot");
+
+    hot_row_phase();
+    compare_tables("hotrow drained");
 
     // Disabled and sweeping tables discard their part of each record
     $display("phase discard: TAGE disabled, bimodal sweeping");
