@@ -54,7 +54,9 @@ Ports
      - out
      - Pulse: part of a record was discarded because its table was disabled or sweeping.
 
-The bank requests follow the protocol of the table units. A request is formed from flops only and never depends on the grant of its cycle. A granted read returns the row on the read-data input in the next cycle. A granted write lands at the end of its cycle.
+The bank requests follow the protocol of the table units. A request is formed from flops only and never depends on the grant of its cycle. A granted read returns the row on ``data`` of the read-data input in the next cycle. A granted write lands at the end of its cycle.
+
+The read-data inputs of the BTB, bimodal, TAGE and ITTAGE banks (``*_bank_rsp_t``) also report lookup reads. In the cycle after a lookup read a bank, ``lookup`` is set, ``row`` is the macro row the lookup read and ``data`` holds that row. The engine uses these reports to fill its buffers (see `Lanes`_).
 
 Parameters
 ----------
@@ -121,7 +123,7 @@ Lanes
 
 Each cycle, a lane works on its *current operation*, which is its oldest pending operation counted from the head slot. The pending operation after it is the lane's *next operation*. A TAGE lane with nothing pending works on an ageing operation instead while its table is ageing (see `Usefulness ageing`_), and it then has no next operation. An operation names a row by its *key*: the BTB set for the BTB, ``{bim_row, bim_bank}`` for the bimodal base, the 9-bit index for a tagged table and the row for an ITTAGE table. The bank is the low bits of the key (two for the BTB and bimodal base, one for TAGE, none for ITTAGE) and the macro row is the rest.
 
-A buffer row is *empty*, *reading* (request pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when an apply has changed it since it was installed or last written back, and it may be marked for *eviction*. At most two rows of a lane are reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
+A buffer row is *empty*, *reading* (fill pending), *waiting* (read granted, data next cycle) or *valid*. A valid row is *dirty* when an apply has changed it since it was installed or last written back, and it may be marked for *eviction*. At most two rows of a lane are reading or waiting, and at most one is marked for eviction. No key is held twice. The rows have a replacement order from 0 (most recent) to 3 (least recent), which starts as the row number after reset.
 
 In every cycle the lane does the following, all from the state at the start of the cycle:
 
@@ -129,8 +131,10 @@ In every cycle the lane does the following, all from the state at the start of t
 2. **Miss.** The current operation *misses* when no row holds its key in any state and fewer than two rows are reading or waiting, and a fill is then started for its key. When the current operation does not miss, a fill is started for the next key under the same conditions, provided the two keys differ.
 3. **Row choice.** A fill takes the lowest-numbered empty row. Without an empty row, the candidate is the least recent valid row that does not hold the current key. A clean candidate is taken and its contents are dropped. A dirty candidate is marked for eviction, unless a row is already marked, and the fill is tried again in a later cycle. A taken row enters the reading state with the new key. At most one fill is started per cycle.
 4. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank. Of two reading rows on one bank, the lower-numbered row goes first.
-5. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state.
-6. **Install.** A waiting row captures its bank's read data, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. Moves in the replacement order are made for installs first, lower-numbered row first, and then for the apply.
+5. **Grants.** A granted write-back clears the eviction mark and the dirty bit, but a row that was also changed by an apply in the same cycle stays dirty. A granted read moves the row to the waiting state, unless the row installs in the same cycle from a lookup read (step 6).
+6. **Install.** A row installs when it is waiting, or when it is reading and its bank's read data reports a lookup read (``lookup`` set) whose ``row`` equals the row's own macro row. The row captures its bank's ``data``, becomes valid and clean, and moves to the front of the replacement order. The new row can be applied from the next cycle. Moves in the replacement order are made for installs first, lower-numbered row first, and then for the apply.
+
+An install from a lookup read takes the row as a read granted in the previous cycle would have returned it. The row is reading at the start of the cycle, so its key was in no row of the buffer in the previous cycle, and any write-back of that key was granted earlier still. The macro row that the lookup read is therefore current. A row that is reading can install from a lookup read in its first cycle in that state. The read request the row still raises in that cycle can be granted, and its data is then ignored. A waiting row never meets a lookup read of its bank, because its own read held the bank in the previous cycle.
 
 Operations are applied strictly in queue order within a lane, so filling the next row early changes when an operation lands but never the contents that result.
 
@@ -139,7 +143,7 @@ While the lane's table is sweeping, every row of its buffer becomes empty at the
 Buffered rows and lookups
 -------------------------
 
-``fwd_o`` offers every valid row of every buffer with its key (``btb``, ``bim``, ``tage[t]`` and ``itt[t]``). A lookup must use the buffered copy of its row when one is offered. The table units compare the block's key in S2 with ``fwd_o`` as it is in that cycle and load the buffered row into their S3 flops instead of the macro row. A row changed in the buffer after the block's S2 cycle is seen by later blocks only. This is exact because a row is removed from the buffer only in a cycle where its bank is not read by a lookup, so a lookup either sees the row in the buffer in S2 or reads it from the macro after the write-back.
+``fwd_o`` offers every valid row of every buffer with its key (``btb``, ``bim``, ``tage[t]`` and ``itt[t]``). A lookup must use the buffered copy of its row when one is offered. The table units compare the block's key in S2 with ``fwd_o`` as it is in that cycle and load the buffered row into their S3 flops instead of the macro row. A row changed in the buffer after the block's S2 cycle is seen by later blocks only. This is exact because a row is removed from the buffer only in a cycle where its bank is not read by a lookup, so a lookup either sees the row in the buffer in S2 or reads it from the macro after the write-back. A row that installs from a lookup read is not offered in its install cycle, when that lookup is in S2 and uses the macro row, which holds the same contents. Later lookups see the buffered copy.
 
 Far-target writes
 -----------------
@@ -240,7 +244,7 @@ Reset empties the queue, the buffers and the far-target queues, clears the agein
 Verification
 ------------
 
-``make test-unit_upd`` builds the testbench in ``dv/unit/upd`` and runs it on seeds 1 to 6. The testbench holds the macros of every table as memories and grants a request only in cycles that its lookup generator leaves free, with a chosen busy percentage per table. While a lookup owns a bank, its read data is replaced with random values, so a read captured in the wrong cycle is caught. A reference written in the testbench from the rules of this chapter applies every accepted record, in order, to its own copy of the tables. Nothing in the reference is taken from the design, except which records were dropped: a dropped record must have had work, and one that was dropped without a pulse, or applied after a pulse, shows up in the comparison.
+``make test-unit_upd`` builds the testbench in ``dv/unit/upd`` and runs it on seeds 1 to 6. The testbench holds the macros of every table as memories and grants a request only in cycles that its lookup generator leaves free, with a chosen busy percentage per table. A lookup reads a random row of its bank, or one fixed row per bank in the hotrow phase, and the next cycle's read data reports that row with its contents, as the table units do. A read captured in the wrong cycle or from a lookup of another row is therefore caught. The target table's lookups still return random values. A reference written in the testbench from the rules of this chapter applies every accepted record, in order, to its own copy of the tables. Nothing in the reference is taken from the design, except which records were dropped: a dropped record must have had work, and one that was dropped without a pulse, or applied after a pulse, shows up in the comparison.
 
 .. list-table::
    :header-rows: 1
@@ -256,6 +260,8 @@ Verification
      - 600 records back to back with the banks 90% busy. The queue must fill and drop.
    * - hot
      - One window, warmed up with 300 records, then 2,000 records back to back with the BTB, bimodal, TAGE and ITTAGE banks 95% busy. No record may drop.
+   * - hotrow
+     - Every table swept, so the buffers are empty. Then lookups read one fixed row per bank in every cycle on the BTB, bimodal, TAGE and ITTAGE banks (the rows of one window, the target table 20% busy), and 1,000 records of that window arrive back to back. No record may drop, and the rows are compared while the lookups still run. No read of these banks is ever granted, so every fill must come from a lookup read.
    * - discard
      - TAGE disabled and the bimodal base sweeping. ``perf_discard_o`` must match the reference in every cycle.
    * - capacity
@@ -280,6 +286,6 @@ Known limitations
 -----------------
 
 * A lane applies one operation at a time and looks ahead by one operation only. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase of ``make test-unit_upd`` (seed 1: banks 50% busy, a record every other cycle, rows spread over many sets) no record drops. In the flood phase (banks 90% busy, a record every cycle) 363 of the 600 records drop.
-* A fill needs a cycle in which no lookup reads its bank. A loop whose lookups read the same TAGE row every cycle (a constant history) leaves that bank free only in pipeline bubbles, so the first allocation in such a row can wait for hundreds of cycles while the queue fills and records drop. Once the row is buffered, the loop trains without drops. The engine cannot take the row from the lookup's own read, because the bank ports do not say which row a lookup read.
+* A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
 * Timing has been checked after synthesis only. The unit run of ``make synth-upd`` stops at its per-unit path-class check before the floorplan step, so no timing after placement exists for the unit.
