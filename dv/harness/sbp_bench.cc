@@ -402,10 +402,31 @@ PhaseResult Phase::run() {
   // Drain until the queue is full of blocks past the trace end, so that
   // lookups and SRAM reads stop before the counters are read
   for (int i = 0; i < 200; i++) tick();
+  core_.quiet = true;
+  for (int i = 0; i < 20; i++) tick();
   read_counters();
   uint64_t guard = cycle_ + 4000;
   while (!apb_.idle() && cycle_ < guard) tick();
   if (!apb_.idle()) log_.error(cycle_, "APB reads did not finish");
+
+  // Read the event counters again: any change means the first reads were not at a quiet point
+  std::map<std::string, uint64_t> again;
+  for (const auto &[name, addr] : regs_.counters) {
+    if (name == "cycle" || name == "idle") continue;
+    std::string key = name;
+    apb_.read(addr, [&again, key](uint32_t low, bool) { again[key] = low; });
+  }
+  guard = cycle_ + 4000;
+  while (!apb_.idle() && cycle_ < guard) tick();
+  if (!apb_.idle()) log_.error(cycle_, "APB reads did not finish");
+  for (const auto &[name, low] : again) {
+    uint64_t first = counters_[name] & 0xffffffffull;
+    if (low != first) {
+      log_.error(cycle_, "counter " + name + " moved from " + std::to_string(first) + " to " + std::to_string(low) +
+                             " with all port traffic stopped");
+    }
+  }
+  core_.quiet = false;
 
   const CoreStats &c = core_.stats();
   const PortStats &p = model_.stats();
@@ -448,6 +469,7 @@ PhaseResult Phase::run() {
   s["pd_override_meetings"] = static_cast<double>(p.pd_override_meetings);
   s["meet_latency_max"] = static_cast<double>(p.meet_latency_max);
   s["wb_redirect_meetings"] = static_cast<double>(c.wb_redirect_meetings);
+  s["redirects_past_hold"] = static_cast<double>(c.redirects_past_hold);
   s["stray_writebacks"] = static_cast<double>(c.stray_writebacks);
   s["offset15_plain"] = static_cast<double>(c.offset15_plain);
   s["offset15_continued"] = static_cast<double>(c.offset15_continued);

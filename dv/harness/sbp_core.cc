@@ -26,6 +26,7 @@ void Core::reset() {
   loads_.clear();
   cursor_ = Cursor{};
   cursor_.tpos = commit_pos_;
+  flush_awaited_ = false;
   for (RenameReq &req : last_req_) req = RenameReq{};
   for (RenameReq &req : prev_req_) req = RenameReq{};
   gate_valid_ = false;
@@ -182,6 +183,9 @@ void Core::squash_after(size_t pos, size_t keep) {
 
 void Core::apply_be(uint64_t cycle, size_t pos, size_t tpos) {
   Block &block = blocks_[pos];
+  flush_awaited_ = true;
+  flush_after_idx_ = block.idx;
+  flush_after_serial_ = block.serial;
   block.count = tpos - block.tpos0 + 1;
   block.diverged = false;
   block.needs_succ = false;
@@ -205,6 +209,9 @@ void Core::apply_be(uint64_t cycle, size_t pos, size_t tpos) {
 void Core::apply_pd(uint64_t cycle, size_t pos, const PdRedirect &pd) {
   (void)cycle;
   Block &block = blocks_[pos];
+  flush_awaited_ = true;
+  flush_after_idx_ = block.idx;
+  flush_after_serial_ = block.serial;
   FetchBlock &fb = block.fb;
   fb.taken = pd.cfi_valid;
   if (pd.cfi_valid) {
@@ -323,6 +330,13 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
 void Core::flush(uint64_t cycle, int idx, bool &drop_transfer) {
   (void)cycle;
   drop_transfer = true;
+
+  // The flush of our own redirect: everything younger is already dropped. With 48
+  // blocks in flight its index is also the oldest block, which must stay.
+  if (flush_awaited_ && idx == ftq_inc(flush_after_idx_) && find(flush_after_serial_)) {
+    flush_awaited_ = false;
+    return;
+  }
   for (size_t pos = 0; pos < blocks_.size(); pos++) {
     if (blocks_[pos].idx != idx || blocks_[pos].complete) continue;
     cursor_ = blocks_[pos].before;
@@ -457,10 +471,14 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
       replay_tpos = key.second;
     }
   }
+  bool allow_past_replay = replay_pos >= 0 && chance(config_.past_hold);
   for (size_t pos = 0; pos < blocks_.size(); pos++) {
     Block &block = blocks_[pos];
     if (!block.on_path || block.resolved || block.complete) continue;
-    if (replay_pos >= 0 && static_cast<int>(pos) >= replay_pos) break;
+
+    // Resolve past a pending replay only when allowed: the hold on the load must outlive it
+    bool past_replay = replay_pos >= 0 && static_cast<int>(pos) >= replay_pos;
+    if (past_replay && (static_cast<int>(pos) == replay_pos || !allow_past_replay)) break;
     if (!block.pd_done && !(config_.force_pd_be && block.diverged)) continue;
     if (cycle < block.resolve_due) continue;
     if (!block.diverged && block.needs_succ && !block.succ_checked) continue;
@@ -484,6 +502,10 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
       be_replay = false;
     }
     break;
+  }
+
+  if (have_be && !be_replay && replay_pos >= 0 && static_cast<int>(be_pos) > replay_pos) {
+    stats_.redirects_past_hold++;
   }
 
   // Redirect at a mispredicted load in the cycle of its writeback
@@ -622,6 +644,12 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
   sent_redirect_ = false;
   hold_wb_serial_ = 0;
 
+  // Stop all traffic so that counters read in different cycles agree
+  if (quiet) {
+    in.fetch_ready = false;
+    return;
+  }
+
   if (!no_redirects) redirects(cycle, in);
 
   // Loads of blocks whose predecode finished
@@ -680,6 +708,7 @@ bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {
   in.be_valid = true;
   in.be = redirect_at(block, tpos);
   apply_be(cycle, pos, tpos);
+  sent_redirect_ = true;
   stats_.youngest_redirects++;
   return true;
 }

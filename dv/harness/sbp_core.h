@@ -32,6 +32,7 @@ struct CoreConfig {
   bool force_pd_be = false;       // send a pending correction with every backend redirect
   double wb_squash_collide = 0.0; // send a writeback with the redirect that squashes it
   double wb_redirect_meet = 0.0;  // redirect at a mispredicted load in the cycle of its writeback
+  double past_hold = 0.0;         // resolve younger blocks while a replay is still pending
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
 };
@@ -62,6 +63,7 @@ struct CoreStats {
   uint64_t max_outstanding = 0;
   uint64_t youngest_redirects = 0;
   uint64_t wb_redirect_meetings = 0;
+  uint64_t redirects_past_hold = 0;
   uint64_t stray_writebacks = 0;
   uint64_t offset15_plain = 0;
   uint64_t offset15_continued = 0;
@@ -91,6 +93,7 @@ class Core {
   void first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in);
   bool hold_commits = false;
   bool no_redirects = false;
+  bool quiet = false;
 
   // Backend redirect at the last instruction of the youngest block, on the path
   bool redirect_youngest(uint64_t cycle, PortsIn &in);
@@ -188,6 +191,9 @@ class Core {
   RenameReq prev_req_[kRenameLanes];
   LoadKey prev_req_key_[kRenameLanes];
   bool sent_redirect_ = false;
+  bool flush_awaited_ = false;
+  int flush_after_idx_ = 0;
+  uint64_t flush_after_serial_ = 0;
   uint64_t hold_wb_serial_ = 0;
   size_t hold_wb_tpos_ = 0;
   bool gate_valid_ = false;
