@@ -449,6 +449,7 @@ PhaseResult Phase::run() {
   s["wrong_path_blocks"] = static_cast<double>(c.wrong_path_blocks);
   s["straddle_blocks"] = static_cast<double>(c.straddle_blocks);
   s["wb_squash_collisions"] = static_cast<double>(c.wb_squash_collisions);
+  s["wb_squash_matching"] = static_cast<double>(c.wb_squash_matching);
   s["max_outstanding"] = static_cast<double>(c.max_outstanding);
   s["youngest_redirects"] = static_cast<double>(c.youngest_redirects);
   s["youngest_second"] = static_cast<double>(youngest_second_);
@@ -731,6 +732,9 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
              "override flushes %.0f, collisions %.0f\n",
              s.at("be_sent"), s.at("mispredict_cond"), s.at("mispredict_other"), s.at("extra_redirects"),
              s.at("replays"), s.at("pd_sent"), s.at("override_flushes"), s.at("pd_be_collisions"));
+      printf("    mispredictions seen by the model: cond %.0f, indirect %.0f, return %.0f, unsure %.0f\n",
+             s.at("model_mispredict_cond"), s.at("model_mispredict_ind"), s.at("model_mispredict_ret"),
+             s.at("model_mispredict_unsure"));
       printf("    redirect latency: %.0f samples, mean %.2f, max %.0f, exempt %.0f\n", s.at("latency_samples"),
              s.at("latency_mean"), s.at("latency_max"), s.at("latency_exempt"));
       printf("    values: %.0f loads committed, %.0f used (coverage %.2f%%), %.0f validated, %.0f correct "
@@ -769,6 +773,17 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
       for (size_t run = 0; run < results.size(); run++) {
         std::string where = trace.name + (run ? " (gating off)" : "") + ": ";
         for (const std::string &problem : check_counters(results[run], spec.counters_only)) fail(where + problem);
+
+        // A disabled table is never read for a lookup, and the write lands inside the reset sweep
+        if (spec.predictors_off) {
+          for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
+            double seen = counter_of(results[run], name);
+            if (seen != 0) {
+              fail(where + name + " counter " + std::to_string(static_cast<int64_t>(seen)) +
+                   ", expected 0 (every table disabled in CTRL)");
+            }
+          }
+        }
       }
     }
 
@@ -912,20 +927,27 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.programs = {"breaks"};
     spec.seed = 20;
     core.replay_min = 3;
-    core.replay_max = 30;
-    core.wb_min = 1;
-    core.wb_max = 3;
+    core.replay_max = 150;
+    core.resolve_min = 3;
+    core.resolve_max = 5;
+    core.wb_min = 2;
+    core.wb_max = 6;
     core.wb_redirect_meet = 0.3;
-    spec.covers = {{"replays", 5}, {"replay_after_commit", 1}, {"replay_after_last", 1}, {"wb_redirect_meetings", 3}};
+    core.past_hold = 0.5;
+    core.load_commit_gap = 2;
+    spec.covers = {{"replays", 5},          {"replay_after_commit", 1},  {"replay_after_last", 1},
+                   {"wb_redirect_meetings", 3}, {"redirects_past_hold", 3}};
   } else if (name == "top_value_tracker_full") {
     spec.programs = {"pairs"};
     spec.seed = 21;
     core.rename_min = 8;
     core.rename_max = 12;
-    core.wb_min = 40;
-    core.wb_max = 90;
+    core.load_commit_gap = 3;
+    core.wb_stall_period = 4000;
+    core.wb_stall_length = 300;
     core.fetch_ready = 1.0;
     spec.covers = {{"max_outstanding", 64}};
+    spec.bounds = {{"max_outstanding", 64}};
   } else if (name == "top_value_squash") {
     spec.programs = {"stride"};
     spec.seed = 22;
@@ -934,7 +956,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.wb_min = 4;
     core.wb_max = 20;
     core.wb_squash_collide = 0.5;
-    spec.covers = {{"wb_squash_collisions", 5}};
+    spec.covers = {{"wb_squash_collisions", 5}, {"wb_squash_matching", 5}};
   } else if (name == "top_apb") {
     spec.programs = {"loop"};
     spec.seed = 23;

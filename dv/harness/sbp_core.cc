@@ -327,9 +327,11 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
   blocks_.push_back(block);
 }
 
-void Core::flush(uint64_t cycle, int idx, bool &drop_transfer) {
+void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
   (void)cycle;
-  drop_transfer = true;
+
+  // A block sent again after its override is older than the correction's flush, so it stays
+  drop_transfer = drop_transfer || ftq_inc(fetch_idx) != idx;
 
   // The flush of our own redirect: everything younger is already dropped. With 48
   // blocks in flight its index is also the oldest block, which must stay.
@@ -399,6 +401,10 @@ void Core::commit(uint64_t cycle, PortsIn &in) {
         }
         load = &found->second;
         if (!load->answered) goto done;
+        if (config_.load_commit_gap > 0 && last_load_commit_ > 0 &&
+            cycle < last_load_commit_ + static_cast<uint64_t>(config_.load_commit_gap)) {
+          goto done;
+        }
         if (load->hit && (!load->wb_sent || load->wb_cycle >= cycle)) goto done;
       }
 
@@ -421,6 +427,7 @@ void Core::commit(uint64_t cycle, PortsIn &in) {
       stats_.committed++;
       last_progress_ = cycle;
       if (load) {
+        last_load_commit_ = cycle;
         load->committed = true;
         stats_.committed_loads++;
         if (load->hit) {
@@ -477,12 +484,17 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
     if (!block.on_path || block.resolved || block.complete) continue;
 
     // Resolve past a pending replay only when allowed: the hold on the load must outlive it
-    bool past_replay = replay_pos >= 0 && static_cast<int>(pos) >= replay_pos;
-    if (past_replay && (static_cast<int>(pos) == replay_pos || !allow_past_replay)) break;
+    if (replay_pos >= 0 && static_cast<int>(pos) > replay_pos && !allow_past_replay) break;
     if (!block.pd_done && !(config_.force_pd_be && block.diverged)) continue;
     if (cycle < block.resolve_due) continue;
     if (!block.diverged && block.needs_succ && !block.succ_checked) continue;
     if (!block.planned) plan(block);
+
+    // In the replay's own block, only a redirect younger than the load may go first
+    if (static_cast<int>(pos) == replay_pos && block.plan_redirect &&
+        (!allow_past_replay || block.plan_pos <= replay_tpos)) {
+      break;
+    }
     if (!block.plan_redirect) {
       block.resolved = true;
       continue;
@@ -504,7 +516,8 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
     break;
   }
 
-  if (have_be && !be_replay && replay_pos >= 0 && static_cast<int>(be_pos) > replay_pos) {
+  if (have_be && !be_replay && replay_pos >= 0 &&
+      (static_cast<int>(be_pos) > replay_pos || (static_cast<int>(be_pos) == replay_pos && be_tpos > replay_tpos))) {
     stats_.redirects_past_hold++;
   }
 
@@ -615,6 +628,7 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
           in.wb[kWritebackPorts - 1].tag = load.tag;
           in.wb[kWritebackPorts - 1].value = trace_.insts[key.second].value;
           stats_.wb_squash_collisions++;
+          if (load.predicted == trace_.insts[key.second].value) stats_.wb_squash_matching++;
           break;
         }
       }
@@ -679,9 +693,11 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
     }
   }
 
-  // Writebacks of used predictions
+  // Writebacks of used predictions, with a periodic backend stall
   int port = 0;
+  bool wb_stalled = config_.wb_stall_period > 0 && cycle % config_.wb_stall_period < config_.wb_stall_length;
   for (auto &[key, load] : loads_) {
+    if (wb_stalled) break;
     if (port >= kWritebackPorts || in.wb[port].valid) break;
     if (!load.hit || load.wb_sent || load.wb_due > cycle) continue;
     // A mismatch found with a redirect at or after the load would meet it in the FTQ
@@ -791,7 +807,7 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
 
   // A block transferred with our own redirect is younger and is flushed next cycle
   bool drop_transfer = sent_redirect_;
-  if (out.flush_valid) flush(cycle, out.flush_idx, drop_transfer);
+  if (out.flush_valid) flush(cycle, out.flush_idx, out.fetch_valid ? out.fetch.ftq_idx : -2, drop_transfer);
   if (out.fetch_valid && in.fetch_ready && !drop_transfer) transfer(cycle, out.fetch);
 
   // Throughput window

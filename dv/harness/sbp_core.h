@@ -33,6 +33,9 @@ struct CoreConfig {
   double wb_squash_collide = 0.0; // send a writeback with the redirect that squashes it
   double wb_redirect_meet = 0.0;  // redirect at a mispredicted load in the cycle of its writeback
   double past_hold = 0.0;         // resolve younger blocks while a replay is still pending
+  int load_commit_gap = 0;        // least cycles between two committed loads
+  uint64_t wb_stall_period = 0;   // writebacks stop for wb_stall_length cycles of every period
+  uint64_t wb_stall_length = 0;
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
 };
@@ -60,6 +63,7 @@ struct CoreStats {
   uint64_t window_blocks = 0;
   uint64_t straddle_blocks = 0;
   uint64_t wb_squash_collisions = 0;
+  uint64_t wb_squash_matching = 0;
   uint64_t max_outstanding = 0;
   uint64_t youngest_redirects = 0;
   uint64_t wb_redirect_meetings = 0;
@@ -169,7 +173,7 @@ class Core {
   void commit(uint64_t cycle, PortsIn &in);
   void redirects(uint64_t cycle, PortsIn &in);
   void transfer(uint64_t cycle, const FetchBlock &fb);
-  void flush(uint64_t cycle, int idx, bool &drop_transfer);
+  void flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer);
   int rand_range(int low, int high);
   bool chance(double p);
 
@@ -194,6 +198,7 @@ class Core {
   bool flush_awaited_ = false;
   int flush_after_idx_ = 0;
   uint64_t flush_after_serial_ = 0;
+  uint64_t last_load_commit_ = 0;
   uint64_t hold_wb_serial_ = 0;
   size_t hold_wb_tpos_ = 0;
   bool gate_valid_ = false;

@@ -634,6 +634,13 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   // for a second full-queue redirect two cycles after the oldest block completes
   if (!pending_.empty()) {
     Redirect &redirect = pending_.front();
+
+    // The overridden block sent again must move first, so its stalled cycles extend the bound
+    if (redirect.meet && !redirect.arrived && out.fetch_valid && !in.fetch_ready &&
+        out.fetch.ftq_idx == redirect.idx) {
+      redirect.deadline++;
+      stats_.meet_stalls++;
+    }
     uint64_t due = redirect.deadline ? redirect.deadline : redirect.sent + 2;
     bool bounded = !redirect.exempt || redirect.deadline;
     if (bounded && !redirect.arrived && !redirect.late_reported && cycle >= due) {

@@ -58,6 +58,7 @@ struct PortStats {
   uint64_t full_second_checked = 0;
   uint64_t pd_override_meetings = 0;
   uint64_t meet_latency_max = 0;
+  uint64_t meet_stalls = 0;
 };
 
 // Follows the FTQ's in-flight set, index order, flushes, redirect latency and

@@ -366,20 +366,35 @@ void program_pairs(Emitter &e, std::mt19937_64 &) {
   }
 }
 
-// Stride runs of random length, so that some released values are wrong
+// Stride runs of random length, so that some released values are wrong. The loop
+// spans two blocks: the first ends with a load and the second starts with one.
 void program_breaks(Emitter &e, std::mt19937_64 &rng) {
-  e.jump(kBoot + 0x200, 4);
-  uint64_t value = 1000;
-  int run = 16 + static_cast<int>(rng() % 33);
+  uint64_t head = kBoot + 0x200 + 20;
+  e.jump(head, 4);
+  uint64_t end_value = 1000;
+  uint64_t start_value = 0x7fff0000;
+  int end_run = 100 + static_cast<int>(rng() % 151);
+  int start_run = 100 + static_cast<int>(rng() % 151);
   for (int i = 0; i < 8000; i++) {
-    e.load(value, 4);
+    // Offsets 10 to 15 of the first window, the load ends the window
     e.plain(4);
+    e.plain(4);
+    e.load(end_value, 4);
+
+    // Second window
+    e.load(start_value, 4);
     e.plain(2);
-    e.cond(i < 7999, kBoot + 0x200, 2);
-    value += 24;
-    if (--run == 0) {
-      value += 4096 + 8 * (rng() % 1000);
-      run = 16 + static_cast<int>(rng() % 33);
+    e.cond(i < 7999, head, 2);
+
+    end_value += 24;
+    start_value -= 8;
+    if (--end_run == 0) {
+      end_value += 4096 + 8 * (rng() % 1000);
+      end_run = 100 + static_cast<int>(rng() % 151);
+    }
+    if (--start_run == 0) {
+      start_value += 8192 + 16 * (rng() % 1000);
+      start_run = 100 + static_cast<int>(rng() % 151);
     }
   }
 }
