@@ -441,6 +441,7 @@ PhaseResult Phase::run() {
   s["replays"] = static_cast<double>(c.replays);
   s["replay_after_commit"] = static_cast<double>(c.replay_after_commit);
   s["replay_after_last"] = static_cast<double>(c.replay_after_last);
+  s["replay_mid_block"] = static_cast<double>(c.replay_mid_block);
   s["mispredict_cond"] = static_cast<double>(c.mispredict_cond);
   s["mispredict_other"] = static_cast<double>(c.mispredict_other);
   s["extra_redirects"] = static_cast<double>(c.extra_redirects);
@@ -935,7 +936,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.wb_redirect_meet = 0.3;
     core.past_hold = 0.5;
     core.load_commit_gap = 2;
-    spec.covers = {{"replays", 5},          {"replay_after_commit", 1},  {"replay_after_last", 1},
+    spec.covers = {{"replays", 5},          {"replay_mid_block", 1},  {"replay_after_last", 1},
                    {"wb_redirect_meetings", 3}, {"redirects_past_hold", 3}};
   } else if (name == "top_value_tracker_full") {
     spec.programs = {"pairs"};

@@ -595,6 +595,7 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
       stats_.replays++;
       Load &load = loads_[be_load];
       if (load.committed) stats_.replay_after_commit++;
+      if (load.committed && !block.complete) stats_.replay_mid_block++;
       if (block.complete) stats_.replay_after_last++;
       if (gate_valid_ && gate_key_ == be_load) gate_valid_ = false;
     } else if (meet) {

@@ -51,6 +51,7 @@ struct CoreStats {
   uint64_t replays = 0;
   uint64_t replay_after_commit = 0;
   uint64_t replay_after_last = 0;
+  uint64_t replay_mid_block = 0;
   uint64_t mispredict_cond = 0;
   uint64_t mispredict_other = 0;
   uint64_t extra_redirects = 0;
