@@ -133,7 +133,9 @@ The push is built from the entry's slot predictions in slot order:
 
 ``bits[0]`` is pushed first, and unused bits are 0.
 
-A predecode correction that arrives in the cycle in which S3 overrides the same block is applied after the override, in the next cycle. The block is offered again with the override's range, and the correction then changes it.
+A predecode correction that arrives in the cycle in which S3 overrides the same block is applied after the override, in the next cycle. The block is then still waiting on the fetch port after the override's flush.
+
+When an applied redirect names the block that waits on the fetch port, the port shows the corrected range in that same cycle, because the entry itself is only rewritten at the end of the cycle. This is the one case in which the fetch port changes under a waiting block without a flush of that block. The block keeps its place, and the flush of the redirect starts at the next index.
 
 Entry correction
 ~~~~~~~~~~~~~~~~
@@ -287,7 +289,9 @@ Every status bit, pointer, the registered request and the retire outputs are res
 Assertions
 ----------
 
-The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits, and known values on the fetch port and the redirect.
+The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits (except for a redirect of the waiting block), every kept transfer equal to the entry it leaves behind, and known values on the fetch port and the redirect.
+
+Three progress bounds catch a queue that stops. You can expect an empty queue to allocate within 64 cycles, and a completed head held by a value flush request to be released within 2,048 cycles. A held index must also be valid, so a hold can never outlive its entry and later stop a reallocated one.
 
 Verification
 ------------
@@ -298,7 +302,7 @@ Verification
 * both value-replay orderings: the load committed in the middle of the block, and the load was the block's last instruction;
 * a replay before the load commits;
 * requests for stale indexes and for allocated blocks that have not yet been offered on the fetch port, which are ignored;
-* a predecode correction on the port in the cycle in which S3 overrides the same block, and 4-byte redirects at offset 15;
+* a predecode correction on the port in the cycle in which S3 overrides the same block, a redirect of the block that waits on the fetch port, and 4-byte redirects at offset 15;
 * a redirect in the same cycle as the retire of its entry, a redirect with commit lanes of its entry, a redirect of the entry in S3, and both request ports in one cycle;
 * reset in mid-traffic twice per seed, with the outputs checked low during reset;
 * the count of allocations against retires, squashes and live entries at the end.

@@ -342,6 +342,13 @@ module sbp_ftq
   assign alloc = alloc_valid_i && alloc_ready_o && !redirect && !override;
 
   assign waiting = valid_q[issue_q] && !issued_q[issue_q];
+
+  // Offer the corrected range when the redirected block still waits on the port, because its
+  // entry is rewritten only at the end of this cycle
+  logic offer_corrected;
+
+  assign offer_corrected = redirect && waiting && issue_q == redirect_idx;
+
   assign bypass = !waiting && alloc;
   assign fetch_valid_o = waiting || bypass;
   assign transfer = fetch_valid_o && fetch_ready_i;
@@ -355,6 +362,13 @@ module sbp_ftq
       fetch_block_o.taken = alloc_i.pred.taken;
       fetch_block_o.cfi_off = alloc_i.pred.cfi_off;
       fetch_block_o.cfi_kind = alloc_i.pred.cfi_kind;
+    end else if (offer_corrected) begin
+      fetch_block_o.start_pc = {start_q[issue_q], 1'b0};
+      fetch_block_o.end_off = redirect_pred.end_off;
+      fetch_block_o.straddle = redirect_pred.straddle;
+      fetch_block_o.taken = redirect_pred.taken;
+      fetch_block_o.cfi_off = redirect_pred.cfi_off;
+      fetch_block_o.cfi_kind = redirect_pred.cfi_kind;
     end else begin
       fetch_block_o.start_pc = {start_q[issue_q], 1'b0};
       fetch_block_o.end_off = pred_q[issue_q].end_off;
@@ -657,9 +671,11 @@ module sbp_ftq
   `SBP_ASSERT(OverrideWithWrite_A, s3_override_i |-> s3_valid_i)
   `SBP_ASSERT(S3EntryValid_A, s3_valid_i && !redirect |-> valid_q[s3_idx])
   `SBP_ASSERT(RetireHead_A, retire_valid_o |-> valid_q[retire_idx_o] && retire_idx_o == head_q)
-  `SBP_ASSERT(FetchStable_A,
-              fetch_valid_o && !fetch_ready_i && !fetch_flush_valid_o |=> fetch_valid_o && $stable
-              (fetch_block_o))
+  // A redirect of the waiting block changes its range in place
+  `SBP_ASSERT(
+      FetchStable_A,
+      fetch_valid_o && !fetch_ready_i && !fetch_flush_valid_o |=> fetch_valid_o && (offer_corrected || $stable
+      (fetch_block_o)))
   `SBP_ASSERT(FetchKnown_A, fetch_valid_o |-> !$isunknown(fetch_block_o))
   `SBP_ASSERT(RedirectKnown_A, redirect_valid_o |-> !$isunknown(redirect_o))
 
@@ -680,6 +696,59 @@ module sbp_ftq
   end
 
   `SBP_ASSERT(RetireInOrder_A, retire_valid_o |-> retire_idx_o == shadow_next_retire_q)
+
+  // Bound the cycles without progress
+  localparam int unsigned IdleWidth = 7;
+  localparam int unsigned HoldWidth = 12;
+  localparam logic [IdleWidth-1:0] IdleBound = 64;
+  localparam logic [HoldWidth-1:0] HoldBound = 2048;
+
+  logic [IdleWidth-1:0] idle_cycles_q;
+  logic [HoldWidth-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_cycles_q <= '0;
+      hold_cycles_q <= '0;
+    end else begin
+      idle_cycles_q <= (count_q == '0 && !alloc) ? idle_cycles_q + 1'b1 : '0;
+      hold_cycles_q <= (valid_q[head_q] && done_q[head_q] && retire_hold) ?
+          hold_cycles_q + 1'b1 : '0;
+    end
+  end
+
+  `SBP_ASSERT(EmptyQueueAllocates_A, idle_cycles_q < IdleBound)
+  `SBP_ASSERT(HeldRetireReleased_A, hold_cycles_q < HoldBound)
+  `SBP_ASSERT(HoldOnLiveEntry_A, vflush_pending_i |-> valid_q[vflush_pending_idx_i])
+
+  // Check every kept transfer against the entry it leaves behind
+  logic         kept_transfer_q;
+  fetch_block_t kept_block_q;
+  fetch_block_t kept_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_transfer_q <= 1'b0;
+    end else begin
+      kept_transfer_q <= transfer && !(override_flush && s3_idx == issue_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    kept_block_q <= fetch_block_o;
+  end
+
+  always_comb begin
+    kept_entry.ftq_idx = kept_block_q.ftq_idx;
+    kept_entry.start_pc = {start_q[kept_block_q.ftq_idx], 1'b0};
+    kept_entry.end_off = pred_q[kept_block_q.ftq_idx].end_off;
+    kept_entry.straddle = pred_q[kept_block_q.ftq_idx].straddle;
+    kept_entry.taken = pred_q[kept_block_q.ftq_idx].taken;
+    kept_entry.cfi_off = pred_q[kept_block_q.ftq_idx].cfi_off;
+    kept_entry.cfi_kind = pred_q[kept_block_q.ftq_idx].cfi_kind;
+  end
+
+  `SBP_ASSERT(TransferMatchesEntry_A, kept_transfer_q |-> kept_block_q == kept_entry)
   `SBP_ASSERT(RetireOnce_A, retire_valid_o |=> !valid_q[$past(retire_idx_o)] || $past
                             (alloc && tail_q == retire_idx_o))
 `endif

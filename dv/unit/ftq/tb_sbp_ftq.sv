@@ -182,6 +182,7 @@ module tb_sbp_ftq;
   int unsigned  both_ports;
   int unsigned  unseen_requests;
   int unsigned  predecode_overrides;
+  int unsigned  redirected_offers;
   int unsigned  offset15_redirects;
 
   function automatic int unsigned inc(int unsigned idx);
@@ -336,6 +337,15 @@ module tb_sbp_ftq;
         e_mispredict = (m_req.taken != here) ||
             (m_req.taken && clear0(ent.target) != clear0(m_req.target));
       end
+    end
+
+    // Offer the corrected range of a redirected block that still waits on the port
+    if (e_redirect && e_fetch_valid && e_offer == int'(m_req.idx)) begin
+      e_fetch_block.end_off  = e_corrected.end_off;
+      e_fetch_block.straddle = e_corrected.straddle;
+      e_fetch_block.taken    = e_corrected.taken;
+      e_fetch_block.cfi_off  = e_corrected.cfi_off;
+      e_fetch_block.cfi_kind = e_corrected.cfi_kind;
     end
 
     // Flush
@@ -603,6 +613,7 @@ module tb_sbp_ftq;
       predecode_overrides++;
     end
     if (e_redirect && !m_req.rvc && m_req.offset == 4'd15) offset15_redirects++;
+    if (e_redirect && e_fetch_valid && e_offer == int'(m_req.idx)) redirected_offers++;
     if (e_redirect && (be_valid && pd_valid)) both_ports++;
     for (int l = 0; l < CommitLanes; l++) begin
       if (e_redirect && commit[l].valid && int'(commit[l].ftq_idx) == m_req.idx) begin
@@ -1121,6 +1132,7 @@ module tb_sbp_ftq;
     both_ports = 0;
     unseen_requests = 0;
     predecode_overrides = 0;
+    redirected_offers = 0;
     offset15_redirects = 0;
     expect_fetch_cycle = '1;
     replay_after_last = 0;
@@ -1170,6 +1182,7 @@ module tb_sbp_ftq;
     $display(
         "unit_ftq: predecode meets override of its block %0d, 4-byte redirects at offset 15 %0d",
         predecode_overrides, offset15_redirects);
+    $display("unit_ftq: redirected blocks still on the fetch port %0d", redirected_offers);
     if (allocated != retired + squashed + m_count) begin
       fail($sformatf(
            "%0d allocated but %0d retired, %0d squashed and %0d live",
@@ -1183,7 +1196,7 @@ module tb_sbp_ftq;
         replay_after_last == 0 || replay_mid_block == 0 || full_checks < 2 ||
         retire_collisions == 0 || commit_collisions == 0 || s3_bypasses == 0 ||
                 both_ports == 0 || unseen_requests == 0 || predecode_overrides == 0 ||
-        offset15_redirects == 0) begin
+        offset15_redirects == 0 || redirected_offers == 0) begin
       fail("traffic did not reach every case");
     end
     if (errors != 0) begin
