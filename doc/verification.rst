@@ -30,11 +30,11 @@ The harness
    * - Predecode
      - Three to five cycles after a transfer, compares the block with the static code of the trace. It corrects a predicted CFI that is not a CFI, and an unpredicted jump, call or return before the predicted end. Addresses the trace never reached are plain 2-byte code.
    * - Backend
-     - Resolves each on-path block after a random latency and redirects at its first mispredicted instruction. It adds redirects at correct instructions (same path) at a set rate.
+     - Resolves each on-path block after a random latency and redirects at its first mispredicted instruction. It adds redirects at correct instructions (same path) at a set rate. In ``test-top_value_dr7`` it also resolves and redirects blocks younger than a load whose replay is still pending.
    * - Rename and writeback
-     - Asks for every load of an on-path block on the two lanes, sometimes twice, and uses a value only on a hit. Writebacks carry the trace value on the three ports after a random latency. Every value flush request is answered by a replay redirect at that load.
+     - Asks for every load of an on-path block on the two lanes, sometimes twice, and uses a value only on a hit. Writebacks carry the trace value on the three ports after a random latency, and some tests stop them for a few hundred cycles at a time to fill the tracker. Every value flush request is answered by a replay redirect at that load.
    * - Commit
-     - Up to eight instructions and four lanes a cycle in program order, with random stalls. Nothing younger than a used prediction commits before the cycle after its flush request window or its replay.
+     - Up to eight instructions and four lanes a cycle in program order, with random stalls. Nothing younger than a used prediction commits before the cycle after its flush request window or its replay. The value tests can space committed loads two or three cycles apart, so that trainings do not exceed the one landing per cycle that the value predictor sustains.
    * - APB
      - A master with setup and access phases that allows one wait state.
    * - Reset
@@ -42,7 +42,9 @@ The harness
    * - Watchdog
      - A run fails when no instruction commits for 4,000 cycles.
 
-The harness drives the meetings that :doc:`interface` settles in its collision table. A predecode correction reaches the port in the cycle of the S3 override of its block (``test-top_override``). A backend redirect at a load's own offset is sent in the cycle of that load's mismatching writeback (``test-top_value_dr7``). Writebacks carry tags that no tracker entry holds (``test-top_predictors_off`` and the first cycle after reset). A 4-byte non-CFI instruction sits at offset 15 (``test-top_straddle`` and ``test-top_predictors_off``). The harness still avoids a redirect younger than a load with an outstanding value flush request, because the core it models never sends one.
+The harness drives the meetings that :doc:`interface` settles in its collision table. A predecode correction reaches the port in the cycle of the S3 override of its block (``test-top_override``). A backend redirect at a load's own offset is sent in the cycle of that load's mismatching writeback, and redirects younger than a load with an outstanding value flush request are sent before its replay (``test-top_value_dr7``). A writeback is sent in the cycle of the redirect that squashes its load (``test-top_value_squash``). Writebacks carry tags that no tracker entry holds (``test-top_predictors_off`` and the first cycle after reset). A 4-byte non-CFI instruction sits at offset 15 (``test-top_straddle`` and ``test-top_predictors_off``).
+
+When a predecode correction meets the S3 override of its block, the block is sent again and the correction's fetch flush names the next index, often in the same cycle. The harness keeps the block sent in that cycle, because it is older than the flush index. With 48 blocks in flight, the flush after a redirect to the youngest names the oldest block's index, and the harness then drops nothing.
 
 What the model checks
 ---------------------
@@ -52,7 +54,7 @@ The port model is exact for these rules:
 * indexes are transferred in order modulo 48, and an index is reused only after its block finished, with every older block finished first;
 * the shape of every block (end offset, taken CFI, straddle) and the fall-through start of the block after a not-taken block;
 * a fetch flush naming the redirected index plus one in the cycle after every accepted redirect, and an S3 override flush naming a transferred block, which is then sent again with the same start;
-* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block, and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire;
+* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block (one cycle later for every cycle in which the block sent again waits on a stalled fetch port, because it must move first), and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire;
 * a predecode correction that met an S3 override is applied to the block sent again, and the fetch flush after it follows within two cycles;
 * an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
@@ -61,9 +63,10 @@ The port model is exact for these rules:
 * commits only for indexes in flight, in program order, packed from lane 0;
 * a rename hit only on a lane that made a request in the cycle before;
 * a 4-byte non-CFI at offset 15 stays in the block where it starts, that block is not marked as straddling, and the next block starts at the window end inside the instruction;
-* with every predictor disabled by ``CTRL``, every block is a next-line block.
+* with every predictor disabled by ``CTRL``, every block is a next-line block and no SRAM read counter moves;
+* never more than 64 used predictions wait for their writeback (``test-top_value_tracker_full``).
 
-Every counter is read at the end of a run without resets and compared with its definition in :doc:`registers`:
+Every counter is read at the end of a run without resets and compared with its definition in :doc:`registers`. The run first drains for 200 cycles, so that the FTQ fills with blocks past the trace end and lookups stop. The harness then stops all port traffic (``fetch_ready_i`` low, no redirect, commit, rename or writeback), reads every counter, and reads the event counters a second time. A counter that moved between the two reads fails the run, because the comparison is exact only when every counter of it was read at a quiet point.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +97,7 @@ Every counter is read at the end of a run without resets and compared with its d
    * - ``IDLE``
      - At most ``CYCLE``.
 
-``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` count events that are not visible at the ports, so they are reported but not checked. The run drains for 200 cycles before the reads, so that the FTQ is full of blocks past the trace end and lookups have stopped.
+``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` count events that are not visible at the ports, so they are reported but not checked.
 
 Predictions are not compared bit-exactly yet. The micro-BTB, BTB, bimodal, TAGE, ITTAGE, RAS and value predictor have no transaction-level model in the harness, so their predictions are judged only by their effect: mispredictions, flush requests and the measurements below. The retire order is seen only through index reuse, and the history invariant after a redirect only through the design's own assertion that compares the folded registers with a recomputation.
 
@@ -109,8 +112,8 @@ Tests
      - What it checks
      - Cover point
    * - ``test-harness_selftest``
-     - The harness and model against a behavioural stand-in of the block (no RTL), and nine broken port sequences that the model must report. The stand-in models only ``COMMITTED`` and ``REDIRECT_IGNORED``, so only those counters are compared there.
-     - every broken sequence caught
+     - The harness and model against a behavioural stand-in of the block (no RTL), ten broken port sequences that the model must report, and one legal sequence (a correction that met an override, whose block sent again waits one cycle on a stalled port) that it must accept. The stand-in models only ``COMMITTED`` and ``REDIRECT_IGNORED``, so only those counters are compared there, and the SRAM read counters of ``top_predictors_off`` are not checked.
+     - every broken sequence caught, no false alarm
    * - ``test-top_zero_bubble``
      - A taken loop resident in the micro-BTB and the ``ubtb_loop`` workload trace, fetch never stalled, fast resolve. Each program must reach the limit on its own.
      - 0.95 blocks per unstalled cycle
@@ -121,7 +124,7 @@ Tests
      - Every redirect source, with predecode corrections forced into the cycle of each backend redirect.
      - 3 collisions, 1 replay
    * - ``test-top_latency_full``
-     - Commits held until 47 blocks are in flight, then a redirect to the youngest (checked at *t+2*), then a second redirect to the youngest of 48 while commits stay held for 12 more cycles (checked against the first retire).
+     - Commits held until 47 blocks are in flight, then a redirect to the youngest (checked at *t+2*), then a second redirect to the youngest of 48 while commits stay held for 12 more cycles. Its corrected block must be on the fetch port no later than two cycles after the commit that completes the oldest block.
      - 2 redirects to the youngest of 47, 1 of 48 with its bound met
    * - ``test-top_ras_calls``
      - A caller that calls a leaf 40 times. No return is mispredicted more than twice at one address.
@@ -142,14 +145,14 @@ Tests
      - Stride loads with several instances in flight across redirects, and values that cross between narrow and wide.
      - 1,000 used, 1 flush request
    * - ``test-top_value_dr7``
-     - Stride runs of random length (program ``breaks``), replays delayed so that the load commits first, in the middle and at the end of its block, and redirects at a mispredicted load in the cycle of its writeback.
-     - 5 replays, 1 of each ordering, 3 redirect and writeback meetings
+     - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Both loads follow stride runs of 100 to 250 instances. Replays are delayed by up to 150 cycles, so that the load commits first, in the middle or at the end of its block. Redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending. Committed loads are at least two cycles apart.
+     - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay
    * - ``test-top_value_tracker_full``
-     - Two stride loads in every block (program ``pairs``), rename requests 8 to 12 cycles after the transfer and writebacks delayed by 40 to 90 cycles.
+     - Two constant-stride loads in every block (program ``pairs``), committed loads at least three cycles apart so that the predictor reaches full confidence, rename requests 8 to 12 cycles after the transfer, and writebacks stopped for 300 cycles in every 4,000. At most 64 predictions may wait for their writeback.
      - 64 predictions outstanding
    * - ``test-top_value_squash``
-     - A writeback sent in the cycle of the redirect that squashes its load.
-     - 5 such writebacks
+     - A writeback sent in the cycle of the redirect that squashes its load. ``VP_CORRECT`` must not count it.
+     - 5 such writebacks with a matching value
    * - ``test-top_apb``
      - ID, CTRL reset value, read back, byte strobe, PSLVERR on an unmapped address and on a write to ID.
      - 9 accesses
@@ -157,7 +160,7 @@ Tests
      - Backend and predecode redirects for indexes that are not in flight, including squashed and retired ones.
      - 20 sent and confirmed by the model
    * - ``test-top_predictors_off``
-     - Every predictor disabled, so every block is next-line, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
+     - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
      - 100 stray writebacks, 20 blocks with a non-CFI at offset 15
    * - ``test-top_workloads``
      - Every trace in ``build/traces``, once with gating on and once off, ending with one results table.

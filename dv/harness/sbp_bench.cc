@@ -776,7 +776,7 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
         for (const std::string &problem : check_counters(results[run], spec.counters_only)) fail(where + problem);
 
         // A disabled table is never read for a lookup, and the write lands inside the reset sweep
-        if (spec.predictors_off) {
+        if (spec.predictors_off && spec.counters_only.empty()) {
           for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
             double seen = counter_of(results[run], name);
             if (seen != 0) {

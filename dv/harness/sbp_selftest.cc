@@ -160,6 +160,48 @@ int broken_sequences() {
     model.step(4, ready, PortsOut{});
     expect_error("correction that met an override never applied", log.errors());
   }
+
+  // Correction meeting the override of block 1; the corrected block comes at t+4
+  auto meet_run = [&](bool stall_resend, Log &log) {
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1020));
+    PortsIn redirect = ready;
+    redirect.pd_valid = true;
+    redirect.pd.ftq_idx = 1;
+    redirect.pd.cfi_valid = true;
+    redirect.pd.offset = 3;
+    redirect.pd.kind = Kind::Jump;
+    redirect.pd.target = 0x3000;
+    PortsOut override_flush;
+    override_flush.flush_valid = true;
+    override_flush.flush_idx = 1;
+    model.step(3, redirect, override_flush);
+    PortsOut resend = block(1, 0x1020);
+    resend.flush_valid = true;
+    resend.flush_idx = 2;
+    PortsIn stalled = ready;
+    stalled.fetch_ready = false;
+    model.step(4, stall_resend ? stalled : ready, resend);
+    model.step(5, ready, stall_resend ? block(1, 0x1020) : PortsOut{});
+    model.step(6, ready, PortsOut{});
+    model.step(7, ready, block(2, 0x3000));
+    model.step(8, ready, PortsOut{});
+  };
+  {
+    Log log;
+    log.max_printed = 0;
+    meet_run(false, log);
+    expect_error("correction that met an override, corrected block after t+3", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    meet_run(true, log);
+    printf("checker: the same with the block sent again stalled one cycle -> %d errors%s\n", log.errors(),
+           log.errors() ? " (FALSE ALARM)" : "");
+    if (log.errors()) missed++;
+  }
   return missed;
 }
 
