@@ -59,7 +59,7 @@ Every cycle the tracker does the following, all from the state at the start of t
 
 #. **Insert.** Release lane 0 and then lane 1 take the lowest-numbered free entries. A release that finds no free entry is dropped, and a release younger than a redirect of the same cycle is not inserted. An entry freed in this cycle cannot be reused before the next cycle.
 #. **Rename.** A lane hits an entry that is valid, has the same FTQ index and offset, and is neither squashed nor retired in this cycle. The next cycle carries ``hit``, the entry's value and the entry number as ``tag``. A lane that misses answers ``hit`` low.
-#. **Writeback.** A writeback to a valid entry validates it. The entry is freed, ``verdict_o`` of that port carries the set, the way and whether the value matched, and ``perf_correct_o`` counts the matches. A writeback to an invalid entry is ignored.
+#. **Writeback.** A writeback to a valid entry validates it. The entry is freed, ``verdict_o`` of that port carries the set, the way and whether the value matched, and ``perf_correct_o`` counts the matches. A match is not counted when the redirect applied in the next cycle squashes its load, because that redirect was presented on a port in the cycle of the writeback and the squash wins. A writeback to an invalid entry is ignored.
 #. **Flush request.** Among the mismatching writebacks whose load is not younger than a redirect of the same cycle, the oldest is chosen. It raises ``vflush_valid_o`` in the next cycle with its FTQ index, offset and the written value. This holds in every cycle with such a mismatch, also while an older request is pending.
 #. **Squash and retire.** Entries younger than a redirect are freed. Entries of a retiring FTQ entry are freed, whether rename asked for them or not.
 
@@ -88,7 +88,7 @@ Outputs
    * - ``perf_used_o``
      - Hits on ``rename_rsp_o`` in the same cycle.
    * - ``perf_correct_o``
-     - Registered, one cycle after the writebacks.
+     - One cycle after the writebacks, less the matches that the redirect of that cycle squashes.
    * - ``perf_flush_o``
      - Equal to ``vflush_valid_o``.
 

@@ -207,6 +207,26 @@ module sbp_vpv
     end
   end
 
+  // Count matches in the next cycle, without those the port redirect of their cycle squashed
+  logic    [WritebackPorts-1:0] match_q;
+  track_tag_t [WritebackPorts-1:0] match_tag_q;
+  logic    [WritebackPorts-1:0] match_kept;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < WritebackPorts; p++) begin
+      match_tag_q[p] <= tag_q[load_wb_i[p].tag];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < WritebackPorts; p++) begin
+      match_kept[p] = match_q[p] && !(
+          redirect_valid_i && younger_than_redirect(match_tag_q[p].ftq_idx, match_tag_q[p].offset));
+    end
+  end
+
+  assign perf_correct_o = 2'($countones(match_kept));
+
   // Answer rename in the next cycle
   logic  [RenameLanes-1:0] rsp_hit_q;
   slot_t [RenameLanes-1:0] rsp_slot_q;
@@ -238,7 +258,7 @@ module sbp_vpv
       flush_q <= '0;
       rsp_hit_q <= '0;
       rsp_slot_q <= '0;
-      perf_correct_o <= '0;
+      match_q <= '0;
     end else begin
       valid_q <= valid_d;
       pending_q <= pending_d;
@@ -248,7 +268,7 @@ module sbp_vpv
       flush_q <= flush_d;
       rsp_hit_q <= rsp_hit_d;
       rsp_slot_q <= rsp_slot_d;
-      perf_correct_o <= 2'($countones(wb_match));
+      match_q <= wb_match;
     end
   end
 

@@ -38,8 +38,8 @@ module tb_sbp_vp;
     longint jump_delta;
   } load_pc_t;
 
-  window_t  windows[$];
-  load_pc_t pcs[$];
+  window_t  windows   [$];
+  load_pc_t pcs       [$];
   int       exec_count[$];
 
   function automatic longint truth(int pc, int n);
@@ -57,139 +57,142 @@ module tb_sbp_vp;
 
   // One fetch block in flight
   class block_c;
-    int          idx;
-    int          win;
-    int          start;
-    int          cut;
-    int          s1_cycle;
-    bit          gated;
-    bit          executed;
-    bit          squashed;
-    bit          committed;
-    int          commit_done_cycle;
-    int          exec_cycle;
-    bit          released[16];
-    longint      rel_value[16];
-    bit          used[16];
-    int          used_tag[16];
-    longint      value[16];
-    bit          has_value[16];
-    int          replay_off = -1;
-    bit          branch_done;
+    int     idx;
+    int     win;
+    int     start;
+    int     cut;
+    int     s1_cycle;
+    bit     gated;
+    bit     executed;
+    bit     squashed;
+    bit     committed;
+    int     commit_done_cycle;
+    int     exec_cycle;
+    bit     released          [16];
+    longint rel_value         [16];
+    bit     used              [16];
+    int     used_tag          [16];
+    longint value             [16];
+    bit     has_value         [16];
+    int     replay_off              = -1;
+    bit     branch_done;
   endclass
 
-  block_c      ftq[$];
-  block_c      by_idx[FtqDepth];
-  block_c      stage[1:5];
-  int          tail;
-  int          next_win;
-  int          next_start;
-  int          cycle;
-  int          errors;
+  block_c                             ftq                [       $];
+  block_c                             by_idx             [FtqDepth];
+  block_c                             stage              [     1:5];
+  int                                 tail;
+  int                                 next_win;
+  int                                 next_start;
+  int                                 cycle;
+  int                                 errors;
 
   // Clock, reset and DUT
-  logic clk;
-  logic rst_n;
+  logic                               clk;
+  logic                               rst_n;
 
-  cfg_t                                   cfg;
-  lookup_req_t                            lookup;
-  pipe_ctrl_t                             ctrl;
-  vp_stage_t                              s3_block;
-  commit_lane_t [CommitLanes-1:0]         commit;
-  logic                                   redirect_valid;
-  redirect_t                              redirect;
-  logic                                   retire_valid;
-  ftq_idx_t                               retire_idx;
-  ftq_idx_t                               ftq_head;
-  vp_verdict_t  [WritebackPorts-1:0]      verdict;
-  vp_release_t  [VpLoadsPerBlock-1:0]     release_lanes;
-  logic                                   sweep_req;
-  logic                                   sweep_busy;
-  logic         [2:0]                     sram_rd;
-  logic                                   train_drop;
-  rename_req_t  [RenameLanes-1:0]         rename_req;
-  rename_rsp_t  [RenameLanes-1:0]         rename_rsp;
-  load_wb_t     [WritebackPorts-1:0]      load_wb;
-  logic                                   vflush_valid;
-  value_flush_t                           vflush;
-  logic                                   vflush_pending;
-  ftq_idx_t                               vflush_pending_idx;
-  logic         [1:0]                     perf_used;
-  logic         [1:0]                     perf_correct;
-  logic                                   perf_flush;
+  cfg_t                               cfg;
+  lookup_req_t                        lookup;
+  pipe_ctrl_t                         ctrl;
+  vp_stage_t                          s3_block;
+  commit_lane_t [    CommitLanes-1:0] commit;
+  logic                               redirect_valid;
+  redirect_t                          redirect;
+  logic                               retire_valid;
+  ftq_idx_t                           retire_idx;
+  ftq_idx_t                           ftq_head;
+  vp_verdict_t  [ WritebackPorts-1:0] verdict;
+  vp_release_t  [VpLoadsPerBlock-1:0] release_lanes;
+  logic                               sweep_req;
+  logic                               sweep_busy;
+  logic         [                2:0] sram_rd;
+  logic                               train_drop;
+  rename_req_t  [    RenameLanes-1:0] rename_req;
+  rename_rsp_t  [    RenameLanes-1:0] rename_rsp;
+  load_wb_t     [ WritebackPorts-1:0] load_wb;
+  logic                               vflush_valid;
+  value_flush_t                       vflush;
+  logic                               vflush_pending;
+  ftq_idx_t                           vflush_pending_idx;
+  logic         [                1:0] perf_used;
+  logic         [                1:0] perf_correct;
+  logic                               perf_flush;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   sbp_vp u_vp (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .cfg_i            (cfg),
-    .lookup_i         (lookup),
-    .ctrl_i           (ctrl),
-    .s3_block_i       (s3_block),
-    .commit_i         (commit),
-    .redirect_valid_i (redirect_valid),
-    .redirect_i       (redirect),
-    .retire_valid_i   (retire_valid),
-    .retire_idx_i     (retire_idx),
-    .ftq_head_i       (ftq_head),
-    .verdict_i        (verdict),
-    .release_o        (release_lanes),
-    .sweep_req_i      (sweep_req),
-    .sweep_busy_o     (sweep_busy),
-    .perf_sram_rd_o   (sram_rd),
-    .perf_train_drop_o(train_drop)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .lookup_i         (lookup),
+      .ctrl_i           (ctrl),
+      .s3_block_i       (s3_block),
+      .commit_i         (commit),
+      .redirect_valid_i (redirect_valid),
+      .redirect_i       (redirect),
+      .retire_valid_i   (retire_valid),
+      .retire_idx_i     (retire_idx),
+      .ftq_head_i       (ftq_head),
+      .verdict_i        (verdict),
+      .release_o        (release_lanes),
+      .sweep_req_i      (sweep_req),
+      .sweep_busy_o     (sweep_busy),
+      .perf_sram_rd_o   (sram_rd),
+      .perf_train_drop_o(train_drop)
   );
 
   sbp_vpv u_vpv (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .cfg_i               (cfg),
-    .release_i           (release_lanes),
-    .rename_req_i        (rename_req),
-    .rename_rsp_o        (rename_rsp),
-    .load_wb_i           (load_wb),
-    .vflush_valid_o      (vflush_valid),
-    .vflush_o            (vflush),
-    .vflush_pending_o    (vflush_pending),
-    .vflush_pending_idx_o(vflush_pending_idx),
-    .redirect_valid_i    (redirect_valid),
-    .redirect_i          (redirect),
-    .retire_valid_i      (retire_valid),
-    .retire_idx_i        (retire_idx),
-    .ftq_head_i          (ftq_head),
-    .verdict_o           (verdict),
-    .perf_used_o         (perf_used),
-    .perf_correct_o      (perf_correct),
-    .perf_flush_o        (perf_flush)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .release_i           (release_lanes),
+      .rename_req_i        (rename_req),
+      .rename_rsp_o        (rename_rsp),
+      .load_wb_i           (load_wb),
+      .vflush_valid_o      (vflush_valid),
+      .vflush_o            (vflush),
+      .vflush_pending_o    (vflush_pending),
+      .vflush_pending_idx_o(vflush_pending_idx),
+      .redirect_valid_i    (redirect_valid),
+      .redirect_i          (redirect),
+      .retire_valid_i      (retire_valid),
+      .retire_idx_i        (retire_idx),
+      .ftq_head_i          (ftq_head),
+      .verdict_o           (verdict),
+      .perf_used_o         (perf_used),
+      .perf_correct_o      (perf_correct),
+      .perf_flush_o        (perf_flush)
   );
 
   // Tracker model: first free entry, lowest number first
-  bit          trk_valid[VpTrackerDepth];
-  int          trk_idx[VpTrackerDepth];
-  int          trk_off[VpTrackerDepth];
-  longint      trk_value[VpTrackerDepth];
-  bit          pend_valid;
-  bit          exp_pend_valid;
-  int          exp_pend_idx;
-  int          exp_pend_off;
-  int          pend_idx;
-  int          pend_off;
+  bit     trk_valid       [VpTrackerDepth];
+  int     trk_idx         [VpTrackerDepth];
+  int     trk_off         [VpTrackerDepth];
+  longint trk_value       [VpTrackerDepth];
+  bit     pend_valid;
+  bit     exp_pend_valid;
+  int     exp_pend_idx;
+  int     exp_pend_off;
+  int     pend_idx;
+  int     pend_off;
 
   // Expectations carried to the next cycle
-  bit          exp_rsp_valid[RenameLanes];
-  bit          exp_rsp_hit[RenameLanes];
-  longint      exp_rsp_value[RenameLanes];
-  int          exp_rsp_tag[RenameLanes];
-  block_c      rsp_block[RenameLanes];
-  int          rsp_off[RenameLanes];
-  block_c      req_block[RenameLanes];
-  int          req_off[RenameLanes];
-  bit          exp_flush;
-  int          exp_flush_idx;
-  int          exp_flush_off;
-  longint      exp_flush_value;
+  bit     exp_rsp_valid   [   RenameLanes];
+  bit     exp_rsp_hit     [   RenameLanes];
+  longint exp_rsp_value   [   RenameLanes];
+  int     exp_rsp_tag     [   RenameLanes];
+  block_c rsp_block       [   RenameLanes];
+  int     rsp_off         [   RenameLanes];
+  block_c req_block       [   RenameLanes];
+  int     req_off         [   RenameLanes];
+  bit     exp_flush;
+  int     exp_flush_idx;
+  int     exp_flush_off;
+  longint exp_flush_value;
+  int     exp_match_n;
+  int     exp_match_idx   [WritebackPorts];
+  int     exp_match_off   [WritebackPorts];
 
   // Scheduled backend work
   typedef struct {
@@ -208,29 +211,30 @@ module tb_sbp_vp;
     bit     last;
   } lane_t;
 
-  wb_event_t wb_events[$];
-  block_c    commit_sched[$];
-  lane_t     commit_q[$];
+  wb_event_t wb_events              [$];
+  block_c    commit_sched           [$];
+  lane_t     commit_q               [$];
   int        stall_left;
 
   // Counters
-  int n_committed_loads;
-  int n_released_committed;
-  int n_release_wrong;
-  int n_release_wrong_strict;
-  int n_used;
-  int n_used_wrong;
-  int n_flush;
-  int n_drop;
-  int n_redirects;
-  int n_replays;
-  int n_blocks;
-  int n_late_wb;
-  int n_rename_checked;
-  int n_tracker_full_drops;
-  int n_cut_own_load;
-  int n_twin_mismatch;
-  int n_replay_two_loads;
+  int        n_committed_loads;
+  int        n_released_committed;
+  int        n_release_wrong;
+  int        n_release_wrong_strict;
+  int        n_used;
+  int        n_used_wrong;
+  int        n_flush;
+  int        n_drop;
+  int        n_redirects;
+  int        n_replays;
+  int        n_blocks;
+  int        n_late_wb;
+  int        n_match_squashed;
+  int        n_rename_checked;
+  int        n_tracker_full_drops;
+  int        n_cut_own_load;
+  int        n_twin_mismatch;
+  int        n_replay_two_loads;
 
   function automatic int age(int idx, int head);
     return (idx - head + FtqDepth) % FtqDepth;
@@ -289,16 +293,16 @@ module tb_sbp_vp;
   // Program set-up per scenario
   function automatic void add_window(longint unsigned base, int off0, int pc0, int off1, int pc1);
     window_t w;
-    w.base = base;
+    w.base   = base;
     w.nloads = 0;
     if (off0 >= 0) begin
       w.load_off[w.nloads] = off0;
-      w.load_pc[w.nloads] = pc0;
+      w.load_pc[w.nloads]  = pc0;
       w.nloads++;
     end
     if (off1 >= 0) begin
       w.load_off[w.nloads] = off1;
-      w.load_pc[w.nloads] = pc1;
+      w.load_pc[w.nloads]  = pc1;
       w.nloads++;
     end
     windows.push_back(w);
@@ -413,13 +417,13 @@ module tb_sbp_vp;
 
   // Drive one cycle of stimulus
   task automatic drive_cycle();
-    block_c     rb;
-    int         roff;
-    bit         rreplay;
-    block_c     s1_new;
-    int         lanes;
-    block_c     exec_b;
-    int         head;
+    block_c rb;
+    int     roff;
+    bit     rreplay;
+    block_c s1_new;
+    int     lanes;
+    block_c exec_b;
+    int     head;
 
     head = head_idx();
     lookup = '0;
@@ -495,7 +499,7 @@ module tb_sbp_vp;
     // Commit up to four lanes
     lanes = 0;
     while (commit_q.size() > 0 && lanes < CommitLanes) begin
-      lane_t ln = commit_q.pop_front();
+      lane_t  ln = commit_q.pop_front();
       block_c b = ln.blk;
       if (b.squashed) continue;
       commit[lanes].valid = 1'b1;
@@ -522,8 +526,7 @@ module tb_sbp_vp;
                 n_release_wrong_strict++;
                 if (n_release_wrong_strict <= 5) begin
                   $display("ERROR: cycle %0d block %0d offset %0d released %0d, committed %0d",
-                           cycle, b.idx, ln.offset, b.rel_value[ln.offset],
-                           b.value[ln.offset]);
+                           cycle, b.idx, ln.offset, b.rel_value[ln.offset], b.value[ln.offset]);
                 end
               end
             end
@@ -541,7 +544,7 @@ module tb_sbp_vp;
     if (ftq.size() > 0 && ftq[0].committed && ftq[0].commit_done_cycle < cycle &&
         !(vflush_pending && int'(vflush_pending_idx) == ftq[0].idx)) begin
       retire_valid = 1'b1;
-      retire_idx = ftq_idx_t'(ftq[0].idx);
+      retire_idx   = ftq_idx_t'(ftq[0].idx);
     end
 
     // Redirect
@@ -571,10 +574,10 @@ module tb_sbp_vp;
       end
       tail = (rb.idx + 1) % FtqDepth;
       if (rreplay && roff < 15) begin
-        next_win = rb.win;
+        next_win   = rb.win;
         next_start = roff + 1;
       end else begin
-        next_win = (rb.win + 1) % windows.size();
+        next_win   = (rb.win + 1) % windows.size();
         next_start = 0;
       end
     end
@@ -614,7 +617,7 @@ module tb_sbp_vp;
     exec_b = null;
     if (stall_at >= 0 && n_blocks == stall_at && stall_left == 0) begin
       stall_left = stall_len;
-      stall_at = -1;
+      stall_at   = -1;
     end
     if (stall_left > 0) begin
       stall_left--;
@@ -631,7 +634,7 @@ module tb_sbp_vp;
     if (exec_b != null) begin
       window_t w = windows[exec_b.win];
       int lane = 0;
-      exec_b.executed = 1'b1;
+      exec_b.executed   = 1'b1;
       exec_b.exec_cycle = cycle;
       if ($urandom_range(999) < branch_permille) begin
         exec_b.cut = $urandom_range(15, exec_b.start);
@@ -659,7 +662,7 @@ module tb_sbp_vp;
     for (int i = 0; i < wb_events.size(); i++) begin
       if (wb_events[i].cycle == cycle && (wb_events[i].late || !wb_events[i].blk.squashed)) begin
         load_wb[wb_events[i].port].valid = 1'b1;
-        load_wb[wb_events[i].port].tag = VpTrackerTagWidth'(wb_events[i].tag);
+        load_wb[wb_events[i].port].tag   = VpTrackerTagWidth'(wb_events[i].tag);
         load_wb[wb_events[i].port].value = wb_events[i].value;
       end
     end
@@ -676,8 +679,8 @@ module tb_sbp_vp;
   // Check outputs and update the tracker model
   task automatic check_cycle();
     int head;
-    bit squash_t[VpTrackerDepth];
-    bit retire_t[VpTrackerDepth];
+    bit squash_t  [VpTrackerDepth];
+    bit retire_t  [VpTrackerDepth];
     bit next_valid[VpTrackerDepth];
     int best_key;
     int best_port;
@@ -693,9 +696,10 @@ module tb_sbp_vp;
             (exp_rsp_hit[r] && (rename_rsp[r].value !== exp_rsp_value[r] ||
                                 int'(rename_rsp[r].tag) != exp_rsp_tag[r]))) begin
           errors++;
-          $display("ERROR: cycle %0d rename lane %0d hit %0b value %0d tag %0d, expected %0b %0d %0d",
-                   cycle, r, rename_rsp[r].hit, rename_rsp[r].value, rename_rsp[r].tag,
-                   exp_rsp_hit[r], exp_rsp_value[r], exp_rsp_tag[r]);
+          $display(
+              "ERROR: cycle %0d rename lane %0d hit %0b value %0d tag %0d, expected %0b %0d %0d",
+              cycle, r, rename_rsp[r].hit, rename_rsp[r].value, rename_rsp[r].tag, exp_rsp_hit[r],
+              exp_rsp_value[r], exp_rsp_tag[r]);
         end
         if (rename_rsp[r].hit && !rsp_block[r].squashed) begin
           wb_event_t e;
@@ -705,20 +709,44 @@ module tb_sbp_vp;
           b.used_tag[rsp_off[r]] = int'(rename_rsp[r].tag);
           if (rename_rsp[r].value != b.value[rsp_off[r]]) n_used_wrong++;
           e.cycle = cycle + 1;
-          e.blk = b;
-          e.port = r;
-          e.tag = int'(rename_rsp[r].tag);
+          e.blk   = b;
+          e.port  = r;
+          e.tag   = int'(rename_rsp[r].tag);
           e.value = b.value[rsp_off[r]];
-          e.late = 1'b0;
+          e.late  = 1'b0;
           wb_events.push_back(e);
         end
       end
       exp_rsp_valid[r] = 1'b0;
     end
 
+    // Matches of the last cycle are counted unless the redirect of this cycle squashes them
+    begin
+      int kept = 0;
+      for (int m = 0; m < exp_match_n; m++) begin
+        if (redirect_valid && younger(
+                exp_match_idx[m],
+                exp_match_off[m],
+                int'(redirect.ftq_idx),
+                int'(redirect.offset),
+                head
+            )) begin
+          n_match_squashed++;
+        end else begin
+          kept++;
+        end
+      end
+      if (int'(perf_correct) != kept) begin
+        errors++;
+        $display("ERROR: cycle %0d perf_correct %0d, expected %0d", cycle, perf_correct, kept);
+      end
+      exp_match_n = 0;
+    end
+
     // Flush request expected from the last cycle, unless the redirect of this cycle squashes it
-    if (exp_flush && redirect_valid &&
-        younger(exp_flush_idx, exp_flush_off, int'(redirect.ftq_idx), int'(redirect.offset), head)) begin
+    if (exp_flush && redirect_valid && younger(
+            exp_flush_idx, exp_flush_off, int'(redirect.ftq_idx), int'(redirect.offset), head
+        )) begin
       exp_flush = 1'b0;
     end
     if (vflush_valid !== exp_flush ||
@@ -726,14 +754,15 @@ module tb_sbp_vp;
                        int'(vflush.offset) != exp_flush_off || vflush.value !== exp_flush_value))) begin
       errors++;
       $display("ERROR: cycle %0d flush %0b (%0d,%0d,%0d), expected %0b (%0d,%0d,%0d)", cycle,
-               vflush_valid, vflush.ftq_idx, vflush.offset, vflush.value, exp_flush,
-               exp_flush_idx, exp_flush_off, exp_flush_value);
+               vflush_valid, vflush.ftq_idx, vflush.offset, vflush.value, exp_flush, exp_flush_idx,
+               exp_flush_off, exp_flush_value);
     end
     if (vflush_valid) begin
       block_c b = by_idx[vflush.ftq_idx];
       n_flush++;
-      if (b != null && !b.squashed && !(redirect_valid &&
-          younger(b.idx, int'(vflush.offset), int'(redirect.ftq_idx), int'(redirect.offset), head))) begin
+      if (b != null && !b.squashed && !(redirect_valid && younger(
+              b.idx, int'(vflush.offset), int'(redirect.ftq_idx), int'(redirect.offset), head
+          ))) begin
         if (b.replay_off < 0 || b.replay_off > int'(vflush.offset)) begin
           b.replay_off = int'(vflush.offset);
         end
@@ -765,25 +794,30 @@ module tb_sbp_vp;
         for (int e = 0; e < VpTrackerDepth; e++) begin
           if (trk_valid[e] && !squash_t[e] && !retire_t[e] &&
               trk_idx[e] == int'(rename_req[r].ftq_idx) && trk_off[e] == int'(rename_req[r].offset)) begin
-            exp_rsp_hit[r] = 1'b1;
+            exp_rsp_hit[r]   = 1'b1;
             exp_rsp_value[r] = trk_value[e];
-            exp_rsp_tag[r] = e;
+            exp_rsp_tag[r]   = e;
           end
         end
       end
     end
 
     // Writebacks: oldest live mismatch raises the request
-    best_key = -1;
+    best_key  = -1;
     best_port = -1;
     for (int p = 0; p < WritebackPorts; p++) begin
       if (load_wb[p].valid && trk_valid[load_wb[p].tag]) begin
         int e = int'(load_wb[p].tag);
         next_valid[e] = 1'b0;
+        if (trk_value[e] == load_wb[p].value) begin
+          exp_match_idx[exp_match_n] = trk_idx[e];
+          exp_match_off[exp_match_n] = trk_off[e];
+          exp_match_n++;
+        end
         if (trk_value[e] != load_wb[p].value && !squash_t[e]) begin
           int key = age(trk_idx[e], head) * 16 + trk_off[e];
           if (best_port < 0 || key < best_key) begin
-            best_key = key;
+            best_key  = key;
             best_port = p;
           end
         end
@@ -801,25 +835,26 @@ module tb_sbp_vp;
       end
       if (mismatches > 1) n_twin_mismatch++;
     end
-    pend_kept = pend_valid && !(redirect_valid &&
-        (age(int'(redirect.ftq_idx), head) < age(pend_idx, head) ||
-         (int'(redirect.ftq_idx) == pend_idx && int'(redirect.offset) <= pend_off)));
+    pend_kept = pend_valid &&
+        !(redirect_valid &&
+          (age(int'(redirect.ftq_idx), head) < age(pend_idx, head) ||
+           (int'(redirect.ftq_idx) == pend_idx && int'(redirect.offset) <= pend_off)));
     exp_flush = best_port >= 0;
     pend_valid = pend_kept;
     if (exp_flush) begin
       int e = int'(load_wb[best_port].tag);
-      exp_flush_idx = trk_idx[e];
-      exp_flush_off = trk_off[e];
+      exp_flush_idx   = trk_idx[e];
+      exp_flush_off   = trk_off[e];
       exp_flush_value = load_wb[best_port].value;
       if (!pend_kept || best_key < age(pend_idx, head) * 16 + pend_off) begin
         pend_valid = 1'b1;
-        pend_idx = trk_idx[e];
-        pend_off = trk_off[e];
+        pend_idx   = trk_idx[e];
+        pend_off   = trk_off[e];
       end
     end
     exp_pend_valid = pend_valid;
-    exp_pend_idx = pend_idx;
-    exp_pend_off = pend_off;
+    exp_pend_idx   = pend_idx;
+    exp_pend_off   = pend_off;
 
     // Releases go to the first free entries
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
@@ -827,11 +862,16 @@ module tb_sbp_vp;
         block_c b = by_idx[release_lanes[l].ftq_idx];
         int slot = -1;
         if (b != null) begin
-          b.released[release_lanes[l].offset] = 1'b1;
+          b.released[release_lanes[l].offset]  = 1'b1;
           b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
         end
-        if (redirect_valid && younger(int'(release_lanes[l].ftq_idx), int'(release_lanes[l].offset),
-                                      int'(redirect.ftq_idx), int'(redirect.offset), head)) begin
+        if (redirect_valid && younger(
+                int'(release_lanes[l].ftq_idx),
+                int'(release_lanes[l].offset),
+                int'(redirect.ftq_idx),
+                int'(redirect.offset),
+                head
+            )) begin
           continue;
         end
         for (int e = 0; e < VpTrackerDepth; e++) begin
@@ -856,11 +896,11 @@ module tb_sbp_vp;
         if (squash_t[e]) begin
           wb_event_t ev;
           ev.cycle = cycle + 1;
-          ev.blk = null;
-          ev.port = 2;
-          ev.tag = e;
+          ev.blk   = null;
+          ev.port  = 2;
+          ev.tag   = e;
           ev.value = trk_value[e] + 1;
-          ev.late = 1'b1;
+          ev.late  = 1'b1;
           wb_events.push_back(ev);
           break;
         end
@@ -891,6 +931,8 @@ module tb_sbp_vp;
 
     cfg = '1;
     rst_n = 1'b0;
+    exp_match_n = 0;
+    n_match_squashed = 0;
     lookup = '0;
     ctrl = '0;
     s3_block = '0;
@@ -929,8 +971,8 @@ module tb_sbp_vp;
       check_cycle();
       cycle++;
       if (cycle % 2000 == 0) begin
-        $display("tb_sbp_vp: cycle %0d, %0d blocks, %0d loads committed, %0d released",
-                 cycle, n_blocks, n_committed_loads, n_released_committed);
+        $display("tb_sbp_vp: cycle %0d, %0d blocks, %0d loads committed, %0d released", cycle,
+                 n_blocks, n_committed_loads, n_released_committed);
       end
     end
     @(negedge clk);
@@ -942,14 +984,19 @@ module tb_sbp_vp;
     coverage = n_committed_loads > 0 ? 100 * n_released_committed / n_committed_loads : 0;
     $display("tb_sbp_vp: %s: %0d cycles, %0d blocks, %0d redirects (%0d replays)", scenario, cycle,
              n_blocks, n_redirects, n_replays);
-    $display("tb_sbp_vp: %s: loads committed %0d, released %0d (%0d%%), wrong %0d (stride-exact %0d)",
-             scenario, n_committed_loads, n_released_committed, coverage, n_release_wrong,
-             n_release_wrong_strict);
-    $display("tb_sbp_vp: %s: redirects past a load of their block %0d, of them replays in a two-load block %0d",
-             scenario, n_cut_own_load, n_replay_two_loads);
-    $display("tb_sbp_vp: %s: used %0d, used wrong (with squashed) %0d, flushes %0d, drops %0d, renames checked %0d, tracker-full drops %0d, late writebacks %0d",
-             scenario, n_used, n_used_wrong, n_flush, n_drop, n_rename_checked,
-             n_tracker_full_drops, n_late_wb);
+    $display(
+        "tb_sbp_vp: %s: loads committed %0d, released %0d (%0d%%), wrong %0d (stride-exact %0d)",
+        scenario, n_committed_loads, n_released_committed, coverage, n_release_wrong,
+        n_release_wrong_strict);
+    $display(
+        "tb_sbp_vp: %s: redirects past a load of their block %0d, of them replays in a two-load block %0d",
+        scenario, n_cut_own_load, n_replay_two_loads);
+    $display(
+        "tb_sbp_vp: %s: used %0d, used wrong (with squashed) %0d, flushes %0d, drops %0d, renames checked %0d, tracker-full drops %0d, late writebacks %0d",
+        scenario, n_used, n_used_wrong, n_flush, n_drop, n_rename_checked, n_tracker_full_drops,
+        n_late_wb);
+    $display("tb_sbp_vp: %s: matching writebacks squashed in their cycle %0d", scenario,
+             n_match_squashed);
 
     if (n_release_wrong_strict != 0) begin
       errors++;
@@ -967,10 +1014,15 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: the tracker never filled");
     end
+    if (scenario == "flush" && n_match_squashed == 0) begin
+      errors++;
+      $display("ERROR: no matching writeback met the redirect that squashed its load");
+    end
     if (scenario == "flush" && (n_cut_own_load == 0 || n_replay_two_loads == 0)) begin
       errors++;
-      $display("ERROR: no redirect inside a load's own block (%0d) or replay in a two-load block (%0d)",
-               n_cut_own_load, n_replay_two_loads);
+      $display(
+          "ERROR: no redirect inside a load's own block (%0d) or replay in a two-load block (%0d)",
+          n_cut_own_load, n_replay_two_loads);
     end
     if (scenario == "twin" && n_twin_mismatch == 0) begin
       errors++;
