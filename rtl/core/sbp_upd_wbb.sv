@@ -99,13 +99,14 @@ module sbp_upd_wbb
   logic [Entries-1:0] row_snoop;
 
   for (genvar e = 0; e < Entries; e++) begin : g_snoop
-    assign row_snoop[e] = (state_q[e] == ROW_READ) && snoop_valid_i[bank_of(
-        key_q[e]
-    )] && (snoop_row_i[bank_of(
-        key_q[e]
-    )] == row_of(
-        key_q[e]
-    ));
+    logic                lookup_valid;
+    logic [RowWidth-1:0] lookup_row;
+    logic [RowWidth-1:0] own_row;
+
+    assign lookup_valid = snoop_valid_i[bank_of(key_q[e])];
+    assign lookup_row = snoop_row_i[bank_of(key_q[e])];
+    assign own_row = row_of(key_q[e]);
+    assign row_snoop[e] = (state_q[e] == ROW_READ) && lookup_valid && (lookup_row == own_row);
   end
 
   assign fill_room  = $countones(row_busy) < MaxFills;
