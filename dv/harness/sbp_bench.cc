@@ -381,6 +381,7 @@ PhaseResult Phase::run() {
       log_.error(cycle_, "watchdog: no instruction committed for " + std::to_string(spec_.core.watchdog) +
                              " cycles (committed " + std::to_string(core_.commit_pos()) + " of " +
                              std::to_string(trace_.insts.size()) + ")");
+      core_.describe(4);
       break;
     }
     if (cycle_ - start > limit) {

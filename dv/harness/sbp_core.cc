@@ -353,8 +353,9 @@ void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
     } else {
       squash_after(pos - 1, blocks_[pos - 1].count);
     }
+    // Only a flushed successor on the path makes the block before it wait for the next one
     Block *prev = cursor_.prev >= 0 ? find(static_cast<uint64_t>(cursor_.prev)) : nullptr;
-    if (prev && !prev->diverged) prev->succ_checked = false;
+    if (prev && !prev->diverged && cursor_.on_path) prev->succ_checked = false;
     return;
   }
 }
@@ -714,6 +715,22 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
   }
 
   for (int l = 0; l < kRenameLanes; l++) last_req_[l] = in.rename[l];
+}
+
+// Print the oldest blocks, so that a hang can be placed between harness and design
+void Core::describe(int count) const {
+  printf("  harness: %zu blocks held, next commit at instruction %zu of %zu\n", blocks_.size(), commit_pos_,
+         trace_.insts.size());
+  for (size_t pos = 0; pos < blocks_.size() && static_cast<int>(pos) < count; pos++) {
+    const Block &block = blocks_[pos];
+    printf("  block %d at %s: %s, %zu of %zu committed, pd %s, %s, %s%s\n", block.idx, hex(block.fb.start_pc).c_str(),
+           block.on_path ? "on path" : "wrong path", block.committed, block.count, block.pd_done ? "done" : "pending",
+           block.resolved ? "resolved" : "unresolved", block.complete ? "complete" : "open",
+           block.needs_succ && !block.succ_checked ? ", successor not yet seen" : "");
+  }
+  for (const auto &[key, load] : loads_) {
+    if (load.flushed) printf("  replay pending for block %d offset %d\n", load.idx, load.offset);
+  }
 }
 
 bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {

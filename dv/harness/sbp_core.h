@@ -93,6 +93,7 @@ class Core {
   const CoreStats &stats() const { return stats_; }
   size_t commit_pos() const { return commit_pos_; }
   int live_blocks() const;
+  void describe(int count) const;
 
   // First-cycle accesses after reset, aimed at the block now on the fetch port
   void first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in);
