@@ -118,7 +118,7 @@ Backend redirect
    * - ``replay``
      - A value replay: the instruction at ``offset`` is the load that had a wrong value and ``target`` is the address after it.
 
-A backend redirect for an index that is not in flight is ignored and counted. When a backend redirect and a predecode correction are valid in one cycle, the backend redirect wins and the correction is dropped. A redirect at or below the highest committed offset of its block retires the block at once, because the block's remaining instructions were squashed.
+A backend redirect for an index that is not in flight is ignored and counted. When a backend redirect and a predecode correction are valid in one cycle, the backend redirect wins and the correction is dropped. A redirect at or below the highest committed offset of its block retires the block at once, because the block's remaining instructions were squashed. A redirect never names an instruction older than one that had already committed before the redirect's cycle, because committed instructions cannot be squashed. An assertion in the FTQ flags a violation.
 
 Commit port
 ~~~~~~~~~~~

@@ -664,6 +664,11 @@ module sbp_ftq
   //--------------------------------------------------------------------------
 
   `SBP_ASSERT(CountBound_A, count_q <= count_t'(FtqDepth))
+
+  // A redirect never squashes an instruction that has already committed
+  `SBP_ASSERT_NEVER(RedirectBelowCommit_A,
+                    redirect && commit_q[redirect_idx].any &&
+                    req_q.offset < commit_q[redirect_idx].max_off)
   `SBP_ASSERT_NEVER(AllocIntoValid_A, alloc && valid_q[tail_q])
   `SBP_ASSERT_NEVER(AllocNotReady_A, alloc_valid_i && !alloc_ready_o)
   `SBP_ASSERT_NEVER(AllocOnCut_A, alloc_valid_i && cut)
