@@ -199,30 +199,78 @@ Measurements
 
 The rise in conditional mispredictions is relative to the ungated run, and the table prints the absolute counts beside it. Conditional mispredictions are counted by the harness (backend redirects at a mispredicted conditional branch), not read from ``MISPREDICT_COND``. ``test-top_workloads`` ends with one results table, which the README quotes. A blocks-per-cycle window starts after 4,000 cycles and counts a cycle as unstalled when ``fetch_ready_i`` is high and fewer than 47 blocks are in flight.
 
-Known issues
-------------
+Results
+-------
 
-The results below come from one run of every target above on the current design, with the fixed seeds of the test list. ``dv/known_failures.txt`` lists the same tests.
+The table below comes from one run of every target on the current design with the fixed seeds of the test list. ``dv/known_failures.txt`` lists the same failing tests.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 12 58
 
    * - Target
      - Result
-   * - ``test-top_latency_full``
-     - The first redirect to the youngest of 47 blocks meets *t+2*. After the second redirect, to the youngest of 48 blocks, the harness sends no further commit lane, so nothing retires and the watchdog fires. The bound after the first retire is therefore not checked. This is a fault of the harness.
+     - Figures and reason
+   * - ``test-harness_selftest``
+     - passed
+     - Ten broken sequences caught, no false alarm on the legal one.
+   * - ``test-top_zero_bubble``
+     - passed
+     - 0.986 blocks per unstalled cycle on the synthetic loop and 0.979 on ``ubtb_loop`` (limit 0.95).
    * - ``test-top_override``
-     - A predecode correction that met the S3 override of its block missed the *t+3* bound, fetched blocks then left the committed path and the watchdog fired. The cause is not yet isolated between the harness and the design.
+     - passed
+     - 22,463 override flushes and 2,680 corrections meeting an override.
+   * - ``test-top_redirects``
+     - passed
+     -
+   * - ``test-top_latency_full``
+     - passed
+     - 11 second redirects to the youngest of 48 blocks, every one within two cycles of the commit that completed the oldest block.
+   * - ``test-top_ras_calls``
+     - passed
+     -
+   * - ``test-top_ras_recursion``
+     - passed
+     -
+   * - ``test-top_history``
+     - passed
+     -
+   * - ``test-top_straddle``
+     - passed
+     -
+   * - ``test-top_reset``
+     - passed
+     -
+   * - ``test-top_value_stride``
+     - passed
+     -
    * - ``test-top_value_dr7``
-     - On the ``breaks`` program only 81 predictions are used and 21 of them are wrong. No redirect met a mismatching writeback, and no replay came after the last commit of its block.
+     - failed
+     - A backend redirect at a load's own offset in the cycle of its mismatching writeback (cycle 3,277, block 47, offset 14) is followed by the flush request, but the block retires after the load commits as its last instruction (cycle 3,367). The replay at cycle 3,403 is then ignored (``REDIRECT_IGNORED`` 1), no fetch flush follows and the watchdog fires. :doc:`interface` requires the hold to last until a redirect received after the request. The run stops at 4,278 of 48,003 instructions. Up to there, 696 predictions were validated with 98.3% correct.
    * - ``test-top_value_tracker_full``
-     - No value prediction is used on the ``pairs`` program, so the tracker never fills.
+     - passed
+     - 64 predictions outstanding at the peak, never more.
    * - ``test-top_value_squash``
-     - ``VP_CORRECT`` also counts matching writebacks of loads squashed in the same cycle (7,062 read, 6,774 expected). :doc:`registers` does not say whether such a writeback counts.
+     - passed
+     - 324 writebacks in the cycle of the redirect that squashed their load, 323 of them matching.
+   * - ``test-top_apb``
+     - passed
+     -
+   * - ``test-top_ignored``
+     - passed
+     -
    * - ``test-top_predictors_off``
-     - ``REDIRECT_PREDECODE`` reads 12,810 against 12,819 corrections that the model saw accepted, and ``SRAM_RD_TOTAL`` differs from the sum of the five SRAM read counters by 14.
+     - failed
+     - With every enable of ``CTRL`` clear, ``SRAM_RD_BIM`` reads 66,967 on ``mixed`` and 24,882 on ``straddle``. :doc:`registers` reads the bimodal table only while ``TAGE_EN`` is set, but the TAGE unit document gives the bimodal table no enable of its own. The test follows :doc:`registers`.
    * - ``test-top_workloads``
-     - Over the workload set, gating raises conditional mispredictions by 1.80% (18,857 against 18,523, limit 1%), and ``many_functions`` reads 0.576 of its ungated SRAM reads (limit 0.5). The SRAM read ratio over the set is 0.346 and value accuracy is 99.877%.
+     - failed
+     - Gating raises conditional mispredictions by 1.50% over the workload set (18,835 against 18,557, limit 1%), and ``many_functions`` reads 0.571 of its ungated SRAM reads (limit 0.5). The SRAM read ratio over the set is 0.347, and value accuracy is 99.884% over 104,132 used predictions (limit 99.5%).
 
-The harness does not drive a redirect younger than a load with an outstanding value flush request. ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` are reported but not checked. The retire bound of a second full-queue redirect comes from the FTQ unit document (retire in the cycle after the last commit, allocation in the cycle after the retire), because :doc:`interface` says only that the block waits for a retire.
+Known issues
+------------
+
+``test-top_value_dr7`` stops at the first hang, so the rest of the ``breaks`` program is not run and its accuracy figure covers only the part before the hang. No requirement applies to the accuracy of ``breaks``, whose stride runs are broken on purpose.
+
+Two bounds are taken from sources other than :doc:`interface`. The retire bound of a second full-queue redirect comes from the FTQ unit document (retire in the cycle after the last commit, allocation in the cycle after the retire), because :doc:`interface` says only that the block waits for a retire. When a correction meets an override and the block sent again waits on a stalled fetch port, the model moves the *t+3* bound by one cycle per stalled cycle, which :doc:`interface` does not state.
+
+``UPDATE_DROP``, ``UPDATE_DISCARD``, ``TRAIN_DROP`` and ``IDLE`` are reported but not compared with an exact value. The value predictor lands one training a cycle, and its unit document states that two loads per block at one block a cycle drop trainings and hold those loads from release. ``test-top_value_dr7`` and ``test-top_value_tracker_full`` therefore space committed loads, and the drop behaviour at full rate is not covered at the top level.
