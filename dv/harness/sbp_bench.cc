@@ -410,7 +410,7 @@ PhaseResult Phase::run() {
   while (!apb_.idle() && cycle_ < guard) tick();
   if (!apb_.idle()) log_.error(cycle_, "APB reads did not finish");
 
-  // Read the event counters again: any change means the first reads were not at a quiet point
+  // Read the event counters again, since a change means the first reads were not at a quiet point
   std::map<std::string, uint64_t> again;
   for (const auto &[name, addr] : regs_.counters) {
     if (name == "cycle" || name == "idle") continue;
@@ -776,7 +776,7 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
         std::string where = trace.name + (run ? " (gating off)" : "") + ": ";
         for (const std::string &problem : check_counters(results[run], spec.counters_only)) fail(where + problem);
 
-        // A disabled table is never read for a lookup, and the write lands inside the reset sweep
+        // Expect no SRAM read, because the CTRL write lands inside the reset sweep
         if (spec.predictors_off && spec.counters_only.empty()) {
           for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
             double seen = counter_of(results[run], name);

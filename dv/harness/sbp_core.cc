@@ -330,11 +330,11 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
 void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
   (void)cycle;
 
-  // A block sent again after its override is older than the correction's flush, so it stays
+  // Keep a block sent again after its override, because it is older than the correction's flush
   drop_transfer = drop_transfer || ftq_inc(fetch_idx) != idx;
 
-  // The flush of our own redirect: everything younger is already dropped. With 48
-  // blocks in flight its index is also the oldest block, which must stay.
+  // Skip the flush of our own redirect, whose younger blocks are already dropped. With 48
+  // blocks in flight its index is also the oldest block's, which must stay.
   if (flush_awaited_ && idx == ftq_inc(flush_after_idx_) && find(flush_after_serial_)) {
     flush_awaited_ = false;
     return;
@@ -353,7 +353,7 @@ void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
     } else {
       squash_after(pos - 1, blocks_[pos - 1].count);
     }
-    // Only a flushed successor on the path makes the block before it wait for the next one
+    // Reopen the successor check only when the flushed block was on the path
     Block *prev = cursor_.prev >= 0 ? find(static_cast<uint64_t>(cursor_.prev)) : nullptr;
     if (prev && !prev->diverged && cursor_.on_path) prev->succ_checked = false;
     return;
@@ -484,14 +484,14 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
     Block &block = blocks_[pos];
     if (!block.on_path || block.resolved || block.complete) continue;
 
-    // Resolve past a pending replay only when allowed: the hold on the load must outlive it
+    // Resolve past a pending replay only when allowed, so that the hold on the load outlives it
     if (replay_pos >= 0 && static_cast<int>(pos) > replay_pos && !allow_past_replay) break;
     if (!block.pd_done && !(config_.force_pd_be && block.diverged)) continue;
     if (cycle < block.resolve_due) continue;
     if (!block.diverged && block.needs_succ && !block.succ_checked) continue;
     if (!block.planned) plan(block);
 
-    // In the replay's own block, only a redirect younger than the load may go first
+    // Let only a redirect younger than the load go first in the replay's own block
     if (static_cast<int>(pos) == replay_pos && block.plan_redirect &&
         (!allow_past_replay || block.plan_pos <= replay_tpos)) {
       break;

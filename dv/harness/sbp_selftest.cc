@@ -161,7 +161,7 @@ int broken_sequences() {
     expect_error("correction that met an override never applied", log.errors());
   }
 
-  // Correction meeting the override of block 1; the corrected block comes at t+4
+  // Meet the override of block 1 with a correction and show the corrected block at t+4
   auto meet_run = [&](bool stall_resend, Log &log) {
     PortModel model(log);
     model.step(1, ready, block(0, 0x1000));

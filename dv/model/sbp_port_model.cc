@@ -635,7 +635,7 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   if (!pending_.empty()) {
     Redirect &redirect = pending_.front();
 
-    // The overridden block sent again must move first, so its stalled cycles extend the bound
+    // Extend the bound by every stalled cycle of the block sent again, which must move first
     if (redirect.meet && !redirect.arrived && out.fetch_valid && !in.fetch_ready &&
         out.fetch.ftq_idx == redirect.idx) {
       redirect.deadline++;

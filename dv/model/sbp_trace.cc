@@ -367,7 +367,7 @@ void program_pairs(Emitter &e, std::mt19937_64 &) {
 }
 
 // Stride runs of random length, so that some released values are wrong. The loop
-// spans two blocks: the first ends with a load and the second starts with one.
+// spans two blocks, the first ending with a load and the second starting with one.
 void program_breaks(Emitter &e, std::mt19937_64 &rng) {
   uint64_t head = kBoot + 0x200 + 20;
   e.jump(head, 4);
@@ -376,12 +376,12 @@ void program_breaks(Emitter &e, std::mt19937_64 &rng) {
   int end_run = 100 + static_cast<int>(rng() % 151);
   int start_run = 100 + static_cast<int>(rng() % 151);
   for (int i = 0; i < 8000; i++) {
-    // Offsets 10 to 15 of the first window, the load ends the window
+    // Fill offsets 10 to 15
     e.plain(4);
     e.plain(4);
     e.load(end_value, 4);
 
-    // Second window
+    // Start the next window
     e.load(start_value, 4);
     e.plain(2);
     e.cond(i < 7999, head, 2);
