@@ -13,14 +13,6 @@ proc say { text } {
   puts $text
 }
 
-proc full_names { objects } {
-  set names {}
-  foreach object $objects {
-    lappend names [get_full_name $object]
-  }
-  return $names
-}
-
 # List every timing start and end pin once with its name
 proc pin_table { pins } {
   set table {}
@@ -59,7 +51,9 @@ proc match_pins { table pattern } {
 proc path_class { name from_pattern to_pattern } {
   global report_file
   set args [list -path_delay max -group_path_count 1 -format full -fields {fanout} -digits 1]
-  if { $from_pattern != "" } {
+  if { $from_pattern == "" } {
+    lappend args -from $::data_starts
+  } else {
     set from [match_pins $::start_table $from_pattern]
     if { [llength $from] == 0 } {
       say "class $name: no startpoints match $from_pattern"
@@ -99,14 +93,32 @@ report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -format summary -digits 1 >> $report_file
 set report [open $report_file a]
 
+# List the worst endpoints again without the reset synchronizer as a start
+# A unit that uses the synchronized reset as data sees the whole unbuffered
+# reset net on that path, which hides every other failure in the list above.
+set data_starts [all_inputs -no_clocks]
+foreach entry $start_table {
+  if { ![string match u_reset_sync* [lindex $entry 0]] } {
+    lappend data_starts [lindex $entry 1]
+  }
+}
+say "class without_reset_sync: from {} to {*}"
+close $report
+report_checks -path_delay max -from $data_starts -group_path_count 40 -endpoint_path_count 1 \
+  -format summary -digits 1 >> $report_file
+report_checks -path_delay max -from $data_starts -group_path_count 1 -format full \
+  -fields {fanout} -digits 1 >> $report_file
+set report [open $report_file a]
+path_class reset_as_data u_reset_sync* *
+
 # Report the known risks and the worst path into each unit
 if { $top == "sbp_top" } {
   path_class s1_loop_pc u_pipe/s1_pc_q* u_pipe/s1_pc_q*
   path_class s1_loop_ubtb u_ubtb/* u_pipe/s1_pc_q*
-  path_class s1_fold_advance "" u_hist/folds_q*
+  path_class s1_fold_advance "" u_hist/folds_*
   path_class s1_index_hash u_pipe/s1_pc_q* u_*/*u_macro/*
-  path_class s1_index_hash_folds u_hist/folds_q* u_*/*u_macro/*
-  path_class redirect_to_folds u_ftq/* u_hist/folds_q*
+  path_class s1_index_hash_folds u_hist/folds_* u_*/*u_macro/*
+  path_class redirect_to_folds u_ftq/* u_hist/folds_*
   path_class redirect_to_pc u_ftq/* u_pipe/s1_pc_q*
   path_class s3_override_pc u_pipe/s3_q* u_pipe/s1_pc_q*
   path_class s3_tables_to_pc u_t* u_pipe/s1_pc_q*
@@ -115,7 +127,17 @@ if { $top == "sbp_top" } {
   path_class value_s4 u_vp/*s4* u_vp/*s5*
   path_class value_s5 u_vp/*s5* *
 }
-foreach unit [lsort [full_names [get_cells u_*]]] {
+
+# Take the units from the endpoint names, because the netlist is read flat
+set units {}
+foreach entry $end_table {
+  set name [lindex $entry 0]
+  set parts [split $name /]
+  if { [llength $parts] > 2 } {
+    lappend units [lindex $parts 0]
+  }
+}
+foreach unit [lsort -unique $units] {
   path_class unit_$unit "" $unit/*
 }
 

@@ -115,6 +115,26 @@ def main():
                 say(f"{name:<44} {figures.get('cells', 0):>8} {figures.get('area', 0.0):>10.1f} "
                     f"{figures.get('sequential', 0.0):>9.1f}")
 
+            # Roll the modules up into the units below the top
+            units = {}
+            for name, figures in modules.items():
+                if "$" not in name:
+                    continue
+                path = name.split("$", 1)[1].split(".")
+                unit = path[1] if len(path) > 1 else path[0]
+                rollup = units.setdefault(unit, {"cells": 0, "macros": 0, "area": 0.0,
+                                                 "sequential": 0.0})
+                is_macro = name.startswith(("sbp_sram_sp$", "sbp_rf_1r1w$"))
+                rollup["macros"] += 1 if is_macro else 0
+                rollup["cells"] += figures.get("cells", 0) - (1 if is_macro else 0)
+                rollup["area"] += figures.get("area", 0.0)
+                rollup["sequential"] += figures.get("sequential", 0.0)
+            if units:
+                say(f"{'unit':<12} {'cells':>8} {'macros':>6} {'area um2':>10} {'seq um2':>9}")
+                for unit, rollup in sorted(units.items()):
+                    say(f"{unit:<12} {rollup['cells']:>8} {rollup['macros']:>6} "
+                        f"{rollup['area']:>10.1f} {rollup['sequential']:>9.1f}")
+
         # Check the flop arrays
         over = re.search(r"flop arrays over (\d+) bits: (\d+)", arrays)
         if not over:

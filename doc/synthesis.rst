@@ -1,0 +1,490 @@
+Synthesis and timing
+====================
+
+The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and timed at 333 MHz (3,000 ps) at the slow corner. Every table over 4 Kbit is an ASAP7 fakeram or fakeregfile macro, which the RAM wrappers in ``rtl/prim`` select when ``SBP_ASAP7_MACROS`` is defined. Everything else is standard cells of the RVT library. The flow stops after the floorplan step, so the figures below are for a netlist that has been sized but not placed.
+
+Running the flow
+----------------
+
+You need the OpenROAD flow scripts with ``FLOW_HOME`` pointing at their ``flow`` directory, Yosys with the ``read_slang`` frontend, and OpenROAD. Then run one of these targets from the repository root.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Target
+     - Top
+     - Work
+   * - ``make synth``
+     - ``sbp_top``
+     - The whole design, with one module kept per unit
+   * - ``make synth-<unit>``
+     - ``sbp_<unit>``
+     - One unit as its own top, from the same configuration and constraints (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``)
+
+The script reads the sources from ``rtl/sbp.f`` each time it runs and starts from an empty work directory. You can change its inputs with make variables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``SYNTH_FILELIST``
+     - ``rtl/sbp.f``
+     - File list to synthesize, for example a copy of a tagged release
+   * - ``SYNTH_TIME_LIMIT``
+     - 5400
+     - Limit of each step in seconds. A step that reaches it fails the target.
+   * - ``SYNTH_WORK``
+     - ``build/synth``
+     - Work directory. Each top gets its own subdirectory.
+
+The script prints each step as it starts and ends and keeps its log as ``build/synth/<top>/<step>.log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - ``yosys``
+     - The flow's synthesis (``make synth`` of the flow), which also stops on any memory over 4,096 bits
+   * - ``flop_arrays``
+     - Lists every register and inferred memory of the elaborated design with its size in ``flop_arrays.txt``
+   * - ``timing_synth``
+     - Times the netlist as Yosys wrote it
+   * - ``floorplan``
+     - The flow's ``2_1_floorplan`` step, which repairs setup by resizing and removing buffers
+   * - ``timing_floorplan``
+     - Times the repaired netlist
+
+Each timing step writes ``sbp_timing_<stage>.rpt`` in the flow's report directory and ``summary_<stage>.txt`` in the work directory. The report gives the worst setup and hold slack, the 40 worst setup endpoints, and the worst path of each path class (see `Path classes`_). The target fails when a step fails or times out, when a report or a path class is missing, when a flop array is over 4,096 bits, or when the worst setup slack after the floorplan step is negative.
+
+Flow settings
+-------------
+
+``syn/orfs/config.mk`` holds the flow settings and ``syn/orfs/constraint.sdc`` the constraints. Both are used for the whole design and for every unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+   * - ``SYNTH_ARGS``
+     - ``-noabc`` (the flow maps with ABC once, after its own generic synthesis)
+   * - ``SYNTH_HIERARCHICAL``
+     - 1, so every unit above the platform's size threshold stays a module and is reported on its own
+   * - ``VERILOG_DEFINES``
+     - ``-D SBP_ASAP7_MACROS``
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - The seven macros the wrappers map to: ``fakeram7_256x256``, ``fakeram_256x128``, ``fakeram_256x64``, ``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeregfile_64x64``, ``fakeregfile_128x64``
+   * - ``ADDER_MAP_FILE``
+     - Empty
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 30 %, 1, 2 um
+   * - ``MACRO_PLACE_HALO``
+     - 2 um by 2 um
+   * - ``NUM_CORES``
+     - ``nproc``, at most 4
+
+The fakeram macros have no write mask and the fakeregfile macros have separate read and write clocks. The wrappers tie the register-file mask to all ones and both of its clocks to ``clk_i``.
+
+Constraints
+-----------
+
+All figures are in picoseconds, the unit of the ASAP7 libraries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Constraint
+     - Value
+     - Applies to
+   * - Clock period
+     - 3000
+     - ``clk_i``
+   * - Input delay, maximum
+     - 600
+     - Every input except ``clk_i``
+   * - Input delay, minimum
+     - 100
+     - Every input except ``clk_i``
+   * - Output delay, maximum
+     - 600
+     - Every output
+   * - Output delay, minimum
+     - 100
+     - Every output
+   * - Driving cell
+     - ``BUFx2_ASAP7_75t_R``
+     - Every input except ``clk_i``
+   * - Load
+     - 2 fF
+     - Every output
+
+The maximum delays give the surrounding core 20 % of the cycle on each side of a port. The only exception is a false path to every asynchronous set and clear pin. Before placement the reset nets are unbuffered, so their recovery and removal checks would only measure the missing reset tree. The exception must be removed once the reset tree is built by placement and clock tree synthesis.
+
+Clocks are ideal and nets have no wire parasitics before placement. The hold figures at the fast corner are therefore only a check of the library hold times against the shortest logic, and the setup figures leave out wire delay.
+
+Path classes
+------------
+
+Besides the worst endpoints, the timing report gives the worst path of each class below. A class without a start pattern starts at every input and every register or macro output except the reset synchronizer (``u_reset_sync``), so that a reset used as data does not hide the other paths of the class. Paths from the reset synchronizer have their own class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - Class
+     - From
+     - To
+   * - ``without_reset_sync``
+     - Every start except the reset synchronizer
+     - Every endpoint
+   * - ``reset_as_data``
+     - ``u_reset_sync``
+     - Every endpoint
+   * - ``s1_loop_pc``, ``s1_loop_ubtb``
+     - S1 PC (``u_pipe/s1_pc_q``), micro-BTB entries
+     - S1 PC
+   * - ``s1_fold_advance``
+     - Every start
+     - Folded history registers (``u_hist/folds_*``)
+   * - ``s1_index_hash``, ``s1_index_hash_folds``
+     - S1 PC, folded history registers
+     - Macro inputs
+   * - ``redirect_to_folds``, ``redirect_to_pc``
+     - FTQ registers (redirect and checkpoint read)
+     - Folded history registers, S1 PC
+   * - ``s3_override_pc``, ``s3_tables_to_pc``, ``s3_to_ftq``
+     - S3 registers of the pipeline and of the tables
+     - S1 PC, FTQ registers
+   * - ``value_s3``, ``value_s4``, ``value_s5``
+     - Every start, value S4 registers, value S5 registers
+     - Value S4 registers, value S5 registers, every endpoint
+   * - ``unit_<instance>``
+     - Every start
+     - Registers and macro inputs of one unit
+
+Memories and flop arrays
+------------------------
+
+The design contains 46 macros. No table over 4 Kbit is left in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 10 40
+
+   * - Unit
+     - Macro
+     - Count
+     - Use
+   * - ``sbp_btb``
+     - ``fakeram7_256x256``
+     - 4
+     - BTB banks
+   * - ``sbp_btb``
+     - ``fakeram7_128x64``
+     - 2
+     - Far-target table banks
+   * - ``sbp_tage``
+     - ``fakeram7_256x32``
+     - 4
+     - Bimodal banks
+   * - ``sbp_tage``
+     - ``fakeram_256x64``
+     - 16
+     - Tagged tables, two banks each
+   * - ``sbp_ittage``
+     - ``fakeram7_128x64``, ``fakeram_256x64``
+     - 2, 1
+     - Tagged tables
+   * - ``sbp_ftq``
+     - ``fakeregfile_64x64``
+     - 5
+     - Retire-time metadata
+   * - ``sbp_vp``
+     - ``fakeram7_256x256``, ``fakeram_256x128``
+     - 8, 4
+     - Value store banks
+
+Every register variable and every memory that Yosys infers must hold at most 4,096 bits. The ``flop_arrays`` step counts the bits of each one in the elaborated design, folding the elements of an unpacked array into the array. The table lists every array of 2,048 bits or more, as measured by ``make synth``. An array whose flops Yosys named after an output port is listed under the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 30 25 10 20
+
+   * - Bits
+     - Instance
+     - Array
+     - Kind
+     - Limit
+   * - 4,992
+     - ``u_upd``
+     - ``tage_ops_q``
+     - flops
+     - over
+   * - 4,096
+     - ``u_ubtb/u_hints``
+     - ``hints_q``
+     - flops
+     - met
+   * - 4,096
+     - ``u_vpv``
+     - ``value_q``
+     - flops
+     - met
+   * - 4,032
+     - ``u_ubtb``
+     - ``entry_q``
+     - flops
+     - met
+   * - 3,120
+     - ``u_upd``
+     - ``btb_ops_q``, ``itt_ops_q``
+     - flops
+     - met
+   * - 2,688
+     - ``u_vp/u_store``
+     - ``wbb_narrow_q``
+     - flops
+     - met
+   * - 2,592
+     - ``u_ras``
+     - ``spec_q``
+     - memory
+     - met
+   * - 2,432
+     - ``u_vp/u_store``
+     - ``wbb_wide_q``
+     - flops
+     - met
+   * - 2,256
+     - ``u_ftq``
+     - ``start_q``, ``target_q``, ``first_target_q``, ``second_target_q``
+     - memory
+     - met
+   * - 2,112
+     - ``u_ftq``
+     - ``s3_q``
+     - memory
+     - met
+
+Results
+-------
+
+The figures below were measured by ``make synth`` on the sources of commit ``9239645``. The Yosys step took 3,625 s. The flow maps every unit with ABC one after the other, so you should allow more than an hour for the whole design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 15 25 20
+
+   * - Unit
+     - Standard cells
+     - Macros
+     - Area with macros (um2)
+     - Sequential area (um2)
+   * - ``u_btb``
+     - 8,592
+     - 6
+     - 12,668.9
+     - 217.2
+   * - ``u_ftq``
+     - 125,444
+     - 5
+     - 16,472.0
+     - 5,377.0
+   * - ``u_hist``
+     - 50,730
+     - 0
+     - 5,609.0
+     - 703.0
+   * - ``u_ittage``
+     - 3,446
+     - 3
+     - 1,802.3
+     - 109.6
+   * - ``u_pipe``
+     - 4,083
+     - 0
+     - 470.8
+     - 121.7
+   * - ``u_pwr``
+     - 13,971
+     - 0
+     - 1,864.8
+     - 588.3
+   * - ``u_ras``
+     - 31,797
+     - 0
+     - 3,942.8
+     - 1,511.2
+   * - ``u_tage``
+     - 9,702
+     - 20
+     - 13,520.5
+     - 283.9
+   * - ``u_ubtb``
+     - 44,921
+     - 0
+     - 6,605.4
+     - 3,075.1
+   * - ``u_upd``
+     - 153,786
+     - 0
+     - 18,785.0
+     - 5,865.2
+   * - ``u_vp``
+     - 122,673
+     - 12
+     - 42,203.0
+     - 3,513.9
+   * - ``u_vpv``
+     - 80,011
+     - 0
+     - 9,219.8
+     - 2,069.1
+   * - ``sbp_top``
+     - 649,161
+     - 46
+     - 133,165.2
+     - 23,436.0
+
+The design has 63,834 registers. The timing of the netlist as synthesized (step ``timing_synth``) is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Worst setup slack, slow corner
+     - -25,956.1 ps
+   * - Total negative setup slack, slow corner
+     - -373,599,848.6 ps
+   * - Failing setup endpoints
+     - 20,177
+   * - Worst setup slack without the reset synchronizer as a start
+     - -1,429.9 ps
+   * - Worst hold slack, fast corner, ideal clocks
+     - 8.4 ps
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 29 29
+
+   * - Class
+     - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - ``reset_as_data``
+     - -25,956.1
+     - 13
+     - ``u_reset_sync.sync_q[1]``
+     - ``u_pwr/g_counter[21].value_q[62]``
+   * - ``without_reset_sync``
+     - -1,429.9
+     - 76
+     - ``commit_i[385]``
+     - ``u_pwr/g_counter[13].value_q[27]``
+   * - ``s1_loop_pc``
+     - 1,745.2
+     - 23
+     - ``u_pipe/s1_pc_q[13]``
+     - ``u_pipe/s1_pc_q[45]``
+   * - ``s1_loop_ubtb``
+     - 2,132.7
+     - 18
+     - ``u_ubtb/entry_q[1438]``
+     - ``u_pipe/s1_pc_q[45]``
+   * - ``s1_fold_advance``
+     - 683.7
+     - 48
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_hist/folds_o[159]``
+   * - ``s1_index_hash``
+     - 552.5
+     - 50
+     - ``u_pipe/s1_pc_q[13]``
+     - ``u_vp/u_store`` value macro, bank 0
+   * - ``s1_index_hash_folds``
+     - 2,462.6
+     - 11
+     - ``u_hist/folds_o[105]``
+     - ``u_tage`` table 1 macro, bank 0
+   * - ``redirect_to_folds``
+     - 683.7
+     - 48
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_hist/folds_o[159]``
+   * - ``redirect_to_pc``
+     - 830.6
+     - 52
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_pipe/s1_pc_q[10]``
+   * - ``s3_override_pc``
+     - 2,302.5
+     - 14
+     - ``u_pipe/s3_q[41]``
+     - ``u_pipe/s1_pc_q[13]``
+   * - ``s3_tables_to_pc``
+     - 1,589.8
+     - 28
+     - ``u_tage/meta_o[51]``
+     - ``u_pipe/s1_pc_q[34]``
+   * - ``s3_to_ftq``
+     - 1,785.7
+     - 23
+     - ``u_pipe/s3_q[41]``
+     - ``u_ftq/valid_q[1]``
+   * - ``value_s3``
+     - 598.9
+     - 48
+     - ``u_vp/u_store/s3_slot_q[0]``
+     - ``u_vp/s4_lane_q[101]``
+   * - ``value_s4``
+     - 2,688.3
+     - 5
+     - ``u_vp/s4_idx_q[3]``
+     - ``u_vp/s5_lane_q[70]``
+   * - ``value_s5``
+     - 1,497.6
+     - 30
+     - ``u_vp/s5_idx_q[1]``
+     - ``u_vpv/tag_q[415]``
+
+The cell count of a path includes the register or macro that launches it. The S1 loop, the redirect cycle, the S3 override and the three value stages all meet 3,000 ps in this netlist.
+
+Failing checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Unit
+     - Finding
+   * - ``sbp_pipe``
+     - The synchronized reset is used as data (``s1_valid`` is assigned from ``rst_ni``). The path runs from ``u_reset_sync.sync_q[1]`` through the unbuffered reset net (12,708 loads, 21.9 ns) and the S1 stall logic into registers and macro inputs of every unit. The worst such path ends at ``u_pwr/g_counter[21].value_q[62]`` with -25,956.1 ps. The reset must reach only asynchronous pins, so S1 validity should come from a register that is set after reset.
+   * - ``sbp_vp``, ``sbp_pwr``
+     - The SRAM read count of the value store reaches ``u_pwr`` combinationally from the commit port. The path starts at ``commit_i[385]`` (600 ps input delay) and runs through ``u_vp/u_record`` (13 cells), ``u_vp/u_trainq`` (40 cells) and ``u_vp/u_store`` (6 cells) into the sum of the five read counts and the 64-bit increment of ``u_pwr/g_counter[13]`` (``CNT_SRAM_RD_TOTAL``). Its slack is -1,429.9 ps. Registering the event inputs of the counters, or the read count in ``sbp_vp``, removes it.
+   * - ``sbp_upd``
+     - ``tage_ops_q`` holds 4,992 bits of flops in one array (16 queue entries by eight tables), over the 4,096-bit limit. Splitting it by table keeps every part at 624 bits.
+
+After the floorplan step, the flow's own report (``2_floorplan_final.rpt``) gives a worst setup slack of -3,385.9 ps and a total negative slack of -43,247,256 ps at the slow corner. The repair resized the cells on the reset-as-data path but cannot remove it. The path classes have not been reported for the repaired netlist.
+
+What was not run
+----------------
+
+Placement, clock tree synthesis, routing and the gate-level simulation are not part of ``make synth`` and were not run. Unit runs (``make synth-<unit>``) were run only for ``sbp_ras`` (as a check of the flow itself), so no unit figures from them are given here.
