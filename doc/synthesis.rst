@@ -482,7 +482,7 @@ Failing checks
    * - ``sbp_upd``
      - ``tage_ops_q`` holds 4,992 bits of flops in one array (16 queue entries by eight tables), over the 4,096-bit limit. Splitting it by table keeps every part at 624 bits.
 
-After the floorplan step, the flow's own report (``2_floorplan_final.rpt``) gives a worst setup slack of -3,385.9 ps and a total negative slack of -43,247,256 ps at the slow corner. The repair resized the cells on the reset-as-data path but cannot remove it. The path classes have not been reported for the repaired netlist.
+After the floorplan step, the flow's own report (``2_floorplan_final.rpt``) gives a worst setup slack of -3,385.9 ps and a total negative slack of -43,247,256 ps at the slow corner. The repair resized 515 cells and left 20,026 endpoints failing. Its worst path still starts at the reset synchronizer and ends at ``u_pwr/g_counter[13].value_q[55]``. The path classes have not been reported for the repaired netlist.
 
 What was not run
 ----------------
