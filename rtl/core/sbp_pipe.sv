@@ -8,6 +8,7 @@ module sbp_pipe
     input  logic          clk_i,
     input  logic          rst_ni,
     input  va_t           boot_addr_i,
+    input  logic          ready_i,
     // The micro-BTB and return stack apply their own enables
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t          cfg_i,
@@ -161,9 +162,10 @@ module sbp_pipe
   // Hold the boot address until the first PC is loaded
   assign s1_pc = boot_q ? boot_addr_i : s1_pc_q;
 
-  // S1 holds a block in every cycle out of reset. The reset is released
-  // synchronously, so it qualifies the valid directly to keep S1 quiet in reset.
-  assign s1_valid = rst_ni;
+  // S1 holds a block in every cycle out of reset. The reset synchronizer's
+  // ready copy qualifies the valid, because the reset net itself must only
+  // reach asynchronous pins.
+  assign s1_valid = ready_i;
   assign s1_pred = ubtb_rsp_i.pred;
   assign s1_fire = s1_valid && ftq_alloc_ready_i && !kill_s1;
 

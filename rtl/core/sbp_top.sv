@@ -45,6 +45,7 @@ module sbp_top
 );
 
   logic rst_n;
+  logic rst_ready;
 
   cfg_t        cfg;
   logic        sweep_req;
@@ -127,9 +128,10 @@ module sbp_top
 
   // Release reset synchronously
   sbp_reset_sync u_reset_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n),
+    .ready_o(rst_ready)
   );
 
   sbp_pwr u_pwr (
@@ -148,6 +150,7 @@ module sbp_top
     .clk_i                 (clk_i),
     .rst_ni                (rst_n),
     .boot_addr_i           (boot_addr_i),
+    .ready_i               (rst_ready),
     .cfg_i                 (cfg),
     .ubtb_rsp_i            (ubtb_rsp),
     .btb_rsp_i             (btb_rsp),

@@ -7,10 +7,12 @@ module sbp_reset_sync #(
 ) (
   input  logic clk_i,
   input  logic rst_ni,
-  output logic rst_no
+  output logic rst_no,
+  output logic ready_o
 );
 
   logic [Stages-1:0] sync_q;
+  logic              ready_q;
 
   // Assert asynchronously, release after the synchronizer stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -21,6 +23,17 @@ module sbp_reset_sync #(
     end
   end
 
-  assign rst_no = sync_q[Stages-1];
+  // Copy the last stage for logic that needs reset as data, so the reset net
+  // itself only reaches asynchronous pins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= sync_q[Stages-2];
+    end
+  end
+
+  assign rst_no  = sync_q[Stages-1];
+  assign ready_o = ready_q;
 
 endmodule

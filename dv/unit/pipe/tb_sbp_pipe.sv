@@ -108,6 +108,7 @@ module tb_sbp_pipe;
       .clk_i                   (clk),
       .rst_ni                  (rst_n),
       .boot_addr_i             (boot_addr),
+      .ready_i                 (rst_n),
       .cfg_i                   (cfg),
       .ubtb_rsp_i              (ubtb_rsp),
       .btb_rsp_i               (btb_rsp),
