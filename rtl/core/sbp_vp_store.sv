@@ -384,6 +384,9 @@ module sbp_vp_store
     end
   end
 
+  logic [2:0] perf_sram_rd_d;
+  logic [2:0] perf_sram_rd_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wbb_valid_q <= '0;
@@ -393,7 +396,7 @@ module sbp_vp_store
       fill_wait_q <= 1'b0;
       fill_slot_q <= '0;
       fill_set_q <= '0;
-      fill_set_q <= '0;
+      perf_sram_rd_q <= '0;
       sweep_busy_q <= 1'b1;
       sweep_row_q <= '0;
       lfsr_q <= VpLfsrSeed;
@@ -406,7 +409,7 @@ module sbp_vp_store
       fill_wait_q <= fill_wait_d && !sweep_start_i;
       fill_slot_q <= fill_slot_d;
       fill_set_q <= fill_set_d;
-      fill_set_q <= fill_set_d;
+      perf_sram_rd_q <= perf_sram_rd_d;
       sweep_busy_q <= sweep_busy_d;
       sweep_row_q <= sweep_row_d;
       lfsr_q <= lfsr_d;
@@ -416,7 +419,9 @@ module sbp_vp_store
 
   assign s3_row_o = s3_from_wbb_q ? wbb_row(s3_slot_q) : s3_macro_q;
   assign sweep_busy_o = sweep_busy_q;
-  assign perf_sram_rd_o = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
+  // Register the read count to keep the commit port out of the counter adders
+  assign perf_sram_rd_d = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
+  assign perf_sram_rd_o = perf_sram_rd_q;
 
   // A lookup that skipped the macro must find its set in the buffer
 `ifdef SBP_ASSERT_ON
