@@ -464,7 +464,79 @@ The design has 63,834 registers. The timing of the netlist as synthesized (step 
      - ``u_vp/s5_idx_q[1]``
      - ``u_vpv/tag_q[415]``
 
-The cell count of a path includes the register or macro that launches it. The S1 loop, the redirect cycle, the S3 override and the three value stages all meet 3,000 ps in this netlist.
+The worst path into each unit, from every start except the reset synchronizer, is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 8 33 33
+
+   * - Unit
+     - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - ``u_btb``
+     - 879.1
+     - 44
+     - ``u_btb/s3_tag_q[3]``
+     - ``u_btb`` BTB macro, bank 0
+   * - ``u_ftq``
+     - 681.4
+     - 54
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_ftq/target_q[1][4]``
+   * - ``u_hist``
+     - 459.5
+     - 57
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_hist/phist_q[173]``
+   * - ``u_ittage``
+     - 954.1
+     - 42
+     - ``u_btb/s3_tag_q[3]``
+     - ``u_ittage`` table 0 macro
+   * - ``u_pipe``
+     - 830.6
+     - 52
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_pipe/s1_pc_q[10]``
+   * - ``u_pwr``
+     - -1,429.9
+     - 76
+     - ``commit_i[385]``
+     - ``u_pwr/g_counter[13].value_q[27]``
+   * - ``u_ras``
+     - 1,017.9
+     - 44
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_ras/spec_q[0][0]``
+   * - ``u_tage``
+     - 755.4
+     - 47
+     - ``u_btb/s3_tag_q[3]``
+     - ``u_tage`` table 3 macro, bank 0
+   * - ``u_ubtb``
+     - 588.3
+     - 51
+     - ``u_btb/s3_tag_q[3]``
+     - ``u_ubtb/entry_q[2154]``
+   * - ``u_upd``
+     - 369.4
+     - 57
+     - ``u_upd/age_active_q[7]``
+     - ``u_upd/age_set_q[55]``
+   * - ``u_vp``
+     - -1,143.5
+     - 74
+     - ``commit_i[385]``
+     - ``u_vp/u_trainq/live_q[7]``
+   * - ``u_vpv``
+     - 574.7
+     - 47
+     - ``u_ftq/head_o[0]``
+     - ``u_vpv/pending_off_q[0]``
+
+The cell count of a path includes the register or macro that launches it, if any. The S1 loop, the redirect cycle, the S3 override and the three value stages all meet 3,000 ps in this netlist.
 
 Failing checks
 --------------
@@ -479,6 +551,8 @@ Failing checks
      - The synchronized reset is used as data (``s1_valid`` is assigned from ``rst_ni``). The path runs from ``u_reset_sync.sync_q[1]`` through the unbuffered reset net (12,708 loads, 21.9 ns) and the S1 stall logic into registers and macro inputs of every unit. The worst such path ends at ``u_pwr/g_counter[21].value_q[62]`` with -25,956.1 ps. The reset must reach only asynchronous pins, so S1 validity should come from a register that is set after reset.
    * - ``sbp_vp``, ``sbp_pwr``
      - The SRAM read count of the value store reaches ``u_pwr`` combinationally from the commit port. The path starts at ``commit_i[385]`` (600 ps input delay) and runs through ``u_vp/u_record`` (13 cells), ``u_vp/u_trainq`` (40 cells) and ``u_vp/u_store`` (6 cells) into the sum of the five read counts and the 64-bit increment of ``u_pwr/g_counter[13]`` (``CNT_SRAM_RD_TOTAL``). Its slack is -1,429.9 ps. Registering the event inputs of the counters, or the read count in ``sbp_vp``, removes it.
+   * - ``sbp_vp``
+     - The commit port reaches the training queue in one cycle through 74 cells. The path starts at ``commit_i[385]`` (600 ps input delay), runs through ``u_vp/u_record``, ``u_vp/u_trainq`` and ``u_vp/u_store`` and ends at ``u_vp/u_trainq/live_q[7]`` with -1,143.5 ps. It fails by about 540 ps even without the input delay, so the commit inputs should be registered before the record lookup, or the queue insert split over two cycles.
    * - ``sbp_upd``
      - ``tage_ops_q`` holds 4,992 bits of flops in one array (16 queue entries by eight tables), over the 4,096-bit limit. Splitting it by table keeps every part at 624 bits.
 

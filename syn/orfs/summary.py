@@ -179,7 +179,7 @@ def main():
     if failures:
         print(f"synth: {top}: {stage}: FAILED: {'; '.join(failures)}")
         return 1
-    print(f"synth: {top}: {stage}: passed")
+    print(f"synth: {top}: {stage}: {'reported' if args.timing_only else 'passed'}")
     return 0
 
 
