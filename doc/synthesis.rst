@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and timed at 333 MHz (3,000 ps) at the slow corner. Every table over 4 Kbit is an ASAP7 fakeram or fakeregfile macro, which the RAM wrappers in ``rtl/prim`` select when ``SBP_ASAP7_MACROS`` is defined. Everything else is standard cells of the RVT library. The flow stops after the floorplan step, so the figures below are for a netlist that has been sized but not placed.
+The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and timed at 333 MHz (3,000 ps) at the slow corner. Every table over 4 Kbit is an ASAP7 fakeram or fakeregfile macro, which the RAM wrappers in ``rtl/prim`` select when ``SBP_ASAP7_MACROS`` is defined. Everything else is standard cells of the RVT library. The flow stops after the floorplan step, so no figure below includes placement or wire delay.
 
 Running the flow
 ----------------
@@ -56,7 +56,7 @@ The script prints each step as it starts and ends and keeps its log as ``build/s
    * - ``timing_synth``
      - Times the netlist as Yosys wrote it
    * - ``floorplan``
-     - The flow's ``2_1_floorplan`` step, which repairs setup by resizing and removing buffers
+     - The flow's ``2_1_floorplan`` step, which repairs setup by resizing cells, swapping pins and removing buffers
    * - ``timing_floorplan``
      - Times the repaired netlist
 
@@ -283,7 +283,7 @@ Every register variable and every memory that Yosys infers must hold at most 4,0
 Results
 -------
 
-The figures below were measured by ``make synth`` on the sources of commit ``9239645``. The Yosys step took 3,625 s. The flow maps every unit with ABC one after the other, so you should allow more than an hour for the whole design.
+The figures below were measured by ``make synth`` with ``SYNTH_FILELIST`` pointing at a copy of the sources of commit ``9239645``. The ``timing_synth`` step was run again on the same netlist after the report script changed. The Yosys step took 3,625 s. The flow maps every unit with ABC one after the other, so you should allow more than an hour for the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -540,6 +540,8 @@ The cell count of a path includes the register or macro that launches it, if any
 
 Failing checks
 --------------
+
+``make synth`` fails on this commit because of the findings below. Each must be fixed in the RTL of its unit.
 
 .. list-table::
    :header-rows: 1
