@@ -1,0 +1,389 @@
+Mutation testing
+================
+
+The mutants are deliberate test bugs. Each one changes exactly one line of the RTL in a copy of the project under ``build/mutants/<id>/`` and runs one test on that copy. The design in ``rtl/`` is never changed, and no mutant can be switched on in the product. A mutant is *killed* when its test fails by its own check, by a design assertion the test enables, or by the testbench's cycle watchdog.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` reads ``rtl/core/sbp_*.sv`` (all but ``sbp_top.sv``) at the current git commit and writes ``dv/mutants/mutants.tsv``. A line is a candidate when it holds an expression that one of the operators below can change. Comments, declarations, port lists, type bodies, blank lines, ``begin`` and ``end`` lines, assertion macros and code under ```ifdef SBP_ASSERT_ON`` are skipped. So are ``if (!rst_ni)`` lines and the data flops of a reset branch, because no logic may rely on a data flop's reset value. A line that occurs twice in its file is skipped, so that it can be found again by its text.
+
+A line is *control* when it is an ``if`` or ``case`` condition, or when the name it assigns contains a control word (``valid``, ``ready``, ``fire``, ``kill``, ``full``, ``en``, ``ptr``, ``head``, ``tail``, ``count``, ``state``, ``pending``, ``hit`` and similar). Every other line is *data*.
+
+The draw orders the control and data candidates with GNU ``shuf --random-source``. The random source is 1 MiB made by SHA-256 from the seed text, so the draw repeats exactly for the same commit and seed. The first pass gives every unit one line, alternating the classes, and the second pass fills each class to 15 in shuffled order. The units are ``pipe``, ``ubtb``, ``btb``, ``tage``, ``ittage``, ``ras``, ``hist``, ``ftq``, ``upd``, ``vp``, ``vpv`` and ``pwr``. Files that belong to a unit (``sbp_ftq_retire.sv`` to ``ftq``, ``sbp_vp_store.sv`` to ``vp``, for example) count as that unit.
+
+Each line gets its fault from this fixed list:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operator
+     - Change
+   * - ``negate_condition``
+     - ``if (c)`` becomes ``if (!(c))``.
+   * - ``swap_and_or``
+     - The first ``&&`` becomes ``||``, or the first ``||`` becomes ``&&``.
+   * - ``swap_eq_ne``
+     - The first ``==`` becomes ``!=``, or the reverse.
+   * - ``shift_bound``
+     - The first ``<``, ``<=``, ``>`` or ``>=`` comparison takes or drops its equality.
+   * - ``increment_to_decrement``
+     - ``+ 1`` becomes ``- 1``.
+   * - ``drop_increment``
+     - ``+ 1`` is removed.
+   * - ``flip_constant_bit``
+     - The lowest bit of the first sized constant is inverted, or ``'0`` and ``'1`` are swapped.
+   * - ``reset_value``
+     - The right-hand side of the assignment becomes ``'0``.
+   * - ``drop_term``
+     - The last operand of an OR or AND is removed.
+   * - ``swap_d_q``
+     - The first ``x_q`` read becomes ``x_d``, or the reverse, when the other name exists and is not the one being assigned.
+
+The operators that apply to a line are rotated by a SHA-256 hash of the file name and line text, and the first one whose mutant elaborates in slang is taken. The table is committed before any mutant runs. A row leaves the table only when its mutant does not build or its line is gone, and a later draw (``draw.py --add --seed <text>``) only appends rows.
+
+Running a mutant
+----------------
+
+You run one mutant with ``make test-mutant_<id>``, which calls ``dv/mutants/run.py <id>``. The script copies the project files that git tracks or does not ignore into ``build/mutants/<id>/``, replaces the line that matches the old text exactly (it stops with an error when the text is found other than once), and runs ``make test-<test>`` inside the copy, so the unit test builds from the copy's ``rtl/``. A test run has a wall-clock limit of 600 s and a proof 840 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test failed by its own check, a design assertion or its cycle watchdog. ``make test-mutant_<id>`` passes.
+   * - survived
+     - The test passed. ``make test-mutant_<id>`` fails.
+   * - equivalent
+     - The Yosys equivalence passes proved the mutant equal to the design. ``make test-mutant_<id>`` passes.
+   * - error
+     - The copy did not build, the simulator broke, the test failed without a check message, or the time limit ran out. This is never a kill, and ``make test-mutant_<id>`` fails.
+
+When a test was added for a survivor, ``dv/mutants/added_tests.tsv`` names it and the mutant runs that test instead (``run.py --drawn <id>`` runs the drawn test). A mutant listed in ``dv/mutants/equivalent.tsv`` is proved instead of simulated. The proof reads the design and the copy with ``read_slang``, flattens both, and runs ``equiv_make`` with the listed signals left unmatched, then ``equiv_struct``, ``equiv_simple -short``, ``equiv_induct`` and ``equiv_status -assert``.
+
+Every mutant of a unit whose own test passes is registered in ``make test`` by ``dv/mutants/tests.mk``. All ten unit tests passed on the commit the mutants were drawn from, so all 30 are registered.
+
+Results
+-------
+
+The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run once with ``run.py`` against its drawn test, three at a time, and mutants 09, 10, 15 and 20 were run again against their added test or proof. Old and new text are shown without their indentation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 20 20 8 9
+
+   * - Id
+     - Unit
+     - Line at draw
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - 01
+     - btb
+     - ``sbp_btb.sv:253``
+     - control
+     - negate_condition
+     - ``if (s2_read_q) begin``
+     - ``if (!(s2_read_q)) begin``
+     - unit_btb
+     - killed
+   * - 02
+     - btb
+     - ``sbp_btb.sv:265``
+     - data
+     - reset_value
+     - ``s3_upper_dec_q <= s2_upper_dec;``
+     - ``s3_upper_dec_q <= '0;``
+     - unit_btb
+     - killed
+   * - 03
+     - ftq
+     - ``sbp_ftq.sv:151``
+     - control
+     - reset_value
+     - ``assign tail_o = tail_q;``
+     - ``assign tail_o = '0;``
+     - unit_ftq
+     - killed
+   * - 04
+     - ftq
+     - ``sbp_ftq.sv:555``
+     - data
+     - reset_value
+     - ``hist_q[tail_q]  <= alloc_i.hist;``
+     - ``hist_q[tail_q]  <= '0;``
+     - unit_ftq
+     - killed
+   * - 05
+     - ftq
+     - ``sbp_ftq_retire.sv:37``
+     - data
+     - reset_value
+     - ``assign meta_wdata = {{(MetaMacros * MetaWordBits - MetaBits) {1'b0}}, meta_wdata_i};``
+     - ``assign meta_wdata = '0;``
+     - unit_ftq
+     - killed
+   * - 06
+     - hist
+     - ``sbp_hist.sv:128``
+     - data
+     - reset_value
+     - ``rotated = ghist_rotate(reversed, -ptr);``
+     - ``rotated = '0;``
+     - unit_hist
+     - killed (assertion)
+   * - 07
+     - hist
+     - ``sbp_hist.sv:258``
+     - control
+     - reset_value
+     - ``path_en    = override_target_i.taken;``
+     - ``path_en    = '0;``
+     - unit_hist
+     - killed
+   * - 08
+     - ittage
+     - ``sbp_ittage.sv:85``
+     - control
+     - reset_value
+     - ``assign sweep_row_live = sweep_busy_q && (sweep_row_q < SweepRowWidth'(IttRows[t]));``
+     - ``assign sweep_row_live = '0;``
+     - unit_ittage
+     - killed
+   * - 09
+     - ittage
+     - ``sbp_ittage.sv:211``
+     - data
+     - flip_constant_bit
+     - ``provider_useful = 1'b0;``
+     - ``provider_useful = 1'b1;``
+     - unit_ittage
+     - survived, killed by ``unit_ittage_ports``
+   * - 10
+     - ittage
+     - ``sbp_ittage.sv:212``
+     - data
+     - flip_constant_bit
+     - ``provider_target = '0;``
+     - ``provider_target = '1;``
+     - unit_ittage
+     - survived, killed by ``unit_ittage_ports``
+   * - 11
+     - pipe
+     - ``sbp_pipe.sv:297``
+     - control
+     - negate_condition
+     - ``if (is_indirect(kind) && itt_rsp_i.hit) begin``
+     - ``if (!(is_indirect(kind) && itt_rsp_i.hit)) begin``
+     - unit_pipe
+     - killed
+   * - 12
+     - pipe
+     - ``sbp_pipe.sv:387``
+     - data
+     - reset_value
+     - ``s3_pred.end_off  = btb_rsp_i.slot[s].offset;``
+     - ``s3_pred.end_off  = '0;``
+     - unit_pipe
+     - killed (assertion)
+   * - 13
+     - pwr
+     - ``sbp_pwr.sv:208``
+     - data
+     - reset_value
+     - ``increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);``
+     - ``increment[CNT_MISPREDICT_RET] = '0;``
+     - unit_pwr
+     - killed
+   * - 14
+     - ras
+     - ``sbp_ras.sv:149``
+     - control
+     - swap_eq_ne
+     - ``if (commit_depth_q != MaxDepth) begin``
+     - ``if (commit_depth_q == MaxDepth) begin``
+     - unit_ras
+     - killed
+   * - 15
+     - tage
+     - ``sbp_tage.sv:238``
+     - control
+     - swap_and_or
+     - ``if (fwd_i.tage[t][e].valid && fwd_i.tage[t][e].idx == s2_idx_q[t]) begin``
+     - ``if (fwd_i.tage[t][e].valid || fwd_i.tage[t][e].idx == s2_idx_q[t]) begin``
+     - unit_tage
+     - survived, killed by ``unit_tage_fwd``
+   * - 16
+     - tage
+     - ``sbp_tage.sv:347``
+     - data
+     - reset_value
+     - ``provider_ctrs   = table_ctr[t];``
+     - ``provider_ctrs   = '0;``
+     - unit_tage
+     - killed
+   * - 18
+     - upd
+     - ``sbp_upd.sv:338``
+     - data
+     - drop_term
+     - ``lane_need[LaneBim] = bim_need && bim_on;``
+     - ``lane_need[LaneBim] = bim_need;``
+     - unit_upd
+     - killed
+   * - 19
+     - upd
+     - ``sbp_upd.sv:398``
+     - data
+     - reset_value
+     - ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``
+     - ``lane_take_next[l] = '0;``
+     - unit_upd
+     - killed (assertion)
+   * - 20
+     - upd
+     - ``sbp_upd.sv:780``
+     - control
+     - flip_constant_bit
+     - ``mask_owner_valid = 1'b0;``
+     - ``mask_owner_valid = 1'b1;``
+     - unit_upd
+     - survived, equivalent (proof)
+   * - 21
+     - upd
+     - ``sbp_upd_pkg.sv:253``
+     - control
+     - flip_constant_bit
+     - ``cand[NumSlots+i].valid = 1'b0;``
+     - ``cand[NumSlots+i].valid = 1'b1;``
+     - unit_upd
+     - killed
+   * - 22
+     - vp
+     - ``sbp_vp.sv:173``
+     - control
+     - swap_and_or
+     - ``if (s3_candidate[v] && s3_way_off[v] < s3_way_off[w]) begin``
+     - ``if (s3_candidate[v] || s3_way_off[v] < s3_way_off[w]) begin``
+     - unit_vp
+     - killed
+   * - 23
+     - vp
+     - ``sbp_vp.sv:251``
+     - data
+     - drop_term
+     - ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``
+     - ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load;``
+     - unit_vp
+     - survived, waived
+   * - 24
+     - vp
+     - ``sbp_vp.sv:337``
+     - data
+     - swap_d_q
+     - ``s4_lane_q[l].offset > redirect_i.offset);``
+     - ``s4_lane_d[l].offset > redirect_i.offset);``
+     - unit_vp
+     - survived (known failure)
+   * - 25
+     - vp
+     - ``sbp_vp_record.sv:59``
+     - control
+     - flip_constant_bit
+     - ``query_count_o[w] = '0;``
+     - ``query_count_o[w] = '1;``
+     - unit_vp
+     - killed
+   * - 26
+     - vp
+     - ``sbp_vp_store.sv:209``
+     - control
+     - swap_and_or
+     - ``head_needs = head_valid_i && !head_hit && !head_fetching;``
+     - ``head_needs = head_valid_i || !head_hit && !head_fetching;``
+     - unit_vp
+     - killed (assertion)
+   * - 27
+     - vp
+     - ``sbp_vp_store.sv:216``
+     - data
+     - reset_value
+     - ``fetch_want = head_can || second_can;``
+     - ``fetch_want = '0;``
+     - unit_vp
+     - killed
+   * - 28
+     - vp
+     - ``sbp_vp_trainq.sv:172``
+     - control
+     - flip_constant_bit
+     - ``tail_q  <= '0;``
+     - ``tail_q  <= '1;``
+     - unit_vp
+     - killed (assertion)
+   * - 29
+     - vpv
+     - ``sbp_vpv.sv:149``
+     - data
+     - swap_and_or
+     - ``!(redirect_valid_i &&``
+     - ``!(redirect_valid_i ||``
+     - unit_vp
+     - killed
+   * - 30
+     - vpv
+     - ``sbp_vpv.sv:236``
+     - control
+     - flip_constant_bit
+     - ``pending_off_q <= '0;``
+     - ``pending_off_q <= '1;``
+     - unit_vp
+     - survived, waived
+   * - 31
+     - ubtb
+     - ``sbp_ubtb.sv:171``
+     - control
+     - flip_constant_bit
+     - ``hit_entry = hit_entry | (lookup_match[i] ? entry_q[i] : '0);``
+     - ``hit_entry = hit_entry | (lookup_match[i] ? entry_q[i] : '1);``
+     - unit_pipe
+     - killed (assertion)
+
+Survivors
+---------
+
+Mutants 09 and 10 show that the ITTAGE testbench compares ``rsp_o.target`` and the provider fields only when a table hits, although the ITTAGE chapter gives them as zero with no provider. The test ``unit_ittage_ports`` binds ``dv/mutants/sbp_ittage_ports.sv`` into that testbench. It asserts the zero answer in every cycle without a provider, and it fails when no such cycle was checked. It kills both mutants.
+
+Mutant 15 shows that the TAGE testbench keeps ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). The expected rows are built with the index and tag functions of ``sbp_hash_pkg``. It kills the mutant.
+
+Mutant 20 sets ``mask_owner_valid`` in every cycle. That signal only forms ``tage_ready``, which enters each buffer as ``op_ready_i``, and a buffer uses ``op_ready_i`` only in ``op_done_o = op_hit_o && op_ready_i``. When a table's allocation hits in its buffer, ``mask_owner_valid`` is set in both designs, so ``tage_ready`` differs only when ``op_hit_o`` is low. The proof leaves ``tage_ready``, ``mask_owner``, ``mask_owner_valid`` and the eight ``op_ready_i`` ports unmatched and proves every other signal of the flattened ``sbp_upd`` equal (33,299 equivalence cells, all proved). The proof took 485 s and 571 s in its two runs.
+
+Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset. It survived ``unit_vp`` on its seeds 1 and 2, and also seeds 3 to 8 of the ``flush``, ``landing``, ``cross`` and ``hammer`` scenarios run on the copy. Killing it needs a redirect into the block in S4 with a releasable load past the redirect offset while S3 holds a load at another offset. It is listed in ``dv/known_failures.txt``.
+
+Two mutants are waived:
+
+* Mutant 23 drops ``commit_known`` from ``commit_load``. The term is low only for a load that commits without a valid record, which the interface does not allow and ``LoadCommitUnknown_A`` in ``sbp_vp_record`` reports. The mutant is equal to the design on every legal input, but the proof would need the commit protocol as an assumption.
+* Mutant 30 resets ``pending_off_q`` to all ones. The flop is read only while ``pending_q`` is set, and ``pending_q`` is set only in the cycle that loads a new ``pending_off_d``, so the reset value is never seen. ``equiv_induct`` cannot prove this because the two copies of the flop are unmatched state.
+
+Both waived mutants stay registered and are listed in ``dv/known_failures.txt`` with their reasons.
+
+Removed rows
+------------
+
+Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && ...``) does not build. Verilator finds a combinational loop through ``valid_d`` and ``train_match`` (``UNOPTFLAT``), and ``unit_pipe`` treats warnings as errors. The slang check of the draw does not see loops. The row was removed, and mutant 31 was drawn with seed ``starboard-mutants-2`` as one control line, which went to ``ubtb`` because that unit had no other row.
+
+Known limitations
+-----------------
+
+* Every result above comes from one run of each mutant. The single runs added up to 2,375 s on a shared machine (load average 8 to 13), which is about 10 minutes on 4 parallel jobs and more than the few minutes planned for CI. Most of each run is the Verilator build of the unit testbench.
+* The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
+* Six kills come from design assertions that the unit tests enable (06, 12, 19, 26, 28, 31), and two from the coverage floor of ``unit_vp`` (22, 27).
+* The proof of mutant 20 is the longest test of the suite at 8 to 10 minutes.
+* eqy was tried first for mutant 20. Its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.

@@ -1,0 +1,67 @@
+# Mutant tests
+
+MUTANT_TABLE := dv/mutants/mutants.tsv
+
+# Units whose own tests pass, so their mutants run in CI
+MUTANT_UNITS := btb ftq hist ittage pipe pwr ras tage ubtb upd vp vpv
+
+MUTANT_IDS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") {print $$1}' $(MUTANT_TABLE))
+
+ifeq ($(strip $(MUTANT_IDS)),)
+$(error no mutants read from $(MUTANT_TABLE))
+endif
+
+# Pass only when the mutant is killed or proved equivalent
+TESTS += $(addprefix mutant_,$(MUTANT_IDS))
+
+.PHONY: $(addprefix test-mutant_,$(MUTANT_IDS))
+$(addprefix test-mutant_,$(MUTANT_IDS)): test-mutant_%:
+	$(PYTHON) dv/mutants/run.py $*
+
+# ITTAGE testbench with the idle answer checks bound in
+ITT_PORTS_DIR  := build/mutants/unit_ittage_ports
+ITT_PORTS_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
+                  rtl/core/sbp_ittage.sv dv/mutants/sbp_ittage_ports.sv dv/unit/ittage/tb_sbp_ittage.sv
+
+TESTS += unit_ittage_ports
+
+.PHONY: test-unit_ittage_ports
+test-unit_ittage_ports:
+	@echo "unit_ittage_ports: building in $(ITT_PORTS_DIR)"
+	@mkdir -p $(ITT_PORTS_DIR)
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  -Irtl/include lint/sbp.vlt $(ITT_PORTS_SRCS) --top-module tb_sbp_ittage \
+	  --Mdir $(ITT_PORTS_DIR) -o Vtb_sbp_ittage > $(ITT_PORTS_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(ITT_PORTS_DIR)/build.log; exit 1; }
+	@for seed in 1 2 3; do \
+	  echo "unit_ittage_ports: seed $$seed"; \
+	  $(ITT_PORTS_DIR)/Vtb_sbp_ittage +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    > $(ITT_PORTS_DIR)/seed$$seed.log 2>&1; status=$$?; cat $(ITT_PORTS_DIR)/seed$$seed.log; \
+	  [ $$status -eq 0 ] || exit 1; \
+	  grep -Eq "sbp_ittage_ports: [1-9][0-9]* cycles without a provider checked" $(ITT_PORTS_DIR)/seed$$seed.log \
+	    || { echo "unit_ittage_ports: FAIL, the idle answer checks saw no cycle"; exit 1; }; \
+	  ! grep -q "%Error" $(ITT_PORTS_DIR)/seed$$seed.log \
+	    || { echo "unit_ittage_ports: FAIL, an idle answer check fired"; exit 1; }; \
+	done
+
+# TAGE lookups over buffered rows
+TAGE_FWD_DIR  := build/mutants/unit_tage_fwd
+TAGE_FWD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
+                 rtl/core/sbp_tage.sv dv/mutants/tb_sbp_tage_fwd.sv
+
+TESTS += unit_tage_fwd
+
+.PHONY: test-unit_tage_fwd
+test-unit_tage_fwd:
+	@echo "unit_tage_fwd: building in $(TAGE_FWD_DIR)"
+	@mkdir -p $(TAGE_FWD_DIR)
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
+	  -Irtl/include lint/sbp.vlt $(TAGE_FWD_SRCS) --top-module tb_sbp_tage_fwd \
+	  --Mdir $(TAGE_FWD_DIR) -o Vtb_sbp_tage_fwd > $(TAGE_FWD_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(TAGE_FWD_DIR)/build.log; exit 1; }
+	@for seed in 1 2; do \
+	  echo "unit_tage_fwd: seed $$seed"; \
+	  $(TAGE_FWD_DIR)/Vtb_sbp_tage_fwd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
