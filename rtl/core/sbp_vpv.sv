@@ -127,6 +127,8 @@ module sbp_vpv
   offset_t  pending_off_q;
   offset_t  pending_off_d;
   logic     pending_kept;
+  logic     pending_fresh_q;
+  logic     pending_fresh_d;
 
   always_comb begin
     logic [FtqIdxWidth+OffsetWidth-1:0] best_key;
@@ -145,18 +147,28 @@ module sbp_vpv
       end
     end
 
-    pending_kept = pending_q &&
-        !(redirect_valid_i &&
-          (redirect_age < ftq_age(pending_idx_q, ftq_head_i) ||
-           (redirect_i.ftq_idx == pending_idx_q && redirect_i.offset <= pending_off_q)));
+    // In the request's own cycle the redirect was presented with the writeback,
+    // so only a redirect that squashes the load ends the hold. A redirect at the
+    // load itself is not its replay.
+    if (pending_fresh_q) begin
+      pending_kept = pending_q &&
+          !(redirect_valid_i && younger_than_redirect(pending_idx_q, pending_off_q));
+    end else begin
+      pending_kept = pending_q &&
+          !(redirect_valid_i &&
+            (redirect_age < ftq_age(pending_idx_q, ftq_head_i) ||
+             (redirect_i.ftq_idx == pending_idx_q && redirect_i.offset <= pending_off_q)));
+    end
     request = found;
 
     // Hold the oldest requested entry from retiring
     pending_d = pending_kept;
+    pending_fresh_d = 1'b0;
     pending_idx_d = pending_idx_q;
     pending_off_d = pending_off_q;
     if (request && (!pending_kept || best_key < age_key(pending_idx_q, pending_off_q))) begin
       pending_d = 1'b1;
+      pending_fresh_d = 1'b1;
       for (int p = 0; p < WritebackPorts; p++) begin
         if (request_port[p]) begin
           pending_idx_d = tag_q[load_wb_i[p].tag].ftq_idx;
@@ -252,6 +264,7 @@ module sbp_vpv
     if (!rst_ni) begin
       valid_q <= '0;
       pending_q <= 1'b0;
+      pending_fresh_q <= 1'b0;
       pending_idx_q <= '0;
       pending_off_q <= '0;
       request_q <= 1'b0;
@@ -262,6 +275,7 @@ module sbp_vpv
     end else begin
       valid_q <= valid_d;
       pending_q <= pending_d;
+      pending_fresh_q <= pending_fresh_d;
       pending_idx_q <= pending_idx_d;
       pending_off_q <= pending_off_d;
       request_q <= request;
