@@ -80,11 +80,11 @@ CTRL
    * - 1
      - ``BTB_EN``
      - 1
-     - The BTB and the far-target table are read and can hit.
+     - The BTB and the far-target table are read and can hit. When clear, the bimodal and tagged tables are not read either.
    * - 2
      - ``TAGE_EN``
      - 1
-     - The bimodal and tagged tables are read and predict.
+     - The tagged tables are read and predict. The bimodal base is not covered by this bit: it is read whenever ``BTB_EN`` is set, and it predicts alone when ``TAGE_EN`` is clear.
    * - 3
      - ``ITTAGE_EN``
      - 1

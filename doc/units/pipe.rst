@@ -80,11 +80,11 @@ Read gating
      - ``en_btb`` and ``has_far``
      - ``en_btb``
    * - ``bim``
-     - ``has_cond``
-     - 1
+     - ``en_btb`` and ``has_cond``
+     - ``en_btb``
    * - ``tage[t]``
-     - ``en_tage`` and ``has_cond`` and ``tage_mask[t]``
-     - ``en_tage``
+     - ``en_btb`` and ``en_tage`` and ``has_cond`` and ``tage_mask[t]``
+     - ``en_btb`` and ``en_tage``
    * - ``ittage``
      - ``en_ittage`` and ``has_ind``
      - ``en_ittage``
@@ -92,7 +92,7 @@ Read gating
      - ``en_vp`` and ``has_load``
      - ``en_vp``
 
-``en_ubtb`` and ``en_ras`` are applied inside those units. The BTB is read for every lookup, because its answer is what keeps the hints current.
+``en_ubtb`` and ``en_ras`` are applied inside those units. The BTB is read for every lookup, because its answer is what keeps the hints current. The direction tables are read only while the BTB is enabled, because without BTB slots no direction is used.
 
 Read budget
 ~~~~~~~~~~~

@@ -177,8 +177,9 @@ module sbp_pipe
   always_comb begin
     s1_en.btb    = cfg_i.en_btb;
     s1_en.tgt    = cfg_i.en_btb && (!gate || ubtb_rsp_i.hints.has_far);
-    s1_en.bim    = s1_cond;
-    s1_en.tage   = {TageTables{cfg_i.en_tage && s1_cond}} & (gate ? ubtb_rsp_i.tage_mask : '1);
+    s1_en.bim    = cfg_i.en_btb && s1_cond;
+    s1_en.tage   = {TageTables{cfg_i.en_btb && cfg_i.en_tage && s1_cond}} &
+        (gate ? ubtb_rsp_i.tage_mask : '1);
     s1_en.ittage = cfg_i.en_ittage && (!gate || ubtb_rsp_i.hints.has_ind);
     s1_en.vp     = cfg_i.en_vp && (!gate || ubtb_rsp_i.hints.has_load);
   end

@@ -387,8 +387,9 @@ module tb_sbp_pipe;
     cond = !gate || rsp.hints.has_cond;
     en.btb = config_now.en_btb;
     en.tgt = config_now.en_btb && (!gate || rsp.hints.has_far);
-    en.bim = cond;
-    en.tage = {TageTables{config_now.en_tage && cond}} & (gate ? rsp.tage_mask : '1);
+    en.bim = config_now.en_btb && cond;
+    en.tage = {TageTables{config_now.en_btb && config_now.en_tage && cond}} &
+        (gate ? rsp.tage_mask : '1);
     en.ittage = config_now.en_ittage && (!gate || rsp.hints.has_ind);
     en.vp = config_now.en_vp && (!gate || rsp.hints.has_load);
     return en;
