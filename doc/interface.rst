@@ -78,7 +78,7 @@ Fetch port
 
 Blocks are transferred in FTQ order. When the prediction of a block already transferred changes inside the block (the S3 override), ``fetch_flush_valid_o`` names that block's index and the block is transferred again with its new range. Every redirect also raises the flush with the index of the block after the redirected one. The fetch unit must drop every transferred block at or after the flush index in FTQ order, including a transfer that completes in the same cycle as the flush. A block that is not predicted taken falls through to the next window (``start_pc`` of the next block is the window end, or the window end plus 2 when it straddles). A 4-byte instruction at offset 15 that is not a CFI belongs to the block in which it starts, and the block is not marked as straddling. The next block then starts at the window end, inside that instruction, and the fetch unit takes the instruction's second half from there.
 
-After a backend redirect presented in cycle *t*, the first block of the corrected path is on the fetch port no later than cycle *t+2*. This also holds for a redirect to the youngest entry of a full FTQ. A second redirect to the youngest entry before any block retires waits for a retire.
+After a backend redirect presented in cycle *t*, the first block of the corrected path is on the fetch port no later than cycle *t+2*. This also holds for a redirect to the youngest entry of a full FTQ. A second redirect to the youngest entry before any block retires waits for a retire: its corrected block is then on the fetch port no later than two cycles after the cycle in which the last instruction of the oldest block commits (retire in the next cycle, allocation and transfer in the cycle after), or two cycles after the redirect if that is later, unless a value flush request holds the oldest block.
 
 Predecode correction
 ~~~~~~~~~~~~~~~~~~~~
@@ -174,7 +174,7 @@ Collisions on one entry
    * - Predecode correction of an entry still in S3
      - The correction is applied. The S3 prediction of that entry is dropped and the entry keeps no predictor metadata, so its retire updates no tagged state.
    * - Predecode correction on the port in the cycle in which S3 overrides the same block
-     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t+3*). The bound of a backend redirect is unaffected.
+     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t+3*). Each cycle in which the block sent again waits on a stalled fetch port moves that bound by one cycle. The bound of a backend redirect is unaffected.
    * - Redirect at a load's own offset in the cycle of that load's mismatching writeback
      - The load is not squashed, so the flush request is raised. The retire hold of the request ends only with a redirect received after the request that is at or older than the load.
    * - Writeback whose tag no tracker entry holds
