@@ -558,7 +558,57 @@ Failing checks
    * - ``sbp_upd``
      - ``tage_ops_q`` holds 4,992 bits of flops in one array (16 queue entries by eight tables), over the 4,096-bit limit. Splitting it by table keeps every part at 624 bits.
 
-After the floorplan step, the flow's own report (``2_floorplan_final.rpt``) gives a worst setup slack of -3,385.9 ps and a total negative slack of -43,247,256 ps at the slow corner. The repair resized 515 cells and left 20,026 endpoints failing. Its worst path still starts at the reset synchronizer and ends at ``u_pwr/g_counter[13].value_q[55]``. The path classes have not been reported for the repaired netlist.
+After the floorplan step (``timing_floorplan``), the worst setup slack is -3,385.9 ps and the total negative slack -43,247,255.4 ps at the slow corner, with 20,026 endpoints failing. The repair resized 515 cells. Its worst path still starts at the reset synchronizer and ends at ``u_pwr/g_counter[13].value_q[55]``. The classes change as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Class
+     - Slack after synthesis (ps)
+     - Slack after floorplan (ps)
+   * - ``reset_as_data``
+     - -25,956.1
+     - -3,385.9
+   * - ``without_reset_sync``
+     - -1,429.9
+     - -1,387.3
+   * - ``s1_loop_pc``
+     - 1,745.2
+     - 1,752.0
+   * - ``s1_loop_ubtb``
+     - 2,132.7
+     - 2,139.5
+   * - ``s1_fold_advance``, ``redirect_to_folds``
+     - 683.7
+     - 683.7
+   * - ``s1_index_hash``
+     - 552.5
+     - 678.0
+   * - ``s1_index_hash_folds``
+     - 2,462.6
+     - 2,462.6
+   * - ``redirect_to_pc``
+     - 830.6
+     - 833.1
+   * - ``s3_override_pc``
+     - 2,302.5
+     - 2,301.9
+   * - ``s3_tables_to_pc``
+     - 1,589.8
+     - 1,600.9
+   * - ``s3_to_ftq``
+     - 1,785.7
+     - 1,797.2
+   * - ``value_s3``
+     - 598.9
+     - 599.1
+   * - ``value_s4``
+     - 2,688.3
+     - 2,688.3
+   * - ``value_s5``
+     - 1,497.6
+     - 1,497.6
 
 What was not run
 ----------------
