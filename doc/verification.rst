@@ -245,8 +245,8 @@ The table below comes from one run of every target on the current design with th
      - passed
      -
    * - ``test-top_value_dr7``
-     - failed
-     - A backend redirect at a load's own offset in the cycle of its mismatching writeback (cycle 3,277, block 47, offset 14) is followed by the flush request, but the block retires after the load commits as its last instruction (cycle 3,367). The replay at cycle 3,403 is then ignored (``REDIRECT_IGNORED`` 1), no fetch flush follows and the watchdog fires. :doc:`interface` requires the hold to last until a redirect received after the request. The run stops at 4,278 of 48,003 instructions. Up to there, 696 predictions were validated with 98.3% correct.
+     - passed
+     - 79 replays (8 after a load committed in the middle of its block, 14 after the block's last instruction), 16 redirects meeting a mismatching writeback, 24 redirects past a held entry. On ``breaks``, 6,434 of 6,568 validated predictions were correct (97.96%). No requirement applies to this program.
    * - ``test-top_value_tracker_full``
      - passed
      - 64 predictions outstanding at the peak, never more.
@@ -260,8 +260,8 @@ The table below comes from one run of every target on the current design with th
      - passed
      -
    * - ``test-top_predictors_off``
-     - failed
-     - With every enable of ``CTRL`` clear, ``SRAM_RD_BIM`` reads 66,967 on ``mixed`` and 24,882 on ``straddle``. :doc:`registers` reads the bimodal table only while ``TAGE_EN`` is set, but the TAGE unit document gives the bimodal table no enable of its own. The test follows :doc:`registers`.
+     - passed
+     - Every block is next-line, and every SRAM read counter stays at 0.
    * - ``test-top_workloads``
      - failed
      - Gating raises conditional mispredictions by 1.50% over the workload set (18,835 against 18,557, limit 1%), and ``many_functions`` reads 0.571 of its ungated SRAM reads (limit 0.5). The SRAM read ratio over the set is 0.347, and value accuracy is 99.884% over 104,132 used predictions (limit 99.5%).
