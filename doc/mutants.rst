@@ -328,15 +328,6 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``tail_q  <= '1;``
      - unit_vp
      - killed (assertion)
-   * - 29
-     - vpv
-     - ``sbp_vpv.sv:149``
-     - data
-     - swap_and_or
-     - ``!(redirect_valid_i &&``
-     - ``!(redirect_valid_i ||``
-     - unit_vp
-     - killed
    * - 30
      - vpv
      - ``sbp_vpv.sv:236``
@@ -355,6 +346,15 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``hit_entry = hit_entry | (lookup_match[i] ? entry_q[i] : '1);``
      - unit_pipe
      - killed (assertion)
+   * - 32
+     - ubtb
+     - ``sbp_ubtb.sv:207``
+     - data
+     - reset_value
+     - ``rsp_o.pred.cfi_rvc  = hit_entry.cfi_rvc;``
+     - ``rsp_o.pred.cfi_rvc  = '0;``
+     - unit_pipe
+     - survived
 
 Survivors
 ---------
@@ -378,6 +378,8 @@ Removed rows
 ------------
 
 Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && ...``) does not build. Verilator finds a combinational loop through ``valid_d`` and ``train_match`` (``UNOPTFLAT``), and ``unit_pipe`` treats warnings as errors. The slang check of the draw does not see loops. The row was removed, and mutant 31 was drawn with seed ``starboard-mutants-2`` as one control line, which went to ``ubtb`` because that unit had no other row.
+
+Mutant 29 (``sbp_vpv.sv:149``, ``!(redirect_valid_i &&``) was killed by ``unit_vp`` in the first run. Its line is gone since the replay hold was changed to treat the redirect of the request's own cycle apart, so the row was removed, and mutant 32 was drawn with seed ``starboard-mutants-3`` as one data line. Mutant 32 survives ``unit_pipe``: the S1 size of the predicted CFI is not checked by that testbench, and no test or equivalence proof has been added for it yet, so it stays in the suite as a known failure.
 
 Known limitations
 -----------------
