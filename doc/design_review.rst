@@ -1,0 +1,111 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 27 20 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - DR-1
+     - A one-block loop commits one load a cycle, and each training is a read-modify-write of the single-port row that the lookup reads every cycle. The training queue fills and value training stalls.
+     - high
+     - A write-back buffer of hot value entries in flops merges trainings, forwards to lookups and writes back on eviction. A drop that still happens is counted and leaves an uncounted mark.
+     - ``unit_vp`` (counter scenario: no drop allowed, coverage at least 80%), ``top_workloads`` (``TRAIN_DROP`` read over APB)
+     - passes in the unit. Sustained two loads a cycle still drops trainings.
+   * - DR-2
+     - A lookup samples the last value while an older instance's training lands in the next cycle, so the count and the value come from two instants. A skipped or gated lookup is never counted.
+     - high
+     - Count and value are sampled in one cycle with landing trainings forwarded. A skipped or gated lookup leaves an uncounted mark that blocks releases for its set and tag.
+     - ``unit_vp`` (landing and flush scenarios, gated lookups), model comparison of every released value in ``unit_vp``
+     - passes
+   * - DR-3
+     - A committed instance enters the training queue while its FTQ-side record stays, so a younger lookup counts it twice and predicts one stride high.
+     - high
+     - Each instance has one owner: the record until commit, then the training queue until the training lands.
+     - ``unit_vp`` (every scenario compares the count with its own model)
+     - passes
+   * - DR-4
+     - A redirect inside a block keeps the entry, so a squashed load's identifier stays and every later instance predicts one stride high.
+     - high
+     - Record identifiers carry their offsets, and a redirect at (index, offset) clears the identifiers past the offset.
+     - ``unit_vp`` (flush scenario: a redirect inside the load's own block and a replay in a block with two loads), ``top_value_stride``
+     - passes
+   * - DR-5
+     - A linked return stack whose write pointer only advances overwrites a live return address after 31 leaf calls, and loses entries on recursion 32 deep plus one wrong-path call.
+     - high
+     - A 32-entry committed stack updated at retire plus a 48-entry speculative linked queue whose entries are freed only at retire or squash. Pointers are checkpointed per FTQ entry.
+     - ``unit_ras`` (40 leaf calls, recursion 32 and 40 deep with wrong paths), ``top_ras_calls``, ``top_ras_recursion``, pointer assertions in ``sbp_ras``
+     - passes
+   * - DR-6
+     - Value predictions and table state depend on the exact cycle an update lands, and a model fed with the design's write events hides a mutant that drops updates early.
+     - high
+     - The update engine's bank arbitration is specified cycle by cycle in the update engine document, so a model can compute it without taking anything from the design.
+     - ``unit_upd`` (independent model of the table contents from the records), mutants in the update engine
+     - open: the top-level model does not yet compute table state
+   * - DR-7
+     - A replay redirect after the load commits cuts the block below its last instruction, so the block never retires, or the block retires first and the replay is ignored.
+     - high
+     - Each entry records its highest committed offset, and a redirect at or below it retires the entry at once. An entry with an outstanding flush request is held from retiring until the replay or an older redirect.
+     - ``unit_ftq`` (both orderings), ``top_value_dr7`` (replays after a load committed in the middle of its block and after its last instruction)
+     - passes
+   * - DR-8
+     - With 48 entries waiting, a redirect to the youngest entry frees nothing, so the corrected block waits for a retire.
+     - medium
+     - Normal allocation stops at 47 valid entries. A second redirect to the youngest before a retire waits for one, and the interface states this bound.
+     - ``unit_ftq`` (full queue, both redirects), ``top_latency_full``
+     - passes
+   * - DR-9
+     - Loop code with a conditional and a load in most blocks reads every tagged table, at least 67% of the ungated reads.
+     - high
+     - The micro-BTB holds a per-block mask of the tagged tables that hit, and only those are read.
+     - ``top_workloads`` (read ratio and misprediction rise per program and over the set)
+     - open: the set reads 0.347 of its ungated reads, but conditional mispredictions rise by 1.50% (limit 1%)
+   * - DR-10
+     - A one-window loop leaves 0.05 free bank cycles for updates that need 1.9, so almost every record drops.
+     - high
+     - A write-back buffer of hot rows per table with forwarding to lookups, and updates that prediction-time metadata proves silent are skipped.
+     - ``unit_upd`` (hot-bank stream and a row that lookups read every cycle), ``top_workloads`` (dropped updates per 1,000 blocks)
+     - passes in the unit. At the top level a few drops remain when every buffered row of a lane is dirty on a bank that the loop reads every cycle (8.3 per 1,000 blocks on ``counter_loop``).
+   * - DR-11
+     - The value arithmetic of the plan needs about 4.1 ns in one stage.
+     - high
+     - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
+     - ``make synth`` (path classes ``value_s3``, ``value_s4``, ``value_s5``)
+     - met after synthesis, before placement (599 ps, 2,688 ps and 1,498 ps of slack)
+   * - DR-12
+     - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
+     - medium
+     - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
+     - ``make synth`` flop-array step (fails above 4,096 bits)
+     - open: the measured run found one 4,992-bit array in the update engine, which was split by table afterwards and has not been measured again
+   * - DR-13
+     - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
+     - high
+     - The flush request comes exactly one cycle after the writeback, and the interface forbids the core to commit anything younger than a load whose value it used until that window has passed or the replay has arrived.
+     - ``top_value_stride``, ``top_value_dr7`` (the harness core obeys the rule and the port model checks the request timing), assertion ``RedirectBelowCommit_A`` in the FTQ
+     - fixed
+   * - DR-14
+     - A loop exit that only one tagged table predicts loses that table's mask bit on the first iteration that misses it, so gating mispredicts one exit in eight.
+     - high
+     - A mask bit is cleared only at the end of an epoch of 4,096 lookups in which its table never hit, and the update engine sets the bit of every table it allocates in for the block.
+     - ``unit_pipe`` (``loop_exit``, ``mask_fill``)
+     - fixed in the unit, the misprediction rise is still open at the top level
+   * - DR-15
+     - Predictions that rename never asks for (a third load renamed in one cycle, or a partial-tag alias at an offset that holds no load) stay in the tracker until it is full, and value prediction stops without an error.
+     - high
+     - When a block retires, every remaining tracker entry of that block is freed.
+     - ``unit_vp`` (tracker scenario), ``top_value_tracker_full``
+     - fixed
+   * - DR-16
+     - Code beyond 64 blocks misses the micro-BTB, and a miss read every table, so gating read about 94% of the ungated macros.
+     - high
+     - On a micro-BTB miss the chip enables come from a 1,024 x 4-bit array of window kind hints, reset to all ones and written from the BTB answer in S3.
+     - ``unit_pipe`` (``many_windows``), ``top_workloads`` (``many_functions``)
+     - fixed in the unit. ``many_functions`` still reads 0.571 of its ungated reads (limit 0.5)
