@@ -541,7 +541,7 @@ The cell count of a path includes the register or macro that launches it, if any
 Failing checks
 --------------
 
-``make synth`` fails on this commit because of the findings below. Each must be fixed in the RTL of its unit. Later commits take the S1 qualification from a copy of the reset synchronizer and register the value store's read count, but they have not been synthesized yet.
+``make synth`` fails on this commit because of the findings below. Each must be fixed in the RTL of its unit. Later commits take the S1 qualification from a copy of the reset synchronizer, register the value store's read count and give each table's queued update operations an array of its own, but they have not been synthesized yet.
 
 .. list-table::
    :header-rows: 1
