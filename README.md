@@ -85,7 +85,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 Only the stride component predicts values, so loads whose values repeat in a cycle (`ubtb_loop`) or follow pointers (`pointer_chase`) get no prediction.
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (`make synth`, commit 9239645, details in `doc/synthesis.rst`): 649,161 standard cells and 46 macros, 133,165 um2 with macros. After synthesis the S1 loop, the redirect cycle, the S3 override and the three value stages meet 3,000 ps (worst of these 552 ps of slack), but the whole netlist did not: the synchronized reset was used as data in S1 (-25,956 ps) and a value-store read count reached the counters combinationally from the commit port (-1,430 ps). Both were fixed in the RTL afterwards (S1 now uses a registered copy of the synchronizer, and the read count is registered), and the design has not been synthesized again. Placement, routing and `make pnr` were not run.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (`make synth`, commit 9239645, details in `doc/synthesis.rst`): 649,161 standard cells and 46 macros, 133,165 um2 with macros. After synthesis the S1 loop, the redirect cycle, the S3 override and the three value stages meet 3,000 ps (worst of these 552 ps of slack), but the whole netlist did not: the synchronized reset was used as data in S1 (-25,956 ps) and a value-store read count reached the counters combinationally from the commit port (-1,430 ps). Both were fixed in the RTL afterwards (S1 now uses a registered copy of the synchronizer, and the read count is registered), and the design has not been synthesized again. A third path, from the commit port through the value predictor's in-flight record and training queue (74 cells, -1,144 ps with the 600 ps input delay), is still open. Placement, routing and `make pnr` were not run.
 
 ## Known issues
 
@@ -95,7 +95,7 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (`make synth`, commit 923964
 - The reference model checks the ports exactly but does not yet model the predictors, so predictions are not compared bit-exactly. Update and training arbitration (design-review finding DR-6) is specified in the unit documents but not computed by the top-level model.
 - Mutant 24 (value predictor, redirect into a block in S4 with a load past the redirect offset) and mutant 32 (micro-BTB S1 CFI size) survive their tests and are listed as known failures. Mutants 23 and 30 are waived with their reasons in `doc/mutants.rst`. The equivalence proof of mutant 20 uses Yosys's equivalence passes because eqy did not finish within 10 minutes.
 - The update engine still drops a few updates when every buffered row of a lane is dirty on a bank that a loop reads every cycle (8.3 per 1,000 blocks on `counter_loop`).
-- The design has not been synthesized since the two timing fixes above, the flop-array check has not been rerun since the update engine split its largest array, and no layout has been made. Coverage and formal targets do not exist yet.
+- Timing is not met: the commit-port path into the value predictor's training queue fails by about 540 ps even without input delay, and should be registered. The design has not been synthesized since the two timing fixes above, the flop-array check has not been rerun since the update engine split its largest array, and no layout has been made. Coverage and formal targets do not exist yet.
 - Several unit testbenches (FTQ, RAS, history, pipeline, BTB, TAGE, ITTAGE, update engine, value predictor, power unit) were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and its port model were written from the specification alone.
 
 ## Documents
