@@ -4,6 +4,7 @@
 
 module sbp_vpv
   import sbp_pkg::*;
+  import sbp_vp_pkg::*;
 (
     input  logic                               clk_i,
     input  logic                               rst_ni,

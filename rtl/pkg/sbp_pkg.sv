@@ -684,27 +684,6 @@ package sbp_pkg;
   // Value prediction
   //--------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic [VpSetWidth-1:0] set;
-    logic [VpWayWidth-1:0] way;
-  } vp_entry_id_t;
-
-  // Released prediction inserted into the tracker at S5
-  typedef struct packed {
-    logic         valid;
-    ftq_idx_t     ftq_idx;
-    offset_t      offset;
-    value_t       value;
-    vp_entry_id_t entry;
-  } vp_release_t;
-
-  // Validation outcome returned to the predictor
-  typedef struct packed {
-    logic         valid;
-    logic         correct;
-    vp_entry_id_t entry;
-  } vp_verdict_t;
-
   // Block-level pipeline control for the value stages
   typedef struct packed {
     logic       valid;

@@ -43,6 +43,27 @@ package sbp_vp_pkg;
   localparam logic [VpLfsrWidth-1:0] VpLfsrSeed = 16'hACE1;
   localparam logic [VpLfsrWidth-1:0] VpLfsrTaps = 16'hB400;
 
+  typedef struct packed {
+    logic [VpSetWidth-1:0] set;
+    logic [VpWayWidth-1:0] way;
+  } vp_entry_id_t;
+
+  // Released prediction inserted into the tracker at S5
+  typedef struct packed {
+    logic         valid;
+    ftq_idx_t     ftq_idx;
+    offset_t      offset;
+    value_t       value;
+    vp_entry_id_t entry;
+  } vp_release_t;
+
+  // Validation outcome returned to the predictor
+  typedef struct packed {
+    logic         valid;
+    logic         correct;
+    vp_entry_id_t entry;
+  } vp_verdict_t;
+
   typedef logic [VpSetWidth-1:0] vp_set_idx_t;
   typedef logic [VpTagWidth-1:0] vp_tag_t;
   typedef logic [VpCountWidth-1:0] vp_count_t;

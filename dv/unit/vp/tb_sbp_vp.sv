@@ -4,6 +4,7 @@
 
 module tb_sbp_vp;
   import sbp_pkg::*;
+  import sbp_vp_pkg::*;
 
   localparam int ExecLatency = 6;
   localparam int CommitAfterExec = 4;
