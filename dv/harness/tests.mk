@@ -4,9 +4,11 @@ HARNESS_DIR   := dv/harness
 MODEL_DIR     := dv/model
 HARNESS_BUILD := build/harness
 HARNESS_SIM   := $(HARNESS_BUILD)/obj/Vsbp_top
-HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/*.cc $(MODEL_DIR)/*.h) sw/sbp_regs.h
+REF_DIR       := $(MODEL_DIR)/ref
+HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/*.cc $(MODEL_DIR)/*.h \
+                   $(REF_DIR)/*.cc $(REF_DIR)/*.h) sw/sbp_regs.h
 HARNESS_CXX   := $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(HARNESS_DIR)/sbp_core.cc \
-                 $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_sim_main.cc
+                 $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_sim_main.cc $(wildcard $(REF_DIR)/*.cc)
 HARNESS_RUN   := +verilator+rand+reset+2 +verilator+seed+7
 
 HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top_ras_calls top_ras_recursion top_history \
@@ -27,13 +29,13 @@ $(HARNESS_SIM): $(HARNESS_SRCS) $(shell find rtl -name '*.sv' -o -name '*.svh' -
 	$(VERILATOR) --cc --exe --build -j 2 -F $(FILELIST) --top-module $(TOP) \
 	  --assert +define+SBP_ASSERT_ON --x-initial unique --x-assign unique -Wno-fatal \
 	  -Mdir $(HARNESS_BUILD)/obj -o Vsbp_top \
-	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/$(REF_DIR) -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/sw" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CXX))
 
 $(HARNESS_BUILD)/selftest: $(HARNESS_SRCS)
 	@mkdir -p $(HARNESS_BUILD)
-	g++ -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(HARNESS_DIR) -Isw \
-	  $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(MODEL_DIR)/sbp_bpu_model.cc \
+	g++ -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(REF_DIR) -I$(HARNESS_DIR) -Isw \
+	  $(wildcard $(MODEL_DIR)/*.cc $(REF_DIR)/*.cc) \
 	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_selftest.cc -o $@
 
 test-harness_selftest: $(HARNESS_BUILD)/selftest
