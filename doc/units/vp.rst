@@ -1,11 +1,9 @@
 Value Predictor
 ===============
 
-``sbp_vp`` predicts the values of up to two loads in each fetch block. It holds 4,096 entries in 1,024 sets, and each set has three narrow ways (values that sign-extend from 16 bits) and one wide way (64-bit values). An entry is found by a 6-bit partial tag and the load's offset in its window. A stride prediction is formed in S4 from the entry's last value, its stride and the number of older instances of the same load that are still in flight. It is released to ``sbp_vpv`` in S5 only at full confidence and only while the stride has lasted no longer than its previous run, so that a loop that restarts its array does not mispredict its first element. Trainings arrive from the commit port and land through a training queue and a write-back buffer of hot sets.
+``sbp_vp`` predicts the values of up to two loads in each fetch block. It holds 4,096 entries in 1,024 sets, and each set has three narrow ways (values that sign-extend from 16 bits) and one wide way (64-bit values). An entry is found by a 6-bit partial tag and the load's offset in its window. Each entry feeds two components. The stride component predicts the last value plus a stride for every older instance still in flight. The context component keeps the last four distinct values and a pattern of which of them came last, and a shared pattern table of per-value counters names the value that follows the pattern. A 2-bit chooser per entry selects the component, and a prediction is released to ``sbp_vpv`` in S5 only at full confidence. Trainings arrive from the commit port, two cycles later enter a training queue, and land through a write-back buffer of hot sets at up to two a cycle.
 
-The stride component is built. The context component (four values, their recency order and a value-history pattern) and the 2-bit chooser have their fields in every entry, but the pattern table and the chooser logic are not built yet: the pattern and chooser fields are written as zero and every release comes from the stride component.
-
-The RTL is split into ``sbp_vp`` (pipeline, counts and release), ``sbp_vp_store`` (macros, sweep, write-back buffer and landing), ``sbp_vp_record`` (in-flight record) and ``sbp_vp_trainq`` (training queue and drop marks). Types and the training function are in ``sbp_vp_pkg``.
+The RTL is split into ``sbp_vp`` (pipeline, counts, prediction and release), ``sbp_vp_store`` (macros, sweep, write-back buffer and landing), ``sbp_vp_pattern`` (pattern table), ``sbp_vp_record`` (in-flight record and commit stages) and ``sbp_vp_trainq`` (training queue and drop marks). Types and the training functions are in ``sbp_vp_pkg``.
 
 Ports
 -----
@@ -31,28 +29,28 @@ Ports
      - Final range of the block in S3 (``start_pc``, ``end_off``). Must be valid with the same ``ftq_idx`` whenever a block is in S3 and not killed. The range is also used when the redirect of that cycle names the S3 block.
    * - ``commit_i``
      - in
-     - Committed loads (``is_load``, ``value``), block ends (``last``) and their positions.
+     - Committed loads (``is_load``, ``value``), block ends (``last``) and their positions. Registered on entry.
    * - ``redirect_valid_i``, ``redirect_i``
      - in
      - Redirect point (``ftq_idx``, ``offset``).
    * - ``retire_valid_i``, ``retire_idx_i``
      - in
-     - Retired FTQ entry.
+     - Retired FTQ entry. Registered on entry.
    * - ``ftq_head_i``
      - in
      - Oldest FTQ entry in flight, for age comparisons.
    * - ``verdict_i[2:0]``
      - in
-     - Validation outcome of a released prediction.
+     - Validation outcome of a released prediction (set, tag and offset of the load).
    * - ``release_o[1:0]``
      - out
-     - Released predictions, lane 0 first in offset order.
+     - Released predictions, lane 0 first in offset order, each with the set and tag of its entry.
    * - ``sweep_req_i``, ``sweep_busy_o``
      - in/out
      - Sweep request and status.
    * - ``perf_sram_rd_o``
      - out
-     - Macro reads this cycle.
+     - Macro reads of the last cycle.
    * - ``perf_train_drop_o``
      - out
      - One lost training.
@@ -60,7 +58,7 @@ Ports
 Index and layout
 ----------------
 
-The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in three 256x256 macros read and written together (12 macros in all). A row is 712 bits: ``{way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow and way 3 is wide. The 56 bits above the row are written as zero.
+The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in three 256x256 macros read and written together (12 macros in all). A row is 720 bits: ``{way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow and way 3 is wide. The 48 bits above the row are written as zero.
 
 .. list-table:: Fields of a way, from the most significant bit
    :header-rows: 1
@@ -89,7 +87,7 @@ The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` a
    * - ``chooser``
      - 2
      - 2
-     - Stride or context choice (not built, zero).
+     - Component choice, 0 to 3. Values 2 and 3 choose the context component.
    * - ``state``
      - 2
      - 2
@@ -101,7 +99,7 @@ The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` a
    * - ``run``
      - 9
      - 9
-     - Correct trainings since the stride last broke, saturating at 511.
+     - Correct stride trainings since the stride last broke, saturating at 511.
    * - ``run_limit``
      - 9
      - 9
@@ -111,15 +109,24 @@ The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` a
      - 8
      - Recency rank of each value slot, 0 for the most recent.
    * - ``pattern``
-     - 6
-     - 6
-     - Value-history pattern (not built, zero).
+     - 8
+     - 8
+     - Value slots of the last four trainings. Bits 1:0 hold the newest, bits 7:6 the oldest.
    * - ``values[3:0]``
      - 64
      - 256
      - Last four distinct values, 16 or 64 bits each.
 
-The *last value* of an entry is the value slot whose rank is 0. A narrow slot is sign-extended to 64 bits when it is read.
+The *last value* of an entry is the value slot whose rank is 0. A narrow slot is sign-extended to 64 bits when it is read. In the rest of this document *s0* to *s3* are the slot numbers in ``pattern[1:0]`` to ``pattern[7:6]``.
+
+Pattern table
+~~~~~~~~~~~~~
+
+The pattern table is a flop array of 256 entries, each with four 3-bit counters ``ctr[0]`` to ``ctr[3]``, one per value slot (3,072 bits). It is indexed by the load and a pattern. With ``key = {tag, set, offset}`` (20 bits, which is ``pc[20:1]``), the index is::
+
+   index(key, pattern) = key[7:0] ^ key[15:8] ^ {4'b0000, key[19:16]} ^ pattern
+
+An entry *names* slot *i* when ``ctr[i]`` is 7. The update rule below keeps at most one counter of an entry at 7. Reset and the start of a sweep clear every counter.
 
 Lookup and prediction
 ---------------------
@@ -137,11 +144,37 @@ Lookup and prediction
    * - S3
      - The row is taken from the buffer when S2 found it there, else from the macro. A way *matches* when it is valid and its tag equals the block's tag. It is a *candidate* when its offset also lies between ``offset_of(s3_block_i.start_pc)`` and ``s3_block_i.end_off``. The first two candidates in offset order are *picked*. For every way the in-flight count and the uncounted flag are formed, and the block is written into the in-flight record.
    * - S4
-     - ``value = last + (count + 1) * stride``, with ``count + 1`` unsigned, ``stride`` signed, the product sign-extended and the sum taken modulo 2^64. The pick is dropped unless ``run_limit`` is 511 or ``run + count + 1 <= run_limit``.
+     - The stride value is computed and the pattern table is read for the context value (both below).
    * - S5
-     - Each pick that may be released appears on ``release_o`` with its set and way.
+     - The chooser selects the component, and each pick that may be released appears on ``release_o`` with its set and tag.
 
-A pick may be released when all of the following hold at S3: ``conf`` is 7, ``state`` is steady, the way is not uncounted, no drop overflow is being recovered and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them.
+A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, no drop overflow is being recovered and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
+
+In the formulas below *k* is the in-flight count of the pick.
+
+Stride value
+~~~~~~~~~~~~
+
+The stride value is ``last + (k + 1) * stride``, with ``k + 1`` unsigned, ``stride`` signed, the product sign-extended and the sum taken modulo 2^64. The stride value is *usable* when ``state`` is steady and either ``run_limit`` is 511 or ``run + k + 1 <= run_limit``. The run limit keeps a loop that restarts its array from mispredicting its first element.
+
+Context value
+~~~~~~~~~~~~~
+
+With no older instance in flight (*k* = 0) the context value is the value slot that the table entry ``index(key, pattern)`` names, and it is usable when that entry names a slot.
+
+With older instances in flight (*k* > 0) the value must be the one that follows the history as it will be after those instances. The component therefore predicts only when the pattern repeats with a short period and the table confirms every step of the repetition, so that the future patterns are known without waiting for the older trainings:
+
+#. The *period* *p* is the smallest of 1 (when *s0* = *s1* = *s2* = *s3*), 2 (when *s0* = *s2* and *s1* = *s3*) and 3 (when *s0* = *s3*). When none holds, the context value is not usable.
+#. Extend the slots periodically, ``slot(m) = s[(-m) mod p]`` for any integer *m*, where ``slot(0)`` is *s0*, ``slot(-1)`` is *s1* and ``slot(1)`` is the slot expected from the next instance. The pattern after *r* more instances is ``P(r) = {slot(r-3), slot(r-2), slot(r-1), slot(r)}`` (bits 7:6 down to 1:0), so ``P(0)`` is the stored pattern.
+#. The repetition is *confirmed* when, for every *r* from 0 to *p* - 1, the table entry ``index(key, P(r))`` names ``slot(r+1)``.
+#. When it is confirmed, the context value is value slot ``slot(k+1)``, which is ``s[(p - ((k+1) mod p)) mod p]``, and it is usable.
+
+If the older instances take the values that the table predicts, the history after them is ``P(k)`` and its entry names ``slot(k+1)``, so the released value equals the value that a prediction with no instance in flight would give at that point. If an older instance breaks the repetition, its training resets the confidence before any younger instance trains (see Training), and a released younger prediction is caught by validation. The unit testbench checks every released context value of a committed load against the program. The context component cannot confirm a repetition of four distinct values while older instances are in flight.
+
+Release
+~~~~~~~
+
+The chosen component is the context component when ``chooser`` is 2 or 3, else the stride component. A pick is released in S5 when it is eligible and the value of the chosen component is usable, and the released value is that component's value.
 
 A block killed in S3 releases nothing. A block in S4 or S5 is dropped by ``kill_s4`` or ``kill_s5``. When the redirect names the block in S4 or S5, its picks with an offset above the redirect offset are dropped in that cycle. A block that looks up while a sweep starts matches nothing.
 
@@ -150,75 +183,90 @@ In-flight count
 
 Every block that reaches the end of S3 has a record in its FTQ entry until it retires or is squashed. The record holds the set, the tag, the range (start and end offsets) and up to two *slots*, one for each pick, with its offset. A record is written at S3 when S3 is valid and not killed, and also when the redirect of that cycle names the S3 block itself. Then its end is cut to the redirect offset and picks above it get no slot.
 
-The record of an FTQ entry changes in this order within a cycle:
+The commit lanes and the retire input are registered when they arrive. In the next cycle the *registered* lanes read the records, and the record of an FTQ entry changes in this order within a cycle:
 
-#. Every committed load clears the slot with its offset. Every commit lane sets the start to its offset plus one. A lane with ``last`` set, or at offset 15, clears the record.
+#. Every registered committed load clears the slot with its offset. Every registered lane sets the start to its offset plus one. A lane with ``last`` set, or at offset 15, clears the record.
 #. A redirect clears every record younger than its entry (by age from ``ftq_head_i``). In its own entry it clears slots above the redirect offset and cuts the end to it.
-#. A retire clears the record.
+#. A registered retire clears the record.
 #. The S3 write.
 
-For the load of way *w* (set, tag and offset of that way) the count is the number of record slots with that set, tag and offset plus the number of owned trainings in the queue with the same set, tag and offset. The way is *uncounted* when any of these exist:
+A registered lane with ``valid`` and ``is_load`` becomes a training of the load at the set and tag of its FTQ entry's record. It is *owned* when the record has a slot for its offset. The trainings of a cycle are held in a *commit stage* of four lanes for one cycle and are offered to the training queue in the cycle after. A load committed in cycle *t* is thus in the record up to cycle *t* + 1, in the commit stage in cycle *t* + 2 and in the queue from cycle *t* + 3.
+
+For the load of way *w* (set, tag and offset of that way) the count is the number of record slots with that set, tag and offset, plus the number of owned commit stage lanes and owned queue trainings of the same set, tag and offset. The way is *uncounted* when any of these exist:
 
 * a record with the same set and tag whose range holds the offset but that has no slot for it (a gated or skipped lookup, a third load, or a load that missed);
-* a queue training of the load that is not owned or carries a mark;
+* a commit stage lane or queue training of the load that is not owned or carries a mark;
 * a drop mark of the load.
 
-Each instance therefore has one owner. It is counted by its record slot until it commits, and by its queue entry until it lands.
+Each instance therefore has one owner. It is counted by its record slot until its registered commit is applied, then by its commit stage lane, then by its queue entry until it lands.
 
 Training
 --------
 
-Commit lane *l* with ``valid`` and ``is_load`` becomes a training of the load at the set and tag of its FTQ entry's record. It is *owned* when the record has a slot for its offset. While ``en_vp`` is clear or a sweep runs the training is discarded. A validation mismatch (``verdict_i`` valid and not correct) becomes a confidence reset of its set and way.
+A registered lane is discarded when ``en_vp`` is clear in the cycle it reads the record, and a commit stage lane is discarded when it is offered while a sweep runs. A validation mismatch (``verdict_i`` valid and not correct) that arrives while ``en_vp`` is set becomes a confidence reset of the load named by its set, tag and offset. It is registered and offered to the queue in the next cycle, and it is discarded when a sweep runs in that cycle. Every queue offer thus comes from a register, which keeps the ports off the queue's accept chain.
 
 Queue
 ~~~~~
 
-The queue holds 16 operations. In each cycle the four commit lanes and then the three verdict ports are offered in that order, and they are accepted while the level at the start of the cycle leaves room. A pop in the same cycle does not make room. Every offered operation that is not accepted is *dropped*.
+The queue holds 16 operations. In each cycle the four commit stage lanes and then the three registered confidence resets are offered in that order, and they are accepted while the level at the start of the cycle leaves room. A pop in the same cycle does not make room. Every offered operation that is not accepted is *dropped*.
 
-A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A drop that finds no free mark starts a sweep and holds every release until the sweep ends.
+A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A drop that finds no free mark starts a sweep in the next cycle, and every release is held from the cycle after that until the sweep ends.
 
 Write-back buffer and landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The buffer holds eight sets in flops with valid, dirty and recently-used bits. A slot is *pinned* while its set is the set of the block in S1 (when it looks up), S2 or S3. A slot is *reusable* when it is not being installed and it is either invalid or clean and not pinned. In every cycle, in this order:
 
-#. While a sweep runs or starts, the head is popped and discarded, and a starting sweep invalidates the buffer. While ``en_vp`` is clear the head is popped and discarded.
+#. While a sweep runs or starts, the head is popped and discarded, and a starting sweep invalidates the buffer. While ``en_vp`` was clear in the previous cycle the head is popped and discarded. One operation is discarded per cycle.
 #. If a row was fetched in the last cycle it is installed in its slot as a clean copy. When the head belongs to that set it lands on the installed row in the same cycle.
 #. Otherwise the head lands when its set is buffered.
+#. The second queue entry lands in the same cycle as the head when the head lands, both are trainings of the same set, both find their entry in the row (a hit, see below), the two entries are different ways, and neither entry changes tables. An entry keeps its table when it is narrow and the trained value is narrow, or when it is wide and one of its four values after the training is wide. The row, the pattern table and the LFSR end as if the head had landed first and the second had landed on its result, so the second reads the pattern table entry as the head left it and uses the LFSR after one advance.
 #. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
 A landing marks its slot dirty and recently used. When every valid slot is recently used, only the slot just landed stays marked.
 
-A landing applies the head to the row. A confidence reset clears ``conf`` of its way. A training runs as follows:
+Landing a training
+~~~~~~~~~~~~~~~~~~
+
+A confidence reset clears ``conf`` of the way whose tag and offset match, narrow or wide. Nothing changes when no way matches. A training runs as follows, on the row before the landing:
 
 #. The entry of the load is the way with its tag and offset, narrow or wide. None is a miss.
-#. On a miss the new entry has ``conf`` 0, state init, stride 0, ``run`` 0, ``run_limit`` 511, every value slot equal to the value and ``rank[i] = i``.
-#. On a hit, ``delta = value - last``. The training is *correct* when the state is not init and ``delta`` equals the sign-extended stride. A correct training sets the state to steady, adds one to ``run`` unless it is 511 and steps ``conf`` (see below). A wrong one clears ``conf`` and ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
-#. The value takes the lowest slot that already holds it, else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one.
-#. A narrow value goes to the narrow way of the load, else to a new narrow way (the first invalid one, else the one with the lowest ``conf``, lowest number first), and a wide copy of the load is invalidated. A wide value goes to the wide way, and narrow copies of the load are invalidated. A value slot that does not fit a narrow way is replaced by the new value.
+#. On a miss the new entry has ``conf`` 0, ``chooser`` 0, state init, stride 0, ``run`` 0, ``run_limit`` 511, ``pattern`` 0, every value slot equal to the value and ``rank[i] = i``. The pattern table is not changed.
+#. On a hit, the stride component is *correct* when the state is not init and ``value - last`` equals the sign-extended stride. The context component is *correct* when the table entry ``index(key, pattern)`` names a slot and that slot holds the value.
+#. The chosen component (by ``chooser`` before the training) decides the confidence. When it is correct, ``conf`` steps (see Confidence), else ``conf`` becomes 0.
+#. The chooser is trained only when exactly one component was correct. It counts up, saturating at 3, when the context component was correct, and down, saturating at 0, when the stride component was.
+#. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
+#. The value takes the lowest slot that already holds it (it is *found*), else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one. The slot number is shifted into ``pattern`` from the bottom, ``pattern = {pattern[5:0], slot}``.
+#. The pattern table entry ``index(key, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
 
-A load thus owns at most one way in its set, and its stride and confidence move with it between the narrow and wide tables.
+The trained entry is narrow when all four of its values sign-extend from 16 bits, else wide:
+
+* A narrow entry that was narrow stays in its way. A narrow miss takes a new narrow way (the first invalid one, else the one with the lowest ``conf``, lowest number first).
+* A wide entry goes to the wide way of the set. When it was narrow, its narrow way is invalidated in the same write, and the load that held the wide way is replaced.
+* A wide entry whose four values are all narrow again moves back. It takes a new narrow way chosen as for a miss, and the wide way is invalidated in the same write.
+
+An entry that moves carries all of its fields (values, ranks, pattern, stride state, chooser and confidence). A load thus owns at most one way in its set, and an assertion in S3 checks that no two matching ways share an offset.
 
 Confidence
 ~~~~~~~~~~
 
-A correct training from ``conf`` *c* steps to *c* + 1 when the low *k* bits of the LFSR are zero, with *k* = 0, 1, 2, 2, 3, 3, 4 for *c* = 0 to 6. The LFSR is a 16-bit Galois register shifted right with taps ``0xB400``. It starts at ``0xACE1`` after reset and advances by one step at every landed training. The step decision uses its value before the advance.
+A step from ``conf`` *c* raises it to *c* + 1 when the low *k* bits of the LFSR are zero, with *k* = 0, 1, 2, 2, 3, 3, 4 for *c* = 0 to 6, and leaves 7 at 7. The LFSR is a 16-bit Galois register shifted right with taps ``0xB400``. It starts at ``0xACE1`` after reset and advances by one step at every landed training, so by two steps when two land in one cycle. A landing uses its value before its own advance.
 
 Sweep
 -----
 
-A sweep writes zero to one row of every bank per cycle and takes 256 cycles. It starts after reset, on ``sweep_req_i``, on a drop with no free mark, and when ``en_vp`` is set again after trainings were discarded while it was clear, because those entries would otherwise predict from a stale last value. A starting sweep empties the queue and the drop marks. ``sweep_busy_o`` is high while it runs.
+A sweep writes zero to one row of every bank per cycle and takes 256 cycles. It starts after reset, on ``sweep_req_i``, in the cycle after a drop with no free mark, and in the first cycle with ``en_vp`` set after a training was discarded because ``en_vp`` was clear (a registered lane discarded, or a queue head discarded outside a sweep), because those entries would otherwise predict from a stale last value. A starting sweep empties the queue and the drop marks and clears the pattern table. ``sweep_busy_o`` is high while it runs.
 
 Performance outputs
 -------------------
 
-``perf_sram_rd_o`` is 3 for every row read (a lookup or a fetch), and up to 6 in a cycle. ``perf_train_drop_o`` pulses once for every dropped queue operation and for every training that arrives during a sweep. Losses above one a cycle wait in a backlog of up to 255, so the pulses can trail the losses. Operations emptied from the queue when a sweep starts are not counted.
+``perf_sram_rd_o`` is 3 for every row read (a lookup or a fetch) of the last cycle, and up to 6. ``perf_train_drop_o`` pulses once for every dropped queue operation and for every commit stage lane offered during a sweep. Losses above one a cycle wait in a backlog of up to 255, so the pulses can trail the losses. Operations emptied from the queue when a sweep starts are not counted.
 
 Storage
 -------
 
-``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern table has 64 entries of four 3-bit counters, and valid, chooser, confidence, ``run`` and ``run_limit`` are added on both sides. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
+``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern index is 8 bits, the pattern table has 256 entries of four 3-bit counters, and valid, chooser, confidence, ``run`` and ``run_limit`` are added on both sides. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
 
 .. list-table::
    :header-rows: 1
@@ -228,24 +276,24 @@ Storage
      - Entry bits
      - Total bits
    * - Narrow (3,072 entries)
-     - 130
-     - 399,360
+     - 132
+     - 405,504
    * - Wide (1,024 entries)
-     - 322
-     - 329,728
+     - 324
+     - 331,776
    * - Full tag, full width (4,096 entries)
-     - 395
-     - 1,617,920
+     - 397
+     - 1,626,112
    * - Pattern table, each side
      -
-     - 768
+     - 3,072
 
-The split table needs 729,856 bits against 1,618,688, which is 45.1% and within the 50% limit.
+The split table needs 740,352 bits against 1,629,184, which is 45.4% and within the 50% limit.
 
 Verification
 ------------
 
-``make test-unit_vp`` builds ``dv/unit/vp/tb_sbp_vp.sv`` with assertions on and runs eight scenarios on seeds 1 and 2. The testbench plays the pipeline, the FTQ and the core. It computes every load value from its own program model and checks every released prediction of a committed load against it. It also models the tracker of ``sbp_vpv`` (see :doc:`vpv`) and checks every rename answer and flush request.
+``make test-unit_vp`` builds ``dv/unit/vp/tb_sbp_vp.sv`` with assertions on and runs its scenarios on seeds 1 and 2. The testbench plays the pipeline, the FTQ and the core. It computes every load value from its own program model and checks every released prediction of a committed load against it. It also models the tracker of ``sbp_vpv`` (see :doc:`vpv`) and checks every rename answer and flush request.
 
 .. list-table::
    :header-rows: 1
@@ -269,16 +317,27 @@ Verification
      - One visit to a window, then 40 blocks of a loop on another window in the same bank, so that the queue head's bank is read by every lookup. No drops, at least 50% released.
    * - tracker
      - Two loads per block and a 120-cycle backend stall that fills the tracker, branch redirects, and writebacks of squashed tags one cycle after the squash. The tracker must overflow, a late writeback must be sent and at least 30% must be released. Drops are allowed, because after the stall the backend commits two loads a cycle.
+   * - context
+     - One-block loop at one block a cycle with a load that cycles through three values with no constant stride and a load that alternates between two. Both must be released by the context component with older instances in flight, with no wrong release.
+   * - switch
+     - A stride load that turns into a repeating cycle of three values after 1,500 instances. The chooser must move to the context component so that cycle values are released, and at most four wrong releases are allowed.
+   * - widen
+     - A load that cycles through three values, one of them wide, and every 600 instances switches to a cycle of three other narrow values and back. The entry moves to the wide way and back to a narrow way with its values held. Both moves must be seen, cycle values must be released on both sides, and at most three wrong releases are allowed for each switch.
+   * - dual
+     - One-block loop at one block a cycle with two stride loads in every block, for 10,000 blocks. No training may be dropped, at least 80% must be released, and pairs of trainings must land together.
+   * - cut
+     - A loop over two windows. Redirects name a first-window block while it is in S4 at offset 5, below its load at offset 12, while S3 holds a second-window block whose loads lie below offset 5. No load past a redirect may be released, and at least one such redirect must meet an eligible steady load past its offset.
 
-Every scenario fails on a wrong release of a constant-stride load and on a used wrong value of a committed load without a flush request. On seed 1 the counter and landing scenarios release 97% of committed loads, multiset 89% and cross 65%.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82% and cross 65%, and the context scenario releases every value with older instances in flight.
 
 Known limitations
 -----------------
 
-* The context component, its pattern table and the chooser are not built.
-* One queue operation lands per cycle. Code that commits more than one load a cycle for long (two loads per block at one block a cycle) drops trainings, and those loads are then held from release until a later training lands.
+* ``make synth-vp`` times ``sbp_vp`` before placement at -41.9 ps on 32 endpoints. The path runs from the queue head pointer through the head entry read, the buffer set match, the row and pattern table reads and the training into a buffer row. The commit ports meet timing, because they end in registers.
 * A drop with no free drop mark sweeps the whole table.
 * Dropped confidence resets are counted but have no mark.
-* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps or the exact cycle of each landing with a model.
-* The run limit holds every release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
-* The value stages have not been synthesized, so the S3 and S4 slack is not known.
+* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters or the exact cycle of each landing with a model.
+* The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
+* The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
+* A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
+* Two loads of one window whose values are both wide share the single wide way and replace each other at every training. Neither is predicted, and because a training that allocates never lands with a second one, their trainings land at one a cycle.

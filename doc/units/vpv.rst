@@ -1,7 +1,7 @@
 Value Validation
 ================
 
-``sbp_vpv`` keeps every released value prediction until the core validates it, hands predictions out to rename, and requests a flush when a loaded value differs from the prediction the core used. It holds 64 entries in flops. The tags of an entry (FTQ index, offset, value-store set and way) are kept apart from its 64-bit value, so the value array is exactly 4,096 bits. The entry number is the *tracker tag* that the core carries to the writeback port.
+``sbp_vpv`` keeps every released value prediction until the core validates it, hands predictions out to rename, and requests a flush when a loaded value differs from the prediction the core used. It holds 64 entries in flops. The tags of an entry (FTQ index, offset, and the set and tag of the value entry) are kept apart from its 64-bit value, so the value array is exactly 4,096 bits. The entry number is the *tracker tag* that the core carries to the writeback port.
 
 Ports
 -----
@@ -39,7 +39,7 @@ Ports
      - Oldest FTQ entry, for age comparisons.
    * - ``verdict_o[2:0]``
      - out
-     - Validation outcome per writeback port, to ``sbp_vp``.
+     - Validation outcome per writeback port, to ``sbp_vp``, naming the load by set, tag and offset.
    * - ``perf_used_o``, ``perf_correct_o``, ``perf_flush_o``
      - out
      - Rename hits, matching writebacks and flush requests of the cycle.
@@ -59,7 +59,7 @@ Every cycle the tracker does the following, all from the state at the start of t
 
 #. **Insert.** Release lane 0 and then lane 1 take the lowest-numbered free entries. A release that finds no free entry is dropped, and a release younger than a redirect of the same cycle is not inserted. An entry freed in this cycle cannot be reused before the next cycle.
 #. **Rename.** A lane hits an entry that is valid, has the same FTQ index and offset, and is neither squashed nor retired in this cycle. The next cycle carries ``hit``, the entry's value and the entry number as ``tag``. A lane that misses answers ``hit`` low.
-#. **Writeback.** A writeback to a valid entry validates it. The entry is freed, ``verdict_o`` of that port carries the set, the way and whether the value matched, and ``perf_correct_o`` counts the matches. A match is not counted when the redirect applied in the next cycle squashes its load, because that redirect was presented on a port in the cycle of the writeback and the squash wins. A writeback to an invalid entry is ignored.
+#. **Writeback.** A writeback to a valid entry validates it. The entry is freed, ``verdict_o`` of that port carries the set, tag and offset of the load and whether the value matched, and ``perf_correct_o`` counts the matches. A match is not counted when the redirect applied in the next cycle squashes its load, because that redirect was presented on a port in the cycle of the writeback and the squash wins. A writeback to an invalid entry is ignored.
 #. **Flush request.** Among the mismatching writebacks whose load is not younger than a redirect of the same cycle, the oldest is chosen. It raises ``vflush_valid_o`` in the next cycle with its FTQ index, offset and the written value. This holds in every cycle with such a mismatch, also while an older request is pending.
 #. **Squash and retire.** Entries younger than a redirect are freed. Entries of a retiring FTQ entry are freed, whether rename asked for them or not.
 

@@ -46,8 +46,8 @@ def main():
     shared = read_params(SHARED_PKG, ["VaWidth", "OffsetWidth", "VpSets", "VpNarrowWays",
                                       "VpTagWidth", "VpNarrowBits", "VpConfWidth"])
     vp = read_params(VP_PKG, ["VpStrideWidth", "VpRunWidth", "VpHistValues", "VpRankWidth",
-                              "VpPatternWidth", "VpPatternEntries", "VpPatternCtrWidth",
-                              "VpChooserWidth"])
+                              "VpPatternWidth", "VpPatternEntries", "VpPatternIndexWidth",
+                              "VpPatternCtrWidth", "VpChooserWidth"])
     value_bits = read_width(SHARED_PKG, r"typedef\s+logic\s+\[(\d+):0\]\s+value_t", "value_t")
     state_bits = read_width(VP_PKG, r"typedef\s+enum\s+logic\s+\[(\d+):0\]\s*\{\s*STRIDE_INIT",
                             "stride_state_e")
@@ -55,14 +55,17 @@ def main():
     history = vp["VpHistValues"]
     if vp["VpRankWidth"] != math.ceil(math.log2(history)):
         sys.exit("vp_storage: recency rank width does not match the history depth")
-    if 2 ** vp["VpPatternWidth"] != vp["VpPatternEntries"]:
-        sys.exit("vp_storage: pattern width does not index the pattern table")
+    if 2 ** vp["VpPatternIndexWidth"] != vp["VpPatternEntries"]:
+        sys.exit("vp_storage: pattern index width does not cover the pattern table")
+    if vp["VpPatternWidth"] != vp["VpRankWidth"] * history:
+        sys.exit("vp_storage: pattern does not hold one slot number per value")
 
     narrow_entries = shared["VpSets"] * shared["VpNarrowWays"]
     wide_entries = shared["VpSets"]
     entries = narrow_entries + wide_entries
     lru_bits = vp["VpRankWidth"] * history
     pattern_index = vp["VpPatternWidth"]
+    pattern_flops = 4096
     pattern_table = vp["VpPatternEntries"] * vp["VpPatternCtrWidth"] * history
     extra = 1 + vp["VpChooserWidth"] + shared["VpConfWidth"] + 2 * vp["VpRunWidth"]
 
@@ -78,6 +81,12 @@ def main():
     full_entry = (full_tag + state_bits + value_bits + lru_bits + value_bits * history +
                   pattern_index + extra)
     full = entries * full_entry + pattern_table
+
+    if pattern_table > pattern_flops:
+        print("vp_storage: pattern table of %d bits is over the %d-bit flop array limit"
+              % (pattern_table, pattern_flops))
+        print("vp_storage: FAILED")
+        return 1
 
     ratio = ours / full
     print("vp_storage: %d entries (%d narrow, %d wide), pattern table %d bits"

@@ -30,22 +30,28 @@ module sbp_vp
 );
 
   typedef struct packed {
-    logic                     valid;
-    logic                     release_ok;
-    offset_t                  offset;
-    logic [VpWayWidth-1:0]    way;
-    value_t                   last;
-    logic [VpStrideWidth-1:0] stride;
-    vp_count_t                count;
-    logic [VpRunWidth-1:0]    run;
-    logic [VpRunWidth-1:0]    run_limit;
+    logic                          valid;
+    logic                          eligible;
+    logic                          use_context;
+    logic                          steady;
+    offset_t                       offset;
+    value_t                        last;
+    logic [VpStrideWidth-1:0]      stride;
+    vp_count_t                     count;
+    logic [VpRunWidth-1:0]         run;
+    logic [VpRunWidth-1:0]         run_limit;
+    logic [VpPatternWidth-1:0]     pattern;
+    logic [VpHistValues-1:0][63:0] values;
   } s4_lane_t;
 
   typedef struct packed {
-    logic                  valid;
-    offset_t               offset;
-    logic [VpWayWidth-1:0] way;
-    value_t                value;
+    logic    valid;
+    logic    use_context;
+    logic    stride_ok;
+    logic    context_ok;
+    offset_t offset;
+    value_t  stride_value;
+    value_t  context_value;
   } s5_lane_t;
 
   logic        sweep_busy;
@@ -55,6 +61,7 @@ module sbp_vp
   logic        stale_q;
   logic        stale_d;
   logic        enable_q;
+  logic        overflow_q;
 
   // S1: decide whether the block reads the tables
   logic        s1_look;
@@ -101,34 +108,59 @@ module sbp_vp
   end
 
   // Training queue head and value store
-  logic        head_valid;
-  vp_train_t   head;
-  logic        second_valid;
-  vp_set_idx_t second_set;
-  logic        head_pop;
-  logic        head_discard;
-  vp_row_t     s3_row;
+  logic                                  head_valid;
+  vp_train_t                             head;
+  logic                                  second_valid;
+  vp_train_t                             second;
+  logic         [                   1:0] head_pop;
+  logic                                  head_discard;
+  vp_row_t                               s3_row;
 
-  sbp_vp_store u_store (
+  // Pattern table: three reads per lane in S4 and one per landing
+  vp_pt_idx_t   [VpPatternReadPorts-1:0] pt_read_idx;
+  vp_pt_entry_t [VpPatternReadPorts-1:0] pt_read_entry;
+  vp_pt_idx_t   [        VpLandings-1:0] land_pt_idx;
+  vp_pt_entry_t [        VpLandings-1:0] land_pt_read;
+  logic         [        VpLandings-1:0] land_pt_write;
+  vp_pt_entry_t [        VpLandings-1:0] land_pt_entry;
+
+  sbp_vp_pattern u_pattern (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .enable_i      (cfg_i.en_vp),
-      .s1_look_i     (s1_look),
-      .s1_set_i      (s1_set),
-      .s2_look_i     (s2_look_q),
-      .s2_set_i      (s2_set_q),
-      .s3_look_i     (s3_look_q),
-      .s3_set_i      (s3_set_q),
-      .s3_row_o      (s3_row),
-      .head_valid_i  (head_valid),
-      .head_i        (head),
-      .second_valid_i(second_valid),
-      .second_set_i  (second_set),
-      .head_pop_o    (head_pop),
-      .head_discard_o(head_discard),
-      .sweep_start_i (sweep_start),
-      .sweep_busy_o  (sweep_busy),
-      .perf_sram_rd_o(perf_sram_rd_o)
+      .clear_i       (sweep_start),
+      .lookup_idx_i  (pt_read_idx),
+      .lookup_entry_o(pt_read_entry),
+      .land_idx_i    (land_pt_idx),
+      .land_entry_o  (land_pt_read),
+      .write_i       (land_pt_write),
+      .write_idx_i   (land_pt_idx),
+      .write_entry_i (land_pt_entry)
+  );
+
+  sbp_vp_store u_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_q),
+      .s1_look_i       (s1_look),
+      .s1_set_i        (s1_set),
+      .s2_look_i       (s2_look_q),
+      .s2_set_i        (s2_set_q),
+      .s3_look_i       (s3_look_q),
+      .s3_set_i        (s3_set_q),
+      .s3_row_o        (s3_row),
+      .head_valid_i    (head_valid),
+      .head_i          (head),
+      .second_valid_i  (second_valid),
+      .second_i        (second),
+      .head_pop_o      (head_pop),
+      .head_discard_o  (head_discard),
+      .pt_idx_o        (land_pt_idx),
+      .pt_entry_i      (land_pt_read),
+      .pt_write_o      (land_pt_write),
+      .pt_write_entry_o(land_pt_entry),
+      .sweep_start_i   (sweep_start),
+      .sweep_busy_o    (sweep_busy),
+      .perf_sram_rd_o  (perf_sram_rd_o)
   );
 
   // S3: match the ways inside the final block range
@@ -208,10 +240,8 @@ module sbp_vp
   end
 
   // Commit: hand each load over to the training queue
-  logic        [CommitLanes-1:0] commit_known;
-  vp_set_idx_t [CommitLanes-1:0] commit_set;
-  vp_tag_t     [CommitLanes-1:0] commit_tag;
-  logic        [CommitLanes-1:0] commit_owned;
+  logic      [CommitLanes-1:0] train_valid;
+  vp_train_t [CommitLanes-1:0] train;
 
   sbp_vp_record u_record (
       .clk_i            (clk_i),
@@ -220,10 +250,8 @@ module sbp_vp
       .write_idx_i      (s3_idx_q),
       .write_rec_i      (record_new),
       .commit_i         (commit_i),
-      .commit_known_o   (commit_known),
-      .commit_set_o     (commit_set),
-      .commit_tag_o     (commit_tag),
-      .commit_owned_o   (commit_owned),
+      .train_valid_o    (train_valid),
+      .train_o          (train),
       .redirect_valid_i (redirect_valid_i),
       .redirect_idx_i   (redirect_i.ftq_idx),
       .redirect_off_i   (redirect_i.offset),
@@ -237,38 +265,43 @@ module sbp_vp
       .query_uncounted_o(record_uncounted)
   );
 
-  logic      [VpEnqueuePorts-1:0] enq_valid;
-  vp_train_t [VpEnqueuePorts-1:0] enq;
-  logic                           accepting;
-  logic      [   CommitLanes-1:0] commit_load;
-  logic      [               2:0] drop_count;
-  logic                           overflow;
+  logic                         accepting;
+  logic      [ CommitLanes-1:0] stage_valid;
+  logic      [ CommitLanes-1:0] train_enabled;
+  logic      [VpResetPorts-1:0] reset_valid_q;
+  vp_train_t [VpResetPorts-1:0] reset_op_q;
+  logic      [             2:0] drop_count;
+  logic                         overflow;
 
-  assign accepting = cfg_i.en_vp && !sweep_busy;
+  // Offer only registered operations, so that no port reaches the queue's accept chain
+  assign accepting = !sweep_busy;
 
   always_comb begin
     for (int l = 0; l < CommitLanes; l++) begin
-      commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];
-      enq_valid[l] = commit_load[l] && accepting;
-      enq[l].op = OP_TRAIN;
-      enq[l].set = commit_set[l];
-      enq[l].tag = commit_tag[l];
-      enq[l].offset = commit_i[l].offset;
-      enq[l].way = '0;
-      enq[l].value = commit_i[l].value;
-      enq[l].owned = commit_owned[l];
-      enq[l].mark = 1'b0;
+      train_enabled[l] = train_valid[l] && cfg_i.en_vp;
     end
+  end
+
+  // A mismatch resets the confidence of the load wherever its entry now lives
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < VpResetPorts; p++) begin
+        reset_valid_q[p] <= verdict_i[p].valid && !verdict_i[p].correct && cfg_i.en_vp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int p = 0; p < VpResetPorts; p++) begin
-      enq_valid[CommitLanes+p] = verdict_i[p].valid && !verdict_i[p].correct && accepting;
-      enq[CommitLanes+p].op = OP_RESET;
-      enq[CommitLanes+p].set = verdict_i[p].entry.set;
-      enq[CommitLanes+p].tag = '0;
-      enq[CommitLanes+p].offset = '0;
-      enq[CommitLanes+p].way = verdict_i[p].entry.way;
-      enq[CommitLanes+p].value = '0;
-      enq[CommitLanes+p].owned = 1'b0;
-      enq[CommitLanes+p].mark = 1'b0;
+      reset_op_q[p].op <= OP_RESET;
+      reset_op_q[p].set <= verdict_i[p].entry.set;
+      reset_op_q[p].tag <= verdict_i[p].entry.tag;
+      reset_op_q[p].offset <= verdict_i[p].offset;
+      reset_op_q[p].value <= '0;
+      reset_op_q[p].owned <= 1'b0;
+      reset_op_q[p].mark <= 1'b0;
     end
   end
 
@@ -276,14 +309,18 @@ module sbp_vp
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (sweep_start),
-      .enq_valid_i    (enq_valid),
-      .enq_i          (enq),
+      .accept_i       (accepting),
+      .commit_valid_i (train_enabled),
+      .commit_i       (train),
+      .stage_valid_o  (stage_valid),
+      .reset_valid_i  (reset_valid_q & {VpResetPorts{accepting}}),
+      .reset_i        (reset_op_q),
       .drop_count_o   (drop_count),
       .overflow_o     (overflow),
       .head_valid_o   (head_valid),
       .head_o         (head),
       .second_valid_o (second_valid),
-      .second_set_o   (second_set),
+      .second_o       (second),
       .pop_i          (head_pop),
       .query_set_i    (s3_set_q),
       .query_tag_i    (s3_tag_q),
@@ -292,7 +329,7 @@ module sbp_vp
       .query_blocked_o(queue_blocked)
   );
 
-  // S3: form each pick's count and release condition
+  // S3: sample each pick with its count
   s4_lane_t [VpLoadsPerBlock-1:0] s4_lane_d;
   s4_lane_t [VpLoadsPerBlock-1:0] s4_lane_q;
   logic                           s4_valid_q;
@@ -303,41 +340,81 @@ module sbp_vp
       vp_entry_t way;
       way = s3_way[pick_way[l]];
       s4_lane_d[l].valid = pick_valid[l];
-      s4_lane_d[l].release_ok = way.meta.conf == VpConfMax &&
-          way.meta.state == STRIDE_STEADY && !record_uncounted[pick_way[l]] &&
+      s4_lane_d[l].eligible = way.meta.conf == VpConfMax && !record_uncounted[pick_way[l]] &&
           !queue_blocked[pick_way[l]] && !hold_q && !sweep_busy;
+      s4_lane_d[l].use_context = way.meta.chooser[VpChooserWidth-1];
+      s4_lane_d[l].steady = way.meta.state == STRIDE_STEADY;
       s4_lane_d[l].offset = s3_way_off[pick_way[l]];
-      s4_lane_d[l].way = pick_way[l];
       s4_lane_d[l].last = vp_last_value(way);
       s4_lane_d[l].stride = way.meta.stride;
       s4_lane_d[l].count = record_count[pick_way[l]] + queue_count[pick_way[l]];
       s4_lane_d[l].run = way.meta.run;
       s4_lane_d[l].run_limit = way.meta.run_limit;
+      s4_lane_d[l].pattern = way.meta.pattern;
+      s4_lane_d[l].values = way.values;
     end
   end
 
-  // S4: last value plus (count + 1) times the stride, within the length of the last run
-  s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_d;
-  s5_lane_t    [VpLoadsPerBlock-1:0] s5_lane_q;
-  logic                              s5_valid_q;
-  ftq_idx_t                          s5_idx_q;
-  vp_set_idx_t                       s4_set_q;
-  vp_set_idx_t                       s5_set_q;
+  // S4: stride multiply-add and pattern table reads
+  s5_lane_t     [VpLoadsPerBlock-1:0] s5_lane_d;
+  s5_lane_t     [VpLoadsPerBlock-1:0] s5_lane_q;
+  logic                               s5_valid_q;
+  ftq_idx_t                           s5_idx_q;
+  vp_set_idx_t                        s4_set_q;
+  vp_set_idx_t                        s5_set_q;
+  vp_tag_t                            s4_tag_q;
+  vp_tag_t                            s5_tag_q;
+  vp_ctx_plan_t [VpLoadsPerBlock-1:0] plan;
+
+  always_comb begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      plan[l] = vp_ctx_plan(s4_lane_q[l].pattern);
+      for (int r = 0; r < VpPatternRotations; r++) begin
+        pt_read_idx[l*VpPatternRotations+r] =
+            vp_pt_index(s4_set_q, s4_tag_q, s4_lane_q[l].offset, plan[l].rotation[r]);
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
       logic signed [VpCountWidth+VpStrideWidth:0] product;
       logic        [                VpRunWidth:0] position;
       logic                                       within_run;
+      logic        [               VpRankWidth:0] named;
+      logic                                       confirmed;
+      vp_slot_t                                   slot;
+
+      // Stride value within the length of the last run
       product = $signed({1'b0, s4_lane_q[l].count + 1'b1}) * $signed(s4_lane_q[l].stride);
       position = {1'b0, s4_lane_q[l].run} + (VpRunWidth + 1)'(s4_lane_q[l].count) + 1'b1;
       within_run = &s4_lane_q[l].run_limit || position <= {1'b0, s4_lane_q[l].run_limit};
-      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].release_ok && within_run &&
+
+      // Context value: the named slot, or with older instances in flight a confirmed repetition
+      named = vp_pt_named(pt_read_entry[l*VpPatternRotations]);
+      confirmed = plan[l].valid;
+      for (int r = 0; r < VpPatternRotations; r++) begin
+        if (plan[l].checked[r] &&
+            !(&pt_read_entry[l*VpPatternRotations+r][plan[l].expect_slot[r]])) begin
+          confirmed = 1'b0;
+        end
+      end
+      if (s4_lane_q[l].count == '0) begin
+        slot = named[VpRankWidth-1:0];
+        s5_lane_d[l].context_ok = named[VpRankWidth];
+      end else begin
+        slot = vp_ctx_slot(s4_lane_q[l].pattern, plan[l].period, s4_lane_q[l].count);
+        s5_lane_d[l].context_ok = confirmed;
+      end
+
+      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].eligible &&
           !(redirect_valid_i && redirect_i.ftq_idx == s4_idx_q &&
             s4_lane_q[l].offset > redirect_i.offset);
+      s5_lane_d[l].use_context = s4_lane_q[l].use_context;
+      s5_lane_d[l].stride_ok = s4_lane_q[l].steady && within_run;
       s5_lane_d[l].offset = s4_lane_q[l].offset;
-      s5_lane_d[l].way = s4_lane_q[l].way;
-      s5_lane_d[l].value = s4_lane_q[l].last + value_t'(product);
+      s5_lane_d[l].stride_value = s4_lane_q[l].last + value_t'(product);
+      s5_lane_d[l].context_value = s4_lane_q[l].values[slot];
     end
   end
 
@@ -358,39 +435,45 @@ module sbp_vp
   always_ff @(posedge clk_i) begin
     s4_idx_q <= s3_idx_q;
     s4_set_q <= s3_set_q;
+    s4_tag_q <= s3_tag_q;
     s5_idx_q <= s4_idx_q;
     s5_set_q <= s4_set_q;
+    s5_tag_q <= s4_tag_q;
   end
 
-  // S5: release to the tracker
+  // S5: choose the component and release to the tracker
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
-      release_o[l].valid = s5_valid_q && !ctrl_i.kill_s5 && s5_lane_q[l].valid &&
+      logic usable;
+      usable = s5_lane_q[l].use_context ? s5_lane_q[l].context_ok : s5_lane_q[l].stride_ok;
+      release_o[l].valid = s5_valid_q && !ctrl_i.kill_s5 && s5_lane_q[l].valid && usable &&
           !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
             s5_lane_q[l].offset > redirect_i.offset);
       release_o[l].ftq_idx = s5_idx_q;
       release_o[l].offset = s5_lane_q[l].offset;
-      release_o[l].value = s5_lane_q[l].value;
+      release_o[l].value = s5_lane_q[l].use_context ? s5_lane_q[l].context_value :
+          s5_lane_q[l].stride_value;
       release_o[l].entry.set = s5_set_q;
-      release_o[l].entry.way = s5_lane_q[l].way;
+      release_o[l].entry.tag = s5_tag_q;
     end
   end
 
   // Resweep after a lost mark or after trainings were discarded while disabled
-  assign sweep_start = sweep_req_i || overflow || (cfg_i.en_vp && !enable_q && stale_q);
+  // A lost mark starts the sweep one cycle late to keep the queue's accept chain off the sweep fanout
+  assign sweep_start = sweep_req_i || overflow_q || (cfg_i.en_vp && stale_q);
 
   always_comb begin
     hold_d  = hold_q;
     stale_d = stale_q;
-    if (overflow) begin
+    if (overflow_q) begin
       hold_d = 1'b1;
     end else if (!sweep_busy && !sweep_start) begin
       hold_d = 1'b0;
     end
-    if (!cfg_i.en_vp && (|commit_load || head_discard)) begin
-      stale_d = 1'b1;
-    end else if (sweep_start) begin
+    if (sweep_start) begin
       stale_d = 1'b0;
+    end else if ((!cfg_i.en_vp && |train_valid) || (head_discard && !sweep_busy)) begin
+      stale_d = 1'b1;
     end
   end
 
@@ -403,7 +486,7 @@ module sbp_vp
   always_comb begin
     discarded = '0;
     for (int l = 0; l < CommitLanes; l++) begin
-      if (commit_load[l] && cfg_i.en_vp && !accepting) begin
+      if (stage_valid[l] && !accepting) begin
         discarded = discarded + 1'b1;
       end
     end
@@ -420,11 +503,13 @@ module sbp_vp
       hold_q <= 1'b0;
       stale_q <= 1'b0;
       enable_q <= 1'b1;
+      overflow_q <= 1'b0;
       drop_backlog_q <= '0;
     end else begin
       hold_q <= hold_d;
       stale_q <= stale_d;
       enable_q <= cfg_i.en_vp;
+      overflow_q <= overflow && !sweep_start;
       drop_backlog_q <= drop_backlog_d;
     end
   end
@@ -448,7 +533,6 @@ module sbp_vp
   `SBP_ASSERT_NEVER(
       ReleaseSameLoad_A,
       release_o[0].valid && release_o[1].valid && release_o[0].offset == release_o[1].offset)
-  `SBP_ASSERT_NEVER(DiscardOutsideSweep_A,
-                    head_discard && cfg_i.en_vp && !sweep_busy && !sweep_start)
+  `SBP_ASSERT_NEVER(DiscardOutsideSweep_A, head_discard && enable_q && !sweep_busy && !sweep_start)
 
 endmodule

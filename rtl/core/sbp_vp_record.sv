@@ -12,10 +12,8 @@ module sbp_vp_record
     input  ftq_idx_t                       write_idx_i,
     input  vp_record_t                     write_rec_i,
     input  commit_lane_t [CommitLanes-1:0] commit_i,
-    output logic         [CommitLanes-1:0] commit_known_o,
-    output vp_set_idx_t  [CommitLanes-1:0] commit_set_o,
-    output vp_tag_t      [CommitLanes-1:0] commit_tag_o,
-    output logic         [CommitLanes-1:0] commit_owned_o,
+    output logic         [CommitLanes-1:0] train_valid_o,
+    output vp_train_t    [CommitLanes-1:0] train_o,
     input  logic                           redirect_valid_i,
     input  ftq_idx_t                       redirect_idx_i,
     input  offset_t                        redirect_off_i,
@@ -29,20 +27,50 @@ module sbp_vp_record
     output logic         [     VpWays-1:0] query_uncounted_o
 );
 
-  vp_record_t [FtqDepth-1:0] rec_q;
-  vp_record_t [FtqDepth-1:0] rec_d;
+  vp_record_t   [   FtqDepth-1:0] rec_q;
+  vp_record_t   [   FtqDepth-1:0] rec_d;
 
-  // Read the record of each committing load
+  // Register the commit lanes and the retire, which must follow them
+  commit_lane_t [CommitLanes-1:0] commit_q;
+  logic         [CommitLanes-1:0] commit_valid_q;
+  logic                           retire_valid_q;
+  ftq_idx_t                       retire_idx_q;
+
+  always_ff @(posedge clk_i) begin
+    commit_q     <= commit_i;
+    retire_idx_q <= retire_idx_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= '0;
+      retire_valid_q <= 1'b0;
+    end else begin
+      for (int l = 0; l < CommitLanes; l++) begin
+        commit_valid_q[l] <= commit_i[l].valid;
+      end
+      retire_valid_q <= retire_valid_i;
+    end
+  end
+
+  // Read the record of each committed load
+  logic [CommitLanes-1:0] commit_known;
+
   always_comb begin
     for (int l = 0; l < CommitLanes; l++) begin
-      commit_known_o[l] = rec_q[commit_i[l].ftq_idx].valid;
-      commit_set_o[l]   = rec_q[commit_i[l].ftq_idx].set;
-      commit_tag_o[l]   = rec_q[commit_i[l].ftq_idx].tag;
-      commit_owned_o[l] = 1'b0;
+      commit_known[l] = rec_q[commit_q[l].ftq_idx].valid;
+      train_valid_o[l] = commit_valid_q[l] && commit_q[l].is_load && commit_known[l];
+      train_o[l].op = OP_TRAIN;
+      train_o[l].set = rec_q[commit_q[l].ftq_idx].set;
+      train_o[l].tag = rec_q[commit_q[l].ftq_idx].tag;
+      train_o[l].offset = commit_q[l].offset;
+      train_o[l].value = commit_q[l].value;
+      train_o[l].owned = 1'b0;
+      train_o[l].mark = 1'b0;
       for (int s = 0; s < VpLoadsPerBlock; s++) begin
-        if (rec_q[commit_i[l].ftq_idx].slot_valid[s] &&
-            rec_q[commit_i[l].ftq_idx].slot_off[s] == commit_i[l].offset) begin
-          commit_owned_o[l] = 1'b1;
+        if (rec_q[commit_q[l].ftq_idx].slot_valid[s] &&
+            rec_q[commit_q[l].ftq_idx].slot_off[s] == commit_q[l].offset) begin
+          train_o[l].owned = 1'b1;
         end
       end
     end
@@ -86,18 +114,18 @@ module sbp_vp_record
 
     // Commits run in program order, so everything up to a committed offset is done
     for (int l = 0; l < CommitLanes; l++) begin
-      if (commit_i[l].valid && commit_i[l].is_load) begin
+      if (commit_valid_q[l] && commit_q[l].is_load) begin
         for (int s = 0; s < VpLoadsPerBlock; s++) begin
-          if (rec_q[commit_i[l].ftq_idx].slot_off[s] == commit_i[l].offset) begin
-            rec_d[commit_i[l].ftq_idx].slot_valid[s] = 1'b0;
+          if (rec_q[commit_q[l].ftq_idx].slot_off[s] == commit_q[l].offset) begin
+            rec_d[commit_q[l].ftq_idx].slot_valid[s] = 1'b0;
           end
         end
       end
-      if (commit_i[l].valid) begin
-        if (commit_i[l].last || commit_i[l].offset == offset_t'(HalfwordsPerWindow - 1)) begin
-          rec_d[commit_i[l].ftq_idx].valid = 1'b0;
+      if (commit_valid_q[l]) begin
+        if (commit_q[l].last || commit_q[l].offset == offset_t'(HalfwordsPerWindow - 1)) begin
+          rec_d[commit_q[l].ftq_idx].valid = 1'b0;
         end else begin
-          rec_d[commit_i[l].ftq_idx].start_off = commit_i[l].offset + 1'b1;
+          rec_d[commit_q[l].ftq_idx].start_off = commit_q[l].offset + 1'b1;
         end
       end
     end
@@ -118,8 +146,8 @@ module sbp_vp_record
       end
     end
 
-    if (retire_valid_i) begin
-      rec_d[retire_idx_i].valid = 1'b0;
+    if (retire_valid_q) begin
+      rec_d[retire_idx_q].valid = 1'b0;
     end
 
     if (write_i) begin
@@ -137,11 +165,11 @@ module sbp_vp_record
 
   `SBP_ASSERT_NEVER(
       WriteOverLive_A,
-      write_i && rec_q[write_idx_i].valid && !(retire_valid_i && retire_idx_i == write_idx_i))
+      write_i && rec_q[write_idx_i].valid && !(retire_valid_q && retire_idx_q == write_idx_i))
   `SBP_ASSERT_NEVER(WriteOutOfRange_A, write_i && write_idx_i >= ftq_idx_t'(FtqDepth))
   for (genvar l = 0; l < CommitLanes; l++) begin : g_commit_check
     `SBP_ASSERT_NEVER(LoadCommitUnknown_A,
-                      commit_i[l].valid && commit_i[l].is_load && !commit_known_o[l])
+                      commit_valid_q[l] && commit_q[l].is_load && !commit_known[l])
   end
 
 endmodule

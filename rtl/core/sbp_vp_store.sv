@@ -6,25 +6,29 @@ module sbp_vp_store
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              enable_i,
-    input  logic              s1_look_i,
-    input  vp_set_idx_t       s1_set_i,
-    input  logic              s2_look_i,
-    input  vp_set_idx_t       s2_set_i,
-    input  logic              s3_look_i,
-    input  vp_set_idx_t       s3_set_i,
-    output vp_row_t           s3_row_o,
-    input  logic              head_valid_i,
-    input  vp_train_t         head_i,
-    input  logic              second_valid_i,
-    input  vp_set_idx_t       second_set_i,
-    output logic              head_pop_o,
-    output logic              head_discard_o,
-    input  logic              sweep_start_i,
-    output logic              sweep_busy_o,
-    output logic        [2:0] perf_sram_rd_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          enable_i,
+    input  logic                          s1_look_i,
+    input  vp_set_idx_t                   s1_set_i,
+    input  logic                          s2_look_i,
+    input  vp_set_idx_t                   s2_set_i,
+    input  logic                          s3_look_i,
+    input  vp_set_idx_t                   s3_set_i,
+    output vp_row_t                       s3_row_o,
+    input  logic                          head_valid_i,
+    input  vp_train_t                     head_i,
+    input  logic                          second_valid_i,
+    input  vp_train_t                     second_i,
+    output logic         [           1:0] head_pop_o,
+    output logic                          head_discard_o,
+    output vp_pt_idx_t   [VpLandings-1:0] pt_idx_o,
+    input  vp_pt_entry_t [VpLandings-1:0] pt_entry_i,
+    output logic         [VpLandings-1:0] pt_write_o,
+    output vp_pt_entry_t [VpLandings-1:0] pt_write_entry_o,
+    input  logic                          sweep_start_i,
+    output logic                          sweep_busy_o,
+    output logic         [           2:0] perf_sram_rd_o
 );
 
 
@@ -201,28 +205,63 @@ module sbp_vp_store
   always_comb begin
     second_hit = 1'b0;
     for (int i = 0; i < VpWbbSlots; i++) begin
-      if (wbb_valid_q[i] && wbb_set_q[i] == second_set_i) begin
+      if (wbb_valid_q[i] && wbb_set_q[i] == second_i.set) begin
         second_hit = 1'b1;
       end
     end
     head_fetching = fill_wait_q && fill_set_q == head_i.set;
     head_needs = head_valid_i && !head_hit && !head_fetching;
-    second_needs = second_valid_i && !second_hit && second_set_i != head_i.set &&
-        !(fill_wait_q && fill_set_q == second_set_i);
+    second_needs = second_valid_i && !second_hit && second_i.set != head_i.set &&
+        !(fill_wait_q && fill_set_q == second_i.set);
     head_can = head_needs &&
         ((s1_read && s1_set_i == head_i.set) || !bank_taken[bank_of(head_i.set)]);
     second_can = second_needs &&
-        ((s1_read && s1_set_i == second_set_i) || !bank_taken[bank_of(second_set_i)]);
+        ((s1_read && s1_set_i == second_i.set) || !bank_taken[bank_of(second_i.set)]);
     fetch_want = head_can || second_can;
-    fetch_set = head_can ? head_i.set : second_set_i;
+    fetch_set = head_can ? head_i.set : second_i.set;
   end
 
-  // Land the head, install a fetched row and start the next fetch
-  logic    fill_read;
-  logic    clean_write;
-  logic    piggyback;
-  logic    land_fill;
-  vp_row_t land_row;
+  // Land the head, and the second with it when both stay in their own ways of one set
+  vp_row_t      land_row;
+  vp_landing_t  land_head;
+  vp_landing_t  land_second;
+  vp_pt_entry_t second_pt;
+  logic         pair_ok;
+
+  function automatic vp_row_t merge_way(vp_row_t row, vp_row_t other, logic [VpWayWidth-1:0] way);
+    vp_row_t merged;
+    merged = row;
+    if (way == VpWayWidth'(VpWideWay)) begin
+      merged.wide = other.wide;
+    end else begin
+      merged.narrow[way] = other.narrow[way];
+    end
+    return merged;
+  endfunction
+
+  always_comb begin
+    land_row = head_fetching ? bank_row[bank_of(fill_set_q)] : wbb_row(head_slot);
+    pt_idx_o[0] = vp_landing_index(land_row, head_i);
+    pt_idx_o[1] = vp_landing_index(land_row, second_i);
+  end
+
+  always_comb begin
+    land_head = vp_apply(land_row, head_i, lfsr_q, pt_entry_i[0]);
+    second_pt = land_head.pt_write && pt_idx_o[1] == pt_idx_o[0] ? land_head.pt_entry :
+        pt_entry_i[1];
+    land_second = vp_apply(land_row, second_i, vp_lfsr_next(lfsr_q), second_pt);
+    pair_ok = second_valid_i && land_head.train && land_second.train &&
+        second_i.set == head_i.set && land_head.keeps && land_second.keeps &&
+        land_head.way != land_second.way;
+  end
+
+  // Install a fetched row and start the next fetch
+  logic fill_read;
+  logic clean_write;
+  logic piggyback;
+  logic land_fill;
+  logic landing;
+  logic pair;
 
   always_comb begin
     wbb_valid_d = wbb_valid_q;
@@ -239,20 +278,24 @@ module sbp_vp_store
     clean_write = 1'b0;
     piggyback = 1'b0;
     land_fill = 1'b0;
-    head_pop_o = 1'b0;
+    landing = 1'b0;
+    pair = 1'b0;
+    head_pop_o = 2'd0;
     head_discard_o = 1'b0;
+    pt_write_o = '0;
+    pt_write_entry_o[0] = land_head.pt_entry;
+    pt_write_entry_o[1] = land_second.pt_entry;
     lfsr_d = lfsr_q;
-    land_row = head_fetching ? bank_row[bank_of(fill_set_q)] : wbb_row(head_slot);
 
     if (sweep_busy_q || sweep_start_i) begin
-      head_pop_o = head_valid_i;
+      head_pop_o = {1'b0, head_valid_i};
       head_discard_o = head_valid_i;
       if (sweep_start_i) begin
         wbb_valid_d = '0;
         wbb_dirty_d = '0;
       end
     end else if (head_valid_i && !enable_i) begin
-      head_pop_o = 1'b1;
+      head_pop_o = 2'd1;
       head_discard_o = 1'b1;
     end else begin
       // Install a fetched row, merged with the head when it belongs to it
@@ -266,19 +309,27 @@ module sbp_vp_store
         wbb_set_d[fill_slot_q] = fill_set_q;
       end
 
-      if (land_fill || (head_valid_i && head_hit)) begin
-        head_pop_o = 1'b1;
+      landing = land_fill || (head_valid_i && head_hit);
+      if (landing) begin
+        pair = pair_ok;
+        head_pop_o = pair ? 2'd2 : 2'd1;
         wbb_write = 1'b1;
         wbb_write_slot = land_fill ? fill_slot_q : head_slot;
-        wbb_write_row = vp_apply(land_row, head_i, lfsr_q);
+        wbb_write_row = pair ? merge_way(land_head.row, land_second.row, land_second.way) :
+            land_head.row;
+        pt_write_o[0] = land_head.pt_write;
+        pt_write_o[1] = pair && land_second.pt_write;
         wbb_dirty_d[wbb_write_slot] = 1'b1;
         wbb_used_d[wbb_write_slot] = 1'b1;
         if (&(wbb_used_d | ~wbb_valid_d)) begin
           wbb_used_d = '0;
           wbb_used_d[wbb_write_slot] = 1'b1;
         end
-        if (head_i.op == OP_TRAIN) begin
+        if (land_head.train) begin
           lfsr_d = vp_lfsr_next(lfsr_q);
+        end
+        if (pair) begin
+          lfsr_d = vp_lfsr_next(lfsr_d);
         end
       end
 
@@ -335,9 +386,9 @@ module sbp_vp_store
         bank_addr[b] = sweep_row_q;
       end else if (s1_read && bank_of(s1_set_i) == VpBankWidth'(b)) begin
         bank_ce[b] = 1'b1;
-      end else if (fill_read && bank_of(head_i.set) == VpBankWidth'(b)) begin
+      end else if (fill_read && bank_of(fetch_set) == VpBankWidth'(b)) begin
         bank_ce[b]   = 1'b1;
-        bank_addr[b] = row_of(head_i.set);
+        bank_addr[b] = row_of(fetch_set);
       end else if (clean_write && bank_of(wbb_set_q[clean_slot]) == VpBankWidth'(b)) begin
         bank_ce[b] = 1'b1;
         bank_we[b] = 1'b1;
@@ -451,6 +502,7 @@ module sbp_vp_store
   `SBP_ASSERT(RowFitsMacros_A, VpRowBits <= VpLineBits)
   `SBP_ASSERT_NEVER(BufferSetTwice_A, head_valid_i && !$onehot0(head_match))
   `SBP_ASSERT_KNOWN(PopKnown_A, head_pop_o)
+  `SBP_ASSERT_NEVER(PairWithoutSecond_A, head_pop_o == 2'd2 && !second_valid_i)
   `SBP_ASSERT_NEVER(SweepWhileRead_A, sweep_busy_q && s1_read)
 
 endmodule

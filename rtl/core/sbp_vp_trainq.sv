@@ -6,23 +6,27 @@ module sbp_vp_trainq
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             flush_i,
-    input  logic        [VpEnqueuePorts-1:0] enq_valid_i,
-    input  vp_train_t   [VpEnqueuePorts-1:0] enq_i,
-    output logic        [               2:0] drop_count_o,
-    output logic                             overflow_o,
-    output logic                             head_valid_o,
-    output vp_train_t                        head_o,
-    output logic                             second_valid_o,
-    output vp_set_idx_t                      second_set_o,
-    input  logic                             pop_i,
-    input  vp_set_idx_t                      query_set_i,
-    input  vp_tag_t                          query_tag_i,
-    input  offset_t     [        VpWays-1:0] query_off_i,
-    output vp_count_t   [        VpWays-1:0] query_count_o,
-    output logic        [        VpWays-1:0] query_blocked_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           flush_i,
+    input  logic                           accept_i,
+    input  logic        [ CommitLanes-1:0] commit_valid_i,
+    input  vp_train_t   [ CommitLanes-1:0] commit_i,
+    output logic        [ CommitLanes-1:0] stage_valid_o,
+    input  logic        [VpResetPorts-1:0] reset_valid_i,
+    input  vp_train_t   [VpResetPorts-1:0] reset_i,
+    output logic        [             2:0] drop_count_o,
+    output logic                           overflow_o,
+    output logic                           head_valid_o,
+    output vp_train_t                      head_o,
+    output logic                           second_valid_o,
+    output vp_train_t                      second_o,
+    input  logic        [             1:0] pop_i,
+    input  vp_set_idx_t                    query_set_i,
+    input  vp_tag_t                        query_tag_i,
+    input  offset_t     [      VpWays-1:0] query_off_i,
+    output vp_count_t   [      VpWays-1:0] query_count_o,
+    output logic        [      VpWays-1:0] query_blocked_o
 );
 
   typedef struct packed {
@@ -32,6 +36,8 @@ module sbp_vp_trainq
     offset_t     offset;
   } drop_mark_t;
 
+  vp_train_t  [    CommitLanes-1:0] stage_q;
+  logic       [    CommitLanes-1:0] stage_valid_q;
   vp_train_t  [   VpTrainDepth-1:0] queue_q;
   logic       [   VpTrainDepth-1:0] live_q;
   logic       [   VpTrainDepth-1:0] live_d;
@@ -51,6 +57,35 @@ module sbp_vp_trainq
         mark.offset == op.offset;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Hold committed trainings for one cycle, then offer them ahead of the resets
+  logic      [VpEnqueuePorts-1:0] offer_valid;
+  vp_train_t [VpEnqueuePorts-1:0] offer;
+
+  always_comb begin
+    for (int l = 0; l < CommitLanes; l++) begin
+      offer_valid[l] = stage_valid_q[l] && accept_i;
+      offer[l] = stage_q[l];
+    end
+    for (int p = 0; p < VpResetPorts; p++) begin
+      offer_valid[CommitLanes+p] = reset_valid_i[p];
+      offer[CommitLanes+p] = reset_i[p];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_q <= commit_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= commit_valid_i;
+    end
+  end
+
+  assign stage_valid_o = stage_valid_q;
 
   // Accept in port order while space lasts
   logic      [VpEnqueuePorts-1:0] accept;
@@ -72,8 +107,8 @@ module sbp_vp_trainq
     marks_d = marks_q;
 
     for (int k = 0; k < VpEnqueuePorts; k++) begin
-      entry[k]  = enq_i[k];
-      accept[k] = enq_valid_i[k] && taken < free;
+      entry[k]  = offer[k];
+      accept[k] = offer_valid[k] && taken < free;
       if (accept[k]) begin
         taken = taken + 1'b1;
       end
@@ -82,7 +117,7 @@ module sbp_vp_trainq
     // A later training of a dropped load takes over its mark
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       for (int m = 0; m < VpDropMarks; m++) begin
-        if (accept[k] && same_load(enq_i[k], marks_q[m])) begin
+        if (accept[k] && same_load(offer[k], marks_q[m])) begin
           entry[k].mark = 1'b1;
           marks_d[m].valid = 1'b0;
         end
@@ -91,21 +126,21 @@ module sbp_vp_trainq
 
     // Record every drop, and leave a mark for a dropped training
     for (int k = 0; k < VpEnqueuePorts; k++) begin
-      if (enq_valid_i[k] && !accept[k]) begin
+      if (offer_valid[k] && !accept[k]) begin
         drops  = drops + 1'b1;
-        known  = enq_i[k].op != OP_TRAIN;
+        known  = offer[k].op != OP_TRAIN;
         placed = 1'b0;
         for (int m = 0; m < VpDropMarks; m++) begin
-          if (same_load(enq_i[k], marks_d[m])) begin
+          if (same_load(offer[k], marks_d[m])) begin
             known = 1'b1;
           end
         end
         for (int m = 0; m < VpDropMarks; m++) begin
           if (!known && !placed && !marks_d[m].valid) begin
             marks_d[m].valid = 1'b1;
-            marks_d[m].set = enq_i[k].set;
-            marks_d[m].tag = enq_i[k].tag;
-            marks_d[m].offset = enq_i[k].offset;
+            marks_d[m].set = offer[k].set;
+            marks_d[m].tag = offer[k].tag;
+            marks_d[m].offset = offer[k].offset;
             placed = 1'b1;
           end
         end
@@ -139,9 +174,14 @@ module sbp_vp_trainq
     head_d  = head_q;
     tail_d  = tail_q + VpTrainPtrWidth'(taken);
     level_d = level_q + taken;
-    if (pop_i && level_q != '0) begin
+    if (pop_i != '0 && level_q != '0) begin
       live_d[head_q] = 1'b0;
       head_d = head_q + 1'b1;
+      level_d = level_d - 1'b1;
+    end
+    if (pop_i == 2'd2 && level_q > (VpTrainPtrWidth + 1)'(1)) begin
+      live_d[head_q+1'b1] = 1'b0;
+      head_d = head_q + VpTrainPtrWidth'(2);
       level_d = level_d - 1'b1;
     end
     for (int k = 0; k < VpEnqueuePorts; k++) begin
@@ -197,6 +237,16 @@ module sbp_vp_trainq
           end
         end
       end
+      for (int l = 0; l < CommitLanes; l++) begin
+        if (stage_valid_q[l] && stage_q[l].set == query_set_i && stage_q[l].tag == query_tag_i &&
+            stage_q[l].offset == query_off_i[w]) begin
+          if (stage_q[l].owned) begin
+            query_count_o[w] = query_count_o[w] + 1'b1;
+          end else begin
+            query_blocked_o[w] = 1'b1;
+          end
+        end
+      end
       for (int m = 0; m < VpDropMarks; m++) begin
         if (marks_q[m].valid && marks_q[m].set == query_set_i && marks_q[m].tag == query_tag_i &&
             marks_q[m].offset == query_off_i[w]) begin
@@ -209,15 +259,17 @@ module sbp_vp_trainq
   assign head_valid_o = level_q != '0;
   assign head_o = queue_q[head_q];
   assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
-  assign second_set_o = queue_q[head_q+1'b1].set;
+  assign second_o = queue_q[head_q+1'b1];
   assign drop_count_o = drops;
   assign overflow_o = overflow;
 
   `SBP_ASSERT(LevelBound_A, level_q <= (VpTrainPtrWidth + 1)'(VpTrainDepth))
   `SBP_ASSERT(LiveMatchesLevel_A, $countones(live_q) == int'(level_q))
-  `SBP_ASSERT_NEVER(PopEmpty_A, pop_i && level_q == '0)
+  `SBP_ASSERT_NEVER(PopEmpty_A, pop_i > 2'd0 && level_q == '0)
+  `SBP_ASSERT_NEVER(PopTwoShort_A, pop_i > 2'd1 && level_q < (VpTrainPtrWidth + 1)'(2))
+  `SBP_ASSERT_NEVER(PopThree_A, pop_i == 2'd3)
   for (genvar k = 1; k < VpEnqueuePorts; k++) begin : g_order_check
-    `SBP_ASSERT_NEVER(AcceptAfterDrop_A, accept[k] && enq_valid_i[k-1] && !accept[k-1])
+    `SBP_ASSERT_NEVER(AcceptAfterDrop_A, accept[k] && offer_valid[k-1] && !accept[k-1])
   end
 
 endmodule

@@ -117,6 +117,7 @@ module sbp_vpv
       verdict_o[p].valid = wb_live[p];
       verdict_o[p].correct = wb_match[p];
       verdict_o[p].entry = tag_q[load_wb_i[p].tag].entry;
+      verdict_o[p].offset = tag_q[load_wb_i[p].tag].offset;
     end
   end
 

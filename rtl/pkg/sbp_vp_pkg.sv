@@ -8,12 +8,13 @@ package sbp_vp_pkg;
   localparam int unsigned VpRunWidth = 9;
   localparam int unsigned VpHistValues = 4;
   localparam int unsigned VpRankWidth = 2;
-  localparam int unsigned VpPatternWidth = 6;
-  // verilator lint_off UNUSEDPARAM
-  // The pattern table is not built yet. Its size is counted by the storage script.
-  localparam int unsigned VpPatternEntries = 64;
+  localparam int unsigned VpPatternWidth = VpHistValues * VpRankWidth;
+  localparam int unsigned VpPatternEntries = 256;
+  localparam int unsigned VpPatternIndexWidth = 8;
   localparam int unsigned VpPatternCtrWidth = 3;
-  // verilator lint_on UNUSEDPARAM
+  localparam int unsigned VpPatternRotations = 3;
+  localparam int unsigned VpPatternReadPorts = VpLoadsPerBlock * VpPatternRotations;
+  localparam int unsigned VpLandings = 2;
   localparam int unsigned VpChooserWidth = 2;
   localparam logic [VpConfWidth-1:0] VpConfMax = '1;
 
@@ -45,7 +46,7 @@ package sbp_vp_pkg;
 
   typedef struct packed {
     logic [VpSetWidth-1:0] set;
-    logic [VpWayWidth-1:0] way;
+    logic [VpTagWidth-1:0] tag;
   } vp_entry_id_t;
 
   // Released prediction inserted into the tracker at S5
@@ -62,11 +63,15 @@ package sbp_vp_pkg;
     logic         valid;
     logic         correct;
     vp_entry_id_t entry;
+    offset_t      offset;
   } vp_verdict_t;
 
   typedef logic [VpSetWidth-1:0] vp_set_idx_t;
   typedef logic [VpTagWidth-1:0] vp_tag_t;
   typedef logic [VpCountWidth-1:0] vp_count_t;
+  typedef logic [VpPatternIndexWidth-1:0] vp_pt_idx_t;
+  typedef logic [VpHistValues-1:0][VpPatternCtrWidth-1:0] vp_pt_entry_t;
+  typedef logic [VpRankWidth-1:0] vp_slot_t;
 
   typedef enum logic [1:0] {
     STRIDE_INIT      = 2'd0,
@@ -124,14 +129,13 @@ package sbp_vp_pkg;
 
   // Training queue entry
   typedef struct packed {
-    vp_op_e                op;
-    vp_set_idx_t           set;
-    vp_tag_t               tag;
-    offset_t               offset;
-    logic [VpWayWidth-1:0] way;
-    value_t                value;
-    logic                  owned;
-    logic                  mark;
+    vp_op_e      op;
+    vp_set_idx_t set;
+    vp_tag_t     tag;
+    offset_t     offset;
+    value_t      value;
+    logic        owned;
+    logic        mark;
   } vp_train_t;
 
   // In-flight record of one FTQ entry
@@ -173,18 +177,23 @@ package sbp_vp_pkg;
     return entry;
   endfunction
 
-  // Values that do not fit a narrow way are replaced by the newest value
-  function automatic vp_narrow_t vp_narrow_from(vp_entry_t entry, value_t newest);
+  // Callers narrow an entry only when all four values fit
+  function automatic vp_narrow_t vp_narrow_from(vp_entry_t entry);
     vp_narrow_t narrow;
     narrow.meta = entry.meta;
     for (int i = 0; i < VpHistValues; i++) begin
-      if (vp_is_narrow(entry.values[i])) begin
-        narrow.values[i] = entry.values[i][VpNarrowBits-1:0];
-      end else begin
-        narrow.values[i] = newest[VpNarrowBits-1:0];
-      end
+      narrow.values[i] = entry.values[i][VpNarrowBits-1:0];
     end
     return narrow;
+  endfunction
+
+  function automatic logic vp_all_narrow(vp_entry_t entry);
+    logic fits;
+    fits = 1'b1;
+    for (int i = 0; i < VpHistValues; i++) begin
+      fits &= vp_is_narrow(entry.values[i]);
+    end
+    return fits;
   endfunction
 
   function automatic value_t vp_last_value(vp_entry_t entry);
@@ -220,19 +229,174 @@ package sbp_vp_pkg;
     return (lfsr >> 1) ^ (lfsr[0] ? VpLfsrTaps : '0);
   endfunction
 
-  // Stride component training of one way
+  // Pattern table index: the load's pc[20:1] folded to eight bits, XOR the pattern
+  function automatic vp_pt_idx_t vp_pt_index(vp_set_idx_t set, vp_tag_t tag, offset_t offset,
+                                             logic [VpPatternWidth-1:0] pattern);
+    logic [VpTagWidth+VpSetWidth+OffsetWidth-1:0] key;
+    key = {tag, set, offset};
+    return key[7:0] ^ key[15:8] ^ {4'b0000, key[19:16]} ^ pattern;
+  endfunction
+
+  // Slot whose counter is saturated, if any
+  function automatic logic [VpRankWidth:0] vp_pt_named(vp_pt_entry_t entry);
+    logic     named;
+    vp_slot_t slot;
+    named = 1'b0;
+    slot  = '0;
+    for (int i = VpHistValues - 1; i >= 0; i--) begin
+      if (&entry[i]) begin
+        named = 1'b1;
+        slot  = vp_slot_t'(i);
+      end
+    end
+    return {named, slot};
+  endfunction
+
+  // Strengthen the slot that came, weaken the others
+  function automatic vp_pt_entry_t vp_pt_update(vp_pt_entry_t entry, vp_slot_t slot, logic found);
+    vp_pt_entry_t next;
+    for (int i = 0; i < VpHistValues; i++) begin
+      if (vp_slot_t'(i) == slot) begin
+        if (!found) begin
+          next[i] = '0;
+        end else if (&entry[i]) begin
+          next[i] = entry[i];
+        end else begin
+          next[i] = entry[i] + 1'b1;
+        end
+      end else if (entry[i] == '0) begin
+        next[i] = '0;
+      end else begin
+        next[i] = entry[i] - 1'b1;
+      end
+    end
+    return next;
+  endfunction
+
+  // Slot that takes a trained value: the lowest one holding it, else the least recent
+  function automatic logic [VpRankWidth:0] vp_value_slot(vp_entry_t entry, value_t value);
+    logic     found;
+    vp_slot_t slot;
+    found = 1'b0;
+    slot  = '0;
+    for (int i = 0; i < VpHistValues; i++) begin
+      if (entry.meta.rank[i] == vp_slot_t'(VpHistValues - 1)) begin
+        slot = vp_slot_t'(i);
+      end
+    end
+    for (int i = VpHistValues - 1; i >= 0; i--) begin
+      if (entry.values[i] == value) begin
+        found = 1'b1;
+        slot  = vp_slot_t'(i);
+      end
+    end
+    return {found, slot};
+  endfunction
+
+  // Residue of a count plus one modulo three, by sums of base-4 digits
+  function automatic logic [1:0] vp_mod3(logic [VpCountWidth:0] count);
+    logic [3:0] sum;
+    logic [2:0] fold;
+    sum = '0;
+    for (int i = 0; i < VpCountWidth + 1; i += 2) begin
+      sum = sum + 4'(count[i+:2]);
+    end
+    fold = 3'(sum[1:0]) + 3'(sum[3:2]);
+    if (fold >= 3'd3) begin
+      fold = fold - 3'd3;
+    end
+    if (fold >= 3'd3) begin
+      fold = fold - 3'd3;
+    end
+    return fold[1:0];
+  endfunction
+
+  // Future slots of a pattern that repeats with period p
+  typedef struct packed {
+    logic                                              valid;
+    logic [1:0]                                        period;
+    logic [VpPatternRotations-1:0][VpPatternWidth-1:0] rotation;
+    logic [VpPatternRotations-1:0]                     checked;
+    vp_slot_t [VpPatternRotations-1:0]                 expect_slot;
+  } vp_ctx_plan_t;
+
+  function automatic vp_ctx_plan_t vp_ctx_plan(logic [VpPatternWidth-1:0] pattern);
+    vp_ctx_plan_t plan;
+    vp_slot_t [VpHistValues-1:0] recent;
+    vp_slot_t [2:0][6:0] future;
+    for (int i = 0; i < VpHistValues; i++) begin
+      recent[i] = pattern[i*VpRankWidth+:VpRankWidth];
+    end
+
+    // Slot at position m - 3 for m = 0 to 6, for each period
+    for (int p = 1; p <= 3; p++) begin
+      for (int m = 0; m < 7; m++) begin
+        future[p-1][m] = recent[((3-m)%p+p)%p];
+      end
+    end
+
+    plan = '0;
+    if (recent[0] == recent[1] && recent[1] == recent[2] && recent[2] == recent[3]) begin
+      plan.valid  = 1'b1;
+      plan.period = 2'd1;
+    end else if (recent[0] == recent[2] && recent[1] == recent[3]) begin
+      plan.valid  = 1'b1;
+      plan.period = 2'd2;
+    end else if (recent[0] == recent[3]) begin
+      plan.valid  = 1'b1;
+      plan.period = 2'd3;
+    end
+
+    for (int r = 0; r < VpPatternRotations; r++) begin
+      plan.checked[r] = plan.valid && r < int'(plan.period);
+      plan.rotation[r] = pattern;
+      plan.expect_slot[r] = '0;
+      for (int p = 1; p <= 3; p++) begin
+        if (plan.period == 2'(p)) begin
+          plan.rotation[r] = {future[p-1][r], future[p-1][r+1], future[p-1][r+2], future[p-1][r+3]};
+          plan.expect_slot[r] = future[p-1][r+4];
+        end
+      end
+    end
+    return plan;
+  endfunction
+
+  // Slot expected from the instance count + 1 ahead
+  function automatic vp_slot_t vp_ctx_slot(logic [VpPatternWidth-1:0] pattern, logic [1:0] period,
+                                           vp_count_t count);
+    logic     [  VpCountWidth:0] ahead;
+    logic     [             1:0] residue;
+    vp_slot_t [VpHistValues-1:0] recent;
+    for (int i = 0; i < VpHistValues; i++) begin
+      recent[i] = pattern[i*VpRankWidth+:VpRankWidth];
+    end
+    ahead = {1'b0, count} + 1'b1;
+    unique case (period)
+      2'd2: residue = {1'b0, ahead[0]};
+      2'd3: residue = vp_mod3(ahead);
+      default: residue = '0;
+    endcase
+    if (residue == '0) begin
+      return recent[0];
+    end
+    return recent[period-residue];
+  endfunction
+
+  // Train one way with the stride and context components
   function automatic vp_entry_t vp_train_entry(vp_entry_t entry, logic hit, vp_tag_t tag,
                                                offset_t offset, value_t value,
-                                               logic [VpLfsrWidth-1:0] lfsr);
-    vp_entry_t                    next;
-    value_t                       last;
-    value_t                       delta;
-    logic                         delta_fits;
-    logic                         correct;
-    logic      [VpHistValues-1:0] same;
-    logic      [ VpRankWidth-1:0] slot;
-    logic                         found;
-    logic      [ VpRankWidth-1:0] promoted;
+                                               logic [VpLfsrWidth-1:0] lfsr, vp_pt_entry_t pt);
+    vp_entry_t                 next;
+    value_t                    last;
+    value_t                    delta;
+    logic                      delta_fits;
+    logic                      stride_correct;
+    logic                      context_correct;
+    logic                      chosen_correct;
+    logic      [VpRankWidth:0] named;
+    logic      [VpRankWidth:0] place;
+    vp_slot_t                  slot;
+    vp_slot_t                  promoted;
 
     next = entry;
     if (!hit) begin
@@ -253,24 +417,37 @@ package sbp_vp_pkg;
       return next;
     end
 
-    // Compare with the stride prediction
+    // Judge both components
     last = vp_last_value(entry);
     delta = value - last;
     delta_fits = (&delta[63:VpStrideWidth-1]) || !(|delta[63:VpStrideWidth-1]);
-    correct = entry.meta.state != STRIDE_INIT && delta == vp_sext_stride(entry.meta.stride);
+    stride_correct = entry.meta.state != STRIDE_INIT && delta == vp_sext_stride(entry.meta.stride);
+    named = vp_pt_named(pt);
+    context_correct = named[VpRankWidth] && entry.values[named[VpRankWidth-1:0]] == value;
+    chosen_correct = entry.meta.chooser[1] ? context_correct : stride_correct;
+
+    // Confidence follows the chosen component
+    if (!chosen_correct) begin
+      next.meta.conf = '0;
+    end else if (entry.meta.conf != VpConfMax && vp_conf_step(entry.meta.conf, lfsr)) begin
+      next.meta.conf = entry.meta.conf + 1'b1;
+    end
+
+    // Move the chooser toward the only correct component
+    if (context_correct && !stride_correct && entry.meta.chooser != '1) begin
+      next.meta.chooser = entry.meta.chooser + 1'b1;
+    end else if (stride_correct && !context_correct && entry.meta.chooser != '0) begin
+      next.meta.chooser = entry.meta.chooser - 1'b1;
+    end
 
     // A break of a steady stride ends the run, and its length limits the next run's releases
-    if (correct) begin
+    if (stride_correct) begin
       next.meta.state = STRIDE_STEADY;
       if (entry.meta.run != '1) begin
         next.meta.run = entry.meta.run + 1'b1;
       end
-      if (entry.meta.conf != VpConfMax && vp_conf_step(entry.meta.conf, lfsr)) begin
-        next.meta.conf = entry.meta.conf + 1'b1;
-      end
     end else begin
-      next.meta.conf = '0;
-      next.meta.run  = '0;
+      next.meta.run = '0;
       if (entry.meta.state == STRIDE_STEADY) begin
         next.meta.run_limit = entry.meta.run;
       end
@@ -283,25 +460,9 @@ package sbp_vp_pkg;
       end
     end
 
-    // Keep the last four distinct values
-    found = 1'b0;
-    slot  = '0;
-    for (int i = 0; i < VpHistValues; i++) begin
-      same[i] = entry.values[i] == value;
-    end
-    for (int i = VpHistValues - 1; i >= 0; i--) begin
-      if (same[i]) begin
-        found = 1'b1;
-        slot  = VpRankWidth'(i);
-      end
-    end
-    if (!found) begin
-      for (int i = 0; i < VpHistValues; i++) begin
-        if (entry.meta.rank[i] == VpRankWidth'(VpHistValues - 1)) begin
-          slot = VpRankWidth'(i);
-        end
-      end
-    end
+    // Keep the last four distinct values and shift the slot into the pattern
+    place = vp_value_slot(entry, value);
+    slot = place[VpRankWidth-1:0];
     next.values[slot] = value;
     promoted = entry.meta.rank[slot];
     for (int i = 0; i < VpHistValues; i++) begin
@@ -310,6 +471,7 @@ package sbp_vp_pkg;
       end
     end
     next.meta.rank[slot] = '0;
+    next.meta.pattern = {entry.meta.pattern[VpPatternWidth-VpRankWidth-1:0], slot};
     return next;
   endfunction
 
@@ -348,59 +510,99 @@ package sbp_vp_pkg;
     return victim;
   endfunction
 
-  // Apply one queued operation to a row
-  function automatic vp_row_t vp_apply(vp_row_t row, vp_train_t op, logic [VpLfsrWidth-1:0] lfsr);
-    vp_row_t                      next;
-    logic      [VpNarrowWays-1:0] narrow_hit;
-    logic                         wide_hit;
-    logic      [  VpWayWidth-1:0] hit_way;
-    logic      [  VpWayWidth-1:0] dest;
-    vp_entry_t                    trained;
+  // Way of a row that holds a load
+  typedef struct packed {
+    logic                  hit;
+    logic                  wide;
+    logic [VpWayWidth-1:0] way;
+  } vp_find_t;
 
-    next = row;
-    if (op.op == OP_RESET) begin
-      if (op.way == VpWayWidth'(VpWideWay)) begin
-        next.wide.meta.conf = '0;
-      end else begin
-        next.narrow[op.way].meta.conf = '0;
-      end
-      return next;
-    end
-
-    // Find the entry of this load in either table
-    hit_way = '0;
+  function automatic vp_find_t vp_find(vp_row_t row, vp_tag_t tag, offset_t offset);
+    vp_find_t find;
+    find = '0;
     for (int i = 0; i < VpNarrowWays; i++) begin
-      narrow_hit[i] = row.narrow[i].meta.valid && row.narrow[i].meta.tag == op.tag &&
-          row.narrow[i].meta.offset == op.offset;
-      if (narrow_hit[i]) begin
-        hit_way = VpWayWidth'(i);
+      if (row.narrow[i].meta.valid && row.narrow[i].meta.tag == tag &&
+          row.narrow[i].meta.offset == offset) begin
+        find.hit = 1'b1;
+        find.way = VpWayWidth'(i);
       end
     end
-    wide_hit = row.wide.meta.valid && row.wide.meta.tag == op.tag &&
-        row.wide.meta.offset == op.offset;
-    if (wide_hit) begin
-      hit_way = VpWayWidth'(VpWideWay);
+    if (row.wide.meta.valid && row.wide.meta.tag == tag && row.wide.meta.offset == offset) begin
+      find.hit  = 1'b1;
+      find.wide = 1'b1;
+      find.way  = VpWayWidth'(VpWideWay);
+    end
+    return find;
+  endfunction
+
+  // Pattern table entry that a training reads
+  function automatic vp_pt_idx_t vp_landing_index(vp_row_t row, vp_train_t op);
+    vp_find_t find;
+    find = vp_find(row, op.tag, op.offset);
+    return vp_pt_index(op.set, op.tag, op.offset, vp_way_entry(row, find.way).meta.pattern);
+  endfunction
+
+  // Result of one landing
+  typedef struct packed {
+    vp_row_t               row;
+    logic                  train;
+    logic                  keeps;
+    logic [VpWayWidth-1:0] way;
+    logic                  pt_write;
+    vp_pt_entry_t          pt_entry;
+  } vp_landing_t;
+
+  // Apply one queued operation to a row, given the pattern table entry it reads
+  function automatic vp_landing_t vp_apply(vp_row_t row, vp_train_t op,
+                                           logic [VpLfsrWidth-1:0] lfsr, vp_pt_entry_t pt);
+    vp_landing_t                  result;
+    vp_find_t                     find;
+    vp_entry_t                    entry;
+    vp_entry_t                    trained;
+    logic                         narrow;
+    logic        [ VpRankWidth:0] place;
+    logic        [VpWayWidth-1:0] dest;
+
+    find = vp_find(row, op.tag, op.offset);
+    result = '0;
+    result.row = row;
+    result.way = find.way;
+    result.pt_entry = pt;
+
+    if (op.op == OP_RESET) begin
+      if (find.hit && find.wide) begin
+        result.row.wide.meta.conf = '0;
+      end else if (find.hit) begin
+        result.row.narrow[find.way].meta.conf = '0;
+      end
+      return result;
     end
 
-    trained = vp_train_entry(vp_way_entry(row, hit_way), |narrow_hit || wide_hit, op.tag, op.offset,
-                             op.value, lfsr);
+    result.train = 1'b1;
+    entry = vp_way_entry(row, find.way);
+    trained = vp_train_entry(entry, find.hit, op.tag, op.offset, op.value, lfsr, pt);
+    narrow = vp_all_narrow(trained);
+    result.keeps = find.hit && (find.wide != narrow);
 
-    // Write the table that fits the value and invalidate the other copy
-    if (vp_is_narrow(op.value)) begin
-      dest = |narrow_hit ? hit_way : vp_narrow_victim(row);
-      next.narrow[dest] = vp_narrow_from(trained, op.value);
-      if (wide_hit) begin
-        next.wide.meta.valid = 1'b0;
+    // Update the counters of the old pattern
+    place = vp_value_slot(entry, op.value);
+    result.pt_write = find.hit;
+    result.pt_entry = vp_pt_update(pt, place[VpRankWidth-1:0], place[VpRankWidth]);
+
+    // Write the table that fits all four values and invalidate the other copy
+    if (narrow) begin
+      dest = find.hit && !find.wide ? find.way : vp_narrow_victim(row);
+      result.row.narrow[dest] = vp_narrow_from(trained);
+      if (find.hit && find.wide) begin
+        result.row.wide.meta.valid = 1'b0;
       end
     end else begin
-      next.wide = vp_wide_t'(trained);
-      for (int i = 0; i < VpNarrowWays; i++) begin
-        if (narrow_hit[i]) begin
-          next.narrow[i].meta.valid = 1'b0;
-        end
+      result.row.wide = vp_wide_t'(trained);
+      if (find.hit && !find.wide) begin
+        result.row.narrow[find.way].meta.valid = 1'b0;
       end
     end
-    return next;
+    return result;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

@@ -22,6 +22,7 @@ module tb_sbp_vp;
   int    stall_len;
   bit    late_wb_test;
   int    fetch_every;
+  int    max_wrong;
 
   // Program: windows with loads, visited in order
   typedef struct {
@@ -31,12 +32,19 @@ module tb_sbp_vp;
     int              load_pc[4];
   } window_t;
 
+  // A load strides, or from instance switch_at on cycles through period values. With a phase
+  // length the cycle alternates between two value lists.
   typedef struct {
     longint base;
     longint stride;
     int     jump_every;
     int     jump_mid;
     longint jump_delta;
+    bit     strict;
+    int     period;
+    int     switch_at;
+    int     phase_len;
+    longint cyc[2][4];
   } load_pc_t;
 
   window_t  windows   [$];
@@ -45,6 +53,11 @@ module tb_sbp_vp;
 
   function automatic longint truth(int pc, int n);
     longint value;
+    if (pcs[pc].period > 0 && n >= pcs[pc].switch_at) begin
+      int k = n - pcs[pc].switch_at;
+      int phase = pcs[pc].phase_len > 0 ? (k / pcs[pc].phase_len) % 2 : 0;
+      return pcs[pc].cyc[phase][k%pcs[pc].period];
+    end
     value = pcs[pc].base + longint'(n) * pcs[pc].stride;
     if (pcs[pc].jump_every != 0) begin
       int jumps = n / pcs[pc].jump_every;
@@ -74,6 +87,7 @@ module tb_sbp_vp;
     bit     used              [16];
     int     used_tag          [16];
     longint value             [16];
+    int     inst              [16];
     bit     has_value         [16];
     int     replay_off              = -1;
     bit     branch_done;
@@ -236,6 +250,15 @@ module tb_sbp_vp;
   int        n_cut_own_load;
   int        n_twin_mismatch;
   int        n_replay_two_loads;
+  int        n_release_inflight;
+  int        n_released_cycle;
+  int        n_pairs;
+  int        n_to_wide;
+  int        n_to_narrow;
+  int        n_cut_s4;
+  int        n_cut_s4_releasable;
+  int        n_release_past_cut;
+  int        n_phase_changes;
 
   function automatic int age(int idx, int head);
     return (idx - head + FtqDepth) % FtqDepth;
@@ -250,7 +273,7 @@ module tb_sbp_vp;
   endfunction
 
   function automatic bit strict_pc(int pc);
-    return pcs[pc].jump_every == 0;
+    return pcs[pc].strict;
   endfunction
 
   // Squash every block younger than a redirect point
@@ -317,9 +340,26 @@ module tb_sbp_vp;
     p.jump_every = jump_every;
     p.jump_mid = jump_mid;
     p.jump_delta = jump_delta;
+    p.strict = jump_every == 0;
+    p.period = 0;
+    p.switch_at = 0;
+    p.phase_len = 0;
+    p.cyc = '{default: '{default: 0}};
     pcs.push_back(p);
     exec_count.push_back(0);
     return pcs.size() - 1;
+  endfunction
+
+  // Cycle through up to four values from instance switch_at on
+  function automatic int add_cycle(int period, longint v0, longint v1, longint v2, longint v3 = 0,
+                                   int switch_at = 0, longint base = 0, longint stride = 0);
+    int pc;
+    pc = add_pc(base, stride, 0, 0);
+    pcs[pc].period = period;
+    pcs[pc].switch_at = switch_at;
+    pcs[pc].cyc[0] = '{v0, v1, v2, v3};
+    pcs[pc].cyc[1] = '{v0, v1, v2, v3};
+    return pc;
   endfunction
 
   function automatic void setup();
@@ -334,6 +374,7 @@ module tb_sbp_vp;
     stall_len = 0;
     late_wb_test = 1'b0;
     fetch_every = 1;
+    max_wrong = -1;
     case (scenario)
       "counter": begin
         a = add_pc(64'h1000, 8, 0, 0);
@@ -409,6 +450,49 @@ module tb_sbp_vp;
         allow_drops = 1'b1;
         min_coverage_pct = 30;
       end
+      "context": begin
+        // No constant stride, so every correct release comes from the context component
+        a = add_cycle(3, 1000, 37, 5005);
+        b = add_cycle(2, -3, 12345, 0);
+        add_window(48'h0000_4000_7000, 3, a, 9, b);
+        min_coverage_pct = 50;
+      end
+      "switch": begin
+        a = add_cycle(3, 3, 1000, 77, 0, 1500, 64'h4_0000, 8);
+        pcs[a].strict = 1'b0;
+        add_window(48'h0000_4000_7100, 4, a, -1, 0);
+        blocks_to_run = 4000;
+        max_wrong = 4;
+        min_coverage_pct = 40;
+      end
+      "widen": begin
+        // The wide value leaves the four slots after three new narrow values, and comes back
+        a = add_cycle(3, 5, 64'h1_2345_6789, 9);
+        pcs[a].cyc[1] = '{21, 77, 13, 0};
+        pcs[a].phase_len = 600;
+        pcs[a].strict = 1'b0;
+        add_window(48'h0000_4000_7200, 6, a, -1, 0);
+        blocks_to_run = 4000;
+        max_wrong = 3 * (blocks_to_run / pcs[a].phase_len);
+        min_coverage_pct = 30;
+      end
+      "dual": begin
+        a = add_pc(100, 2, 0, 0);
+        b = add_pc(-100, -3, 0, 0);
+        add_window(48'h0000_4000_7300, 2, a, 7, b);
+        blocks_to_run = 10000;
+        min_coverage_pct = 80;
+      end
+      "cut": begin
+        // Redirects name a first-window block in S4 while S3 holds a second-window block
+        a = add_pc(-20000, 3, 0, 0);
+        b = add_pc(20000, -5, 0, 0);
+        c = add_pc(300, 2, 0, 0);
+        add_window(48'h0000_4000_7400, 2, a, 12, b);
+        add_window(48'h0000_4000_7420, 1, c, 3, add_pc(-300, -1, 0, 0));
+        blocks_to_run = 6000;
+        min_coverage_pct = 30;
+      end
       default: begin
         $display("tb_sbp_vp: unknown scenario %s", scenario);
         $fatal(1);
@@ -468,6 +552,24 @@ module tb_sbp_vp;
       rb.branch_done = 1'b1;
     end
 
+    // A taken branch at offset 5 of the block in S4, ahead of any backend redirect
+    if (scenario == "cut" && rb == null && stage[4] != null && stage[3] != null &&
+        stage[4].win == 0 && stage[3].win == 1 && !stage[4].squashed &&
+        $urandom_range(
+            99
+        ) < 5) begin
+      rb = stage[4];
+      roff = 5;
+      rb.branch_done = 1'b1;
+      n_cut_s4++;
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        if (u_vp.s4_lane_q[l].valid && u_vp.s4_lane_q[l].eligible &&
+            u_vp.s4_lane_q[l].steady && u_vp.s4_lane_q[l].offset > offset_t'(roff)) begin
+          n_cut_s4_releasable++;
+        end
+      end
+    end
+
     if (rb != null) begin
       squash_after(rb, roff);
     end
@@ -519,6 +621,13 @@ module tb_sbp_vp;
         end
         if (b.released[ln.offset]) begin
           n_released_committed++;
+          for (int l = 0; l < windows[b.win].nloads; l++) begin
+            int pc = windows[b.win].load_pc[l];
+            if (windows[b.win].load_off[l] == ln.offset && pcs[pc].period > 0 &&
+                b.inst[ln.offset] >= pcs[pc].switch_at) begin
+              n_released_cycle++;
+            end
+          end
           if (b.rel_value[ln.offset] != b.value[ln.offset]) begin
             window_t w = windows[b.win];
             n_release_wrong++;
@@ -644,6 +753,7 @@ module tb_sbp_vp;
         int o = w.load_off[l];
         if (o >= exec_b.start && o <= exec_b.cut) begin
           exec_b.value[o] = truth(w.load_pc[l], exec_count[w.load_pc[l]]);
+          exec_b.inst[o] = exec_count[w.load_pc[l]];
           exec_b.has_value[o] = 1'b1;
           exec_count[w.load_pc[l]]++;
           if (lane < RenameLanes) begin
@@ -865,6 +975,23 @@ module tb_sbp_vp;
         if (b != null) begin
           b.released[release_lanes[l].offset]  = 1'b1;
           b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
+          if (int'(release_lanes[l].offset) > b.cut) begin
+            n_release_past_cut++;
+            errors++;
+            $display("ERROR: cycle %0d block %0d released offset %0d past its redirect at %0d",
+                     cycle, b.idx, release_lanes[l].offset, b.cut);
+          end
+          foreach (ftq[i]) begin
+            if (ftq[i] != b && !ftq[i].committed && ftq[i].win == b.win && age(
+                    ftq[i].idx, head
+                ) < age(
+                    b.idx, head
+                ) && int'(release_lanes[l].offset) >= ftq[i].start &&
+                    int'(release_lanes[l].offset) <= ftq[i].cut) begin
+              n_release_inflight++;
+              break;
+            end
+          end
         end
         if (redirect_valid && younger(
                 int'(release_lanes[l].ftq_idx),
@@ -923,6 +1050,23 @@ module tb_sbp_vp;
       stage[2] = by_idx[lookup.ftq_idx];
     end
   endtask
+
+  // Count paired landings and entries that change tables
+  always @(posedge clk) begin
+    if (rst_n && !u_vp.u_store.head_discard_o) begin
+      vp_find_t found_old;
+      vp_find_t found_new;
+      if (u_vp.u_store.head_pop_o == 2'd2) n_pairs++;
+      if (u_vp.u_store.landing && u_vp.u_store.land_head.train) begin
+        found_old =
+            vp_find(u_vp.u_store.land_row, u_vp.u_store.head_i.tag, u_vp.u_store.head_i.offset);
+        found_new = vp_find(u_vp.u_store.wbb_write_row, u_vp.u_store.head_i.tag,
+                            u_vp.u_store.head_i.offset);
+        if (found_old.hit && !found_old.wide && found_new.hit && found_new.wide) n_to_wide++;
+        if (found_old.hit && found_old.wide && found_new.hit && !found_new.wide) n_to_narrow++;
+      end
+    end
+  end
 
   initial begin
     int coverage;
@@ -998,6 +1142,38 @@ module tb_sbp_vp;
         n_late_wb);
     $display("tb_sbp_vp: %s: matching writebacks squashed in their cycle %0d", scenario,
              n_match_squashed);
+    $display(
+        "tb_sbp_vp: %s: released with an older instance in flight %0d, cycle values released %0d, paired landings %0d",
+        scenario, n_release_inflight, n_released_cycle, n_pairs);
+    $display(
+        "tb_sbp_vp: %s: moves narrow to wide %0d, wide to narrow %0d, redirects into S4 %0d (releasable past the offset %0d)",
+        scenario, n_to_wide, n_to_narrow, n_cut_s4, n_cut_s4_releasable);
+
+    if (max_wrong >= 0 && n_release_wrong > max_wrong) begin
+      errors++;
+      $display("ERROR: %0d wrong releases, at most %0d allowed", n_release_wrong, max_wrong);
+    end
+    if ((scenario == "context" || scenario == "switch" || scenario == "widen") &&
+        n_released_cycle == 0) begin
+      errors++;
+      $display("ERROR: no value of a repeating cycle was released");
+    end
+    if (scenario == "context" && n_release_inflight == 0) begin
+      errors++;
+      $display("ERROR: no release had an older instance in flight");
+    end
+    if ((scenario == "dual" || scenario == "context") && n_pairs == 0) begin
+      errors++;
+      $display("ERROR: no two trainings landed in one cycle");
+    end
+    if (scenario == "widen" && (n_to_wide == 0 || n_to_narrow == 0)) begin
+      errors++;
+      $display("ERROR: the entry did not move both ways");
+    end
+    if (scenario == "cut" && n_cut_s4_releasable == 0) begin
+      errors++;
+      $display("ERROR: no redirect into S4 met a releasable load past its offset");
+    end
 
     if (n_release_wrong_strict != 0) begin
       errors++;
