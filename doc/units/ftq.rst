@@ -114,13 +114,13 @@ Requests are brought to one form before they are applied.
    * - Predecode, ``cfi_valid`` set
      - ``offset``
      - ``kind``, taken
-     - ``target``, or ``ras_redirect_top_i`` for ``CFI_RET``
+     - ``target``, or ``ras_redirect_top_i`` for ``CFI_RET`` when ``ras_redirect_top_valid_i`` is set
    * - Predecode, ``cfi_valid`` clear
      - 15, and every slot counts as before *O*
      - ``CFI_NONE``, not taken, 2-byte
      - next window after the start PC
 
-``redirect_o`` carries the source, index, start PC, *O*, kind, size, taken, replay, target, the entry's history checkpoint, the corrected history push and the RAS checkpoint. The slots and RAS checkpoint are taken from ``s3_write_i`` when the entry is in S3 in that cycle and from the entry otherwise. For a predecode return, ``redirect_o.target`` is the top that ``sbp_ras`` presents for the restored checkpoint. It depends combinationally on ``redirect_o.ras``.
+``redirect_o`` carries the source, index, start PC, *O*, kind, size, taken, replay, target, the entry's history checkpoint, the corrected history push and the RAS checkpoint. The slots and RAS checkpoint are taken from ``s3_write_i`` when the entry is in S3 in that cycle and from the entry otherwise. For a predecode return, ``redirect_o.target`` is the top that ``sbp_ras`` presents for the restored checkpoint, which depends combinationally on ``redirect_o.ras``. When that top is not valid (the restored stack is empty or the return stack is disabled), the correction's own ``target`` is used, as ``sbp_pipe`` does, so that no unwritten stack level reaches the fetch port.
 
 Corrected history push
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -247,7 +247,7 @@ Ports
    * - ``ras_redirect_top_valid_i``, ``ras_redirect_top_i``
      - in
      - ``logic``, ``va_t``
-     - Return-stack top for the restored checkpoint. The valid bit is not used.
+     - Return-stack top for the restored checkpoint, valid when the restored stack holds an address.
    * - ``commit_i``
      - in
      - ``commit_lane_t [3:0]``

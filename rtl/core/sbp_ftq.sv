@@ -28,9 +28,9 @@ module sbp_ftq
     input  pd_redirect_t                    pd_redirect_i,
     input  logic                            be_valid_i,
     input  be_redirect_t                    be_redirect_i,
+    input  logic                            ras_redirect_top_valid_i,
     // The return stack answers for every redirect, but only a predecode return uses it
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                            ras_redirect_top_valid_i,
     input  va_t                             ras_redirect_top_i,
     // Non-CFI lanes carry a load value that only the value predictor uses
     input  commit_lane_t  [CommitLanes-1:0] commit_i,
@@ -251,7 +251,7 @@ module sbp_ftq
   always_comb begin
     if (req_q.src == SRC_PREDECODE && !req_q.at_offset) begin
       redirect_target = {window_of({redirect_start, 1'b0}) + 1'b1, {(WindowLsb - 1) {1'b0}}};
-    end else if (req_q.src == SRC_PREDECODE && req_q.kind == CFI_RET) begin
+    end else if (req_q.src == SRC_PREDECODE && req_q.kind == CFI_RET && ras_redirect_top_valid_i) begin
       redirect_target = ras_redirect_top_i[VaWidth-1:1];
     end else begin
       redirect_target = req_q.target[VaWidth-1:1];
@@ -666,9 +666,9 @@ module sbp_ftq
   `SBP_ASSERT(CountBound_A, count_q <= count_t'(FtqDepth))
 
   // A redirect never squashes an instruction that has already committed
-  `SBP_ASSERT_NEVER(RedirectBelowCommit_A,
-                    redirect && commit_q[redirect_idx].any &&
-                    req_q.offset < commit_q[redirect_idx].max_off)
+  `SBP_ASSERT_NEVER(
+      RedirectBelowCommit_A,
+      redirect && commit_q[redirect_idx].any && req_q.offset < commit_q[redirect_idx].max_off)
   `SBP_ASSERT_NEVER(AllocIntoValid_A, alloc && valid_q[tail_q])
   `SBP_ASSERT_NEVER(AllocNotReady_A, alloc_valid_i && !alloc_ready_o)
   `SBP_ASSERT_NEVER(AllocOnCut_A, alloc_valid_i && cut)

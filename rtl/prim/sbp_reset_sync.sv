@@ -3,12 +3,12 @@
 `include "sbp_assert.svh"
 
 module sbp_reset_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no,
-  output logic ready_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no,
+    output logic ready_o
 );
 
   logic [Stages-1:0] sync_q;
