@@ -14,7 +14,7 @@ Units
      - Job
      - Storage
    * - ``sbp_top``
-     - Ports, unit wiring, reset synchronizer
+     - Ports, unit wiring, reset synchronizer, clock gates of the unit groups
      - none
    * - ``sbp_pipe``
      - S1 to S3 control, next-PC select, S3 override, stall, value-stage control
@@ -50,8 +50,11 @@ Units
      - 64-entry validation tracker, rename hand-out, flush requests
      - flops
    * - ``sbp_pwr``
-     - APB4 registers, enables, counters, gating
+     - APB4 registers, enables, counters, clock enables of the unit groups
      - flops
+   * - ``sbp_pwr_filter``
+     - Presence filter of the tagged tables for read gating
+     - flops (16,384)
 
 Shared types live in ``sbp_pkg`` and units talk through its packed structs.
 
@@ -73,7 +76,7 @@ Prediction pipeline
    * - S4, S5
      - Value prediction. S3 matches the value ways and forms the in-flight counts, S4 does the fused multiply-add of the stride prediction, and S5 applies confidence and inserts into the tracker.
 
-The next PC is chosen in the order backend redirect, predecode redirect, S3 override, S1 answer. When the FTQ is full, S1 holds, no macro is read and the S1 registers are clock-gated, while S2 and S3 drain.
+The next PC is chosen in the order backend redirect, predecode redirect, S3 override, S1 answer. When the FTQ is full, S1 holds and no lookup reads a macro, while S2 and S3 drain. Each unit group then stops its clock once it has no work (see the power chapter).
 
 Fetch blocks
 ------------

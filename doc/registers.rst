@@ -43,22 +43,22 @@ Register map
      - ``CTRL``
      - RW
      - 0x0000_013F
-     - Component enables and the gating enable.
+     - Component enables, the read gating enable and the clock force.
    * - 0x014
      - ``STATUS``
      - RO
      - see fields
-     - Sweep progress per table class and the idle state.
+     - Sweep progress per table class, the idle state and the clock enables.
    * - 0x018
      - ``CMD``
      - WO
      - 0x0000_0000
      - Commands. Reads return zero without error.
-   * - 0x100 to 0x1B4
+   * - 0x100 to 0x1DC
      - ``COUNTER_LO/HI[n]``
      - RW
      - 0
-     - Performance counter *n* (0 to 22), low word at 0x100 + 8n, high word at 0x104 + 8n.
+     - Performance counter *n* (0 to 27), low word at 0x100 + 8n, high word at 0x104 + 8n.
 
 Every other offset is unmapped and answers with ``pslverr``. Reserved bits of mapped registers read as zero and ignore writes.
 
@@ -100,9 +100,13 @@ CTRL
    * - 8
      - ``GATE_EN``
      - 1
-     - SRAM chip enables are gated by kind hints and the tagged-table mask: on a micro-BTB hit by the hit's hints and mask, on a miss by the window hint array. When clear, every enabled table is read for every block that fires in S1.
+     - SRAM chip enables are gated by kind hints and the presence filter of the tagged tables (see the power chapter). When clear, every enabled table is read for every block that fires in S1.
+   * - 9
+     - ``CLK_FORCE``
+     - 0
+     - Every clock group is enabled in every cycle. When clear, each group is clocked only while it has work (see the power chapter).
 
-``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep what they read. Clearing an enable also discards that component's updates from the next cycle. To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions.
+``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep what they read. Clearing an enable also discards that component's updates from the next cycle. To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions. ``CLK_FORCE`` is independent of ``GATE_EN``.
 
 STATUS
 ~~~~~~
@@ -132,6 +136,21 @@ STATUS
    * - 8
      - ``IDLE``
      - Fetch is stalled in this cycle (S1 holds because the FTQ is full).
+   * - 16
+     - ``CLK_PIPE``
+     - The ``PIPE`` clock group is enabled in this cycle.
+   * - 17
+     - ``CLK_TABLE``
+     - The ``TABLE`` clock group is enabled in this cycle.
+   * - 18
+     - ``CLK_UPD``
+     - The ``UPD`` clock group is enabled in this cycle.
+   * - 19
+     - ``CLK_VP``
+     - The ``VP`` clock group is enabled in this cycle.
+   * - 20
+     - ``CLK_VPV``
+     - The ``VPV`` clock group is enabled in this cycle.
 
 The sweep bits are high after reset until each table has been cleared, one row per bank per cycle. While a bit is high, lookups of that table miss and its updates are discarded and counted.
 
@@ -259,8 +278,28 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
      - 0x1B0
      - ``CYCLE``
      - 1 in every cycle.
+   * - 23
+     - 0x1B8
+     - ``GATED_PIPE``
+     - 1 when the ``PIPE`` clock group is not enabled.
+   * - 24
+     - 0x1C0
+     - ``GATED_TABLE``
+     - 1 when the ``TABLE`` clock group is not enabled.
+   * - 25
+     - 0x1C8
+     - ``GATED_UPD``
+     - 1 when the ``UPD`` clock group is not enabled.
+   * - 26
+     - 0x1D0
+     - ``GATED_VP``
+     - 1 when the ``VP`` clock group is not enabled.
+   * - 27
+     - 0x1D8
+     - ``GATED_VPV``
+     - 1 when the ``VPV`` clock group is not enabled.
 
-The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event.
+The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event. Counters 23 to 27 follow the clock enables that ``STATUS[20:16]`` shows, and the SRAM read counters count only chip enables for lookups, not the accesses of the update engine, the value training or the sweeps.
 
 Reading 64-bit values
 ~~~~~~~~~~~~~~~~~~~~~
@@ -299,7 +338,9 @@ Requests that meet
 Clock gating
 ------------
 
-Each counter has its own clock gate (``sbp_clock_gate``), enabled only in a cycle in which the counter has a non-zero increment, is written, or is cleared. While fetch stalls, the lookup and SRAM read counters receive no increment, so their clocks stop. ``IDLE`` counts those cycles and ``CYCLE`` runs in every cycle. The S1 registers of the prediction pipeline and the SRAM chip enables of every table are held off by the pipeline during a stall (no block fires, so ``lookup.valid`` is low). The configuration, status and APB flops of ``sbp_pwr`` are not gated.
+``sbp_pwr`` forms one clock enable per unit group (``PIPE``, ``TABLE``, ``UPD``, ``VP``, ``VPV``), and each group's instances take their clock through their own ``sbp_clock_gate``. The power chapter gives the members of each group and the work that enables it. ``STATUS[20:16]`` shows the enables of the capture cycle, and ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each was low. Setting ``CTRL.CLK_FORCE`` enables every group from the cycle after the write completes. Clock gating never changes a prediction, an update or a counter other than ``STATUS[20:16]`` and counters 23 to 27.
+
+Each counter also has its own clock gate, enabled only in a cycle in which the counter has a non-zero increment, is written, or is cleared. The presence filter has one clock gate per tagged table, enabled in the cycles that write it. The configuration, status and APB flops of ``sbp_pwr`` are not gated.
 
 The clock-gate wrapper contains the only latch in the design. It latches the enable while the clock is low.
 

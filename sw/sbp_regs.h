@@ -18,6 +18,7 @@
 #define SBP_CTRL_RAS_EN     (1u << 4)
 #define SBP_CTRL_VP_EN      (1u << 5)
 #define SBP_CTRL_GATE_EN    (1u << 8)
+#define SBP_CTRL_CLK_FORCE  (1u << 9)
 #define SBP_CTRL_RESET      0x0000013fu
 
 /* Status */
@@ -29,6 +30,12 @@
 #define SBP_STATUS_VP_SWEEP        (1u << 4)
 #define SBP_STATUS_SWEEP_MASK      0x0000001fu
 #define SBP_STATUS_IDLE            (1u << 8)
+#define SBP_STATUS_CLK_PIPE        (1u << 16)
+#define SBP_STATUS_CLK_TABLE       (1u << 17)
+#define SBP_STATUS_CLK_UPD         (1u << 18)
+#define SBP_STATUS_CLK_VP          (1u << 19)
+#define SBP_STATUS_CLK_VPV         (1u << 20)
+#define SBP_STATUS_CLK_MASK        0x001f0000u
 
 /* Command */
 #define SBP_CMD             0x018u
@@ -64,7 +71,12 @@ enum sbp_counter {
   SBP_CNT_COMMITTED = 20,
   SBP_CNT_IDLE = 21,
   SBP_CNT_CYCLE = 22,
-  SBP_NUM_COUNTERS = 23
+  SBP_CNT_GATED_PIPE = 23,
+  SBP_CNT_GATED_TABLE = 24,
+  SBP_CNT_GATED_UPD = 25,
+  SBP_CNT_GATED_VP = 26,
+  SBP_CNT_GATED_VPV = 27,
+  SBP_NUM_COUNTERS = 28
 };
 
 #endif /* SBP_REGS_H */

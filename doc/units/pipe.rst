@@ -64,69 +64,11 @@ S1 allocation and lookup
 Read gating
 ~~~~~~~~~~~
 
-``lookup_o.en`` selects the macros that the block reads. A table reads only when ``lookup_o.valid`` is set, so a held S1 block reads nothing. When ``cfg_i.gate_en`` is set, every lookup is gated by kind hints and a tagged-table mask taken from the micro-BTB answer. On a micro-BTB hit they come from the entry. On a miss the hints come from the window hint array and the mask is all ones (see the micro-BTB chapter). When ``gate_en`` is clear, every enabled table is read.
+``lookup_o.en`` selects the macros that the block reads. A table reads only when ``lookup_o.valid`` is set, so a held S1 block reads nothing. When ``cfg_i.gate_en`` is set, the enables follow the kind hints of the micro-BTB answer and ``tage_present_i``, the presence filter's answer for the same lookup. When ``gate_en`` is clear, every enabled table is read. The power chapter gives the table of enables, the hint rules and the filter.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 40 40
+A lookup with every table enabled reads 18 macros: one BTB bank, two target-table banks, one bimodal bank, eight tagged tables, three ITTAGE tables and three value macros. A gated lookup reads the BTB bank, a bimodal bank for a conditional block, the tagged tables that can hit, and the target, ITTAGE and value macros that its kinds need.
 
-   * - Enable
-     - ``gate_en`` set
-     - ``gate_en`` clear
-   * - ``btb``
-     - ``en_btb``
-     - ``en_btb``
-   * - ``tgt``
-     - ``en_btb`` and ``has_far``
-     - ``en_btb``
-   * - ``bim``
-     - ``en_btb`` and ``has_cond``
-     - ``en_btb``
-   * - ``tage[t]``
-     - ``en_btb`` and ``en_tage`` and ``has_cond`` and ``tage_mask[t]``
-     - ``en_btb`` and ``en_tage``
-   * - ``ittage``
-     - ``en_ittage`` and ``has_ind``
-     - ``en_ittage``
-   * - ``vp``
-     - ``en_vp`` and ``has_load``
-     - ``en_vp``
-
-``en_ubtb`` and ``en_ras`` are applied inside those units. The BTB is read for every lookup, because its answer is what keeps the hints current. The direction tables are read only while the BTB is enabled, because without BTB slots no direction is used.
-
-Read budget
-~~~~~~~~~~~
-
-A lookup with every table enabled reads 18 macros: one BTB bank, two target-table banks, one bimodal bank, eight tagged tables, three ITTAGE tables and three value macros. The gated count depends on what the block holds and on whether it hits in the micro-BTB.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Block holds
-     - Micro-BTB hit, one tagged table in the mask
-     - Micro-BTB miss
-     - Share of 18 on a miss
-   * - Nothing (no BTB entry)
-     - 1
-     - 1
-     - 6%
-   * - A load only
-     - 4
-     - 4
-     - 22%
-   * - A conditional only
-     - 3
-     - 10
-     - 56%
-   * - A conditional and a load
-     - 6
-     - 13
-     - 72%
-
-An indirect jump adds 3 and a far target adds 2 to every column. Loop code that stays in the micro-BTB reads well under half. Code that cycles through more blocks than the micro-BTB holds is read at the miss column, so it meets the 50% read-enable limit only when 9\ *c* + 3\ *l* + 3\ *i* + 2\ *f* ≤ 8, where *c*, *l*, *i* and *f* are the fractions of blocks holding a conditional, a load, an indirect jump and a far target. For example, 640 blocks of which half hold a conditional and half a load come to 1 + 4.5 + 1.5 = 7 macros (39%), while 640 blocks that all hold a conditional and a load come to 13 (72%). The eight tagged tables of a conditional block that misses the micro-BTB are the part of the budget that the window hints cannot remove, because the window hint array holds no tagged-table mask.
-
-A block whose hints are stale reads too little only once. The S3 BTB answer rewrites the hints of the window, and the next lookup of the window reads by the new hints. A value lookup skipped this way leaves the value predictor's uncounted mark for the block, because ``sbp_vp`` takes ``lookup_o.en.vp`` as the sign that the block did not look up.
+A value lookup that is not read leaves the value predictor's uncounted mark for the block, because ``sbp_vp`` takes ``lookup_o.en.vp`` as the sign that the block did not look up.
 
 Final prediction
 ----------------
@@ -208,7 +150,7 @@ A block in S3 *goes* when S3 is valid and not killed by a redirect. These output
    * - ``ras_s3_pop_o``
      - The block ends with a taken return.
    * - ``ubtb_train_o``
-     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction, the BTB hints (0 on a BTB miss) and the tagged tables that were read and hit (the block's ``en.tage`` ANDed with ``tage_meta_i.hit``). ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
+     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction and the BTB hints (0 on a BTB miss). ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
    * - ``vp_s3_block_o``
      - FTQ index, start PC, final ``end_off`` and ``taken`` of the block.
 
@@ -232,51 +174,15 @@ A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed on
    * - ``kill_s4``, ``kill_s5``
      - Redirect, with a valid block in that stage that is younger than the redirected entry.
 
-Measured gating figures
-~~~~~~~~~~~~~~~~~~~~~~~
+Fetch rate
+~~~~~~~~~~
 
-A conditional misprediction no longer sets the whole tagged-table mask of its block. A table comes back into the mask only through the update engine's mask change on allocation (``ubtb_mask_set``) or through a hit recorded in the epoch. The blanket fill made most micro-BTB hits read all eight tables. A fill of only the tables longer than the longest table that hit was also tried and read more than dropping the fill on every workload below.
-
-The figures below were measured with ``make test-top_workloads`` restricted to one trace at a time (seed 26). They are the SRAM read ratio gated over ungated (limit 0.5), the conditional mispredictions gated and ungated as absolute counts, and their rise (limit 1%). Because the counts are small on the loop workloads, the relative rise there is noisy.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Trace
-     - Read ratio
-     - Mispredictions gated
-     - Mispredictions ungated
-     - Rise
-   * - ``counter_loop``
-     - 0.295
-     - 186
-     - 86
-     - 116%
-   * - ``many_functions``
-     - 0.572
-     - 407
-     - 390
-     - 4.4%
-   * - ``ubtb_loop``
-     - 0.555
-     - 111
-     - 54
-     - 106%
-   * - ``pointer_chase``
-     - 0.339
-     - 12,416
-     - 12,481
-     - −0.5%
-
-``many_functions`` and ``ubtb_loop`` are above the read limit, and ``counter_loop``, ``many_functions`` and ``ubtb_loop`` are above the misprediction limit. These limits are not met.
-
-On ``ubtb_loop`` the fetch rate is 0.853 committed blocks per unstalled cycle gated and 0.877 ungated (requirement 0.95), against 0.171 before the micro-BTB candidate was added to S3.
+On ``ubtb_loop`` the fetch rate is 0.891 committed blocks per unstalled cycle with read gating and 0.887 without (``make test-top_power_reads``, seed 26). The 0.95 limit is checked by ``make test-top_zero_bubble``.
 
 Stall and clock gating
 ----------------------
 
-When the FTQ is full (``ftq_alloc_ready_i`` clear) and nothing kills S1, the S1 block holds, no macro is read and ``stall_o`` is set. S2 and S3 drain. The S1 PC register and the S2 and S3 payload registers are enable flops that load only when their stage takes a new block, so a held pipeline does not toggle them. They are not placed behind ``sbp_clock_gate``, so gating their clock depends on clock-gate insertion in synthesis. No synthesis run has checked that yet.
+When the FTQ is full (``ftq_alloc_ready_i`` clear) and nothing kills S1, the S1 block holds, no macro is read and ``stall_o`` is set. S2 and S3 drain. ``sbp_pipe`` is clocked by the ``PIPE`` clock group, which stops while S1 is stalled and S2 to S5 are empty and no redirect or retire arrives (see the power chapter). The S1 PC register and the stage payload registers are also enable flops that load only when their stage takes a new block.
 
 Ports
 -----
@@ -301,6 +207,10 @@ Ports
      - in
      - ``ubtb_rsp_t``
      - S1 micro-BTB answer.
+   * - ``tage_present_i``
+     - in
+     - ``logic [7:0]``
+     - Tagged tables that the presence filter allows for the S1 lookup.
    * - ``btb_rsp_i``, ``btb_meta_i``
      - in
      - ``btb_rsp_t``, ``btb_meta_t``
@@ -390,7 +300,7 @@ The unit asserts that it allocates only when the FTQ is ready, that an override 
 Verification status
 -------------------
 
-``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the read enables against the gating table above, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
+``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the read enables against the gating table of the power chapter, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
 
 .. list-table::
    :header-rows: 1
@@ -412,13 +322,19 @@ Verification status
      - FTQ ready 70% of cycles, injected backend and predecode redirects (including a predecode return)
      - Every check holds, redirects meet overrides in the same cycle, and the first lookup of a block after its predecode redirect misses in the micro-BTB
    * - ``loop_exit``
-     - Loop taken seven times of eight, exit known only to table 4, gating on and off
-     - Every exit reads table 4 and no exit is mispredicted, gated or ungated. After the first epoch the loop reads only tables 1 and 4
-   * - ``mask_fill``
-     - Loop that does not exit for three epochs, then exits every eighth time, with the update engine's mask change modelled 10 cycles after each mispredicted exit
-     - One misprediction at the first exit, then the next lookup after the mask change reads table 4 and no exit is mispredicted again
+     - Loop taken seven times of eight, exit known only to table 4, gating on and off. The testbench answers present for tables 1 and 4 and for each other table at random (12%)
+     - Every exit reads table 4 and no exit is mispredicted, gated or ungated
+   * - ``hint_keep``
+     - The BTB misses the loop block for 40 cycles while the micro-BTB holds it
+     - No micro-BTB hit of the block skips its direction tables during or after the outage
+   * - ``cfi_size``
+     - A compressed jump held in the micro-BTB, and a compressed jump that only the micro-BTB holds (S3 keeps it as the micro-BTB candidate)
+     - The size bit of every taken S1 and S3 prediction equals the program's
+   * - ``hint_alias``
+     - A loop window with a conditional and a straight-line window 32 KiB away that the BTB misses, in code larger than the micro-BTB
+     - No micro-BTB miss of the loop window skips its direction tables
    * - ``many_windows``
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
-     - Every miss in a window seen at S3 reads only the tables its kinds need, 0.280 of the ungated reads
+     - Every miss in a window seen at S3 reads only the tables its kinds need, 0.148 of the ungated reads
 
 The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. The value stages (S4, S5 and their kills) are not checked by this testbench.

@@ -1,12 +1,12 @@
 Micro-BTB
 =========
 
-``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC, and a 1,024-entry array of window kind hints for blocks it does not hold. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction. The update engine sets bits of their tagged-table masks.
+``sbp_ubtb`` gives the first prediction of a fetch block in S1, in the same cycle as the PC is presented, so that a taken branch costs no bubble. It holds 64 fully associative entries in flops, each describing one fetch block by its start PC, and a 1,024-entry array of window kind hints for blocks it does not hold. On a miss it answers the next window, not taken. The entries are written from S3 with the main prediction. The kind hints decide which table macros a lookup reads when read gating is on (see the power chapter).
 
 Entry
 -----
 
-An entry is 64 bits including its valid bit. The valid bits and the replacement state are reset, and the other fields are written before they are read.
+An entry is 48 bits including its valid bit. The valid bits and the replacement state are reset, and the other fields are written before they are read.
 
 .. list-table::
    :header-rows: 1
@@ -38,17 +38,11 @@ An entry is 64 bits including its valid bit. The valid bits and the replacement 
      - Number of global history bits the block pushes.
    * - ``hints``
      - 4
-     - BTB hints (has-conditional, has-indirect, has-far-target, has-load).
-   * - ``tage_mask``
-     - 8
-     - Tagged tables to read for the block.
-   * - ``hit_seen``
-     - 8
-     - Tagged tables that were read and hit for the block in the current epoch.
+     - Kind hints (has-conditional, has-indirect, has-far-target, has-load), the OR of the BTB hints of every training since allocation.
 
 The end offset and the push bits are not stored, because the S3 prediction fixes them from the other fields. ``end_off`` is ``cfi_off`` for a taken 2-byte CFI or a CFI at offset 15, ``cfi_off + 1`` for another taken CFI, and 15 for a block that is not taken. Of the pushed bits only the last can be 1, and it is 1 when the block ends with a taken conditional branch. Assertions check both on every training.
 
-The 16 bits of ``hit_seen`` and the mask fit because the target keeps 19 bits instead of 21. A taken block can therefore be held only when its target lies in the same 1 MiB region as its start PC (``target[47:20]`` equal to ``start_pc[47:20]``). A block that jumps further is not held and costs an override (two bubbles) each time it is fetched.
+The target keeps 19 bits. A taken block can therefore be held only when its target lies in the same 1 MiB region as its start PC (``target[47:20]`` equal to ``start_pc[47:20]``). A block that jumps further is not held and costs an override (two bubbles) each time it is fetched.
 
 Tag
 ~~~
@@ -91,20 +85,17 @@ In every cycle the unit compares the tag of ``lookup_i.pc`` with every valid ent
    * - ``hints``
      - From the entry
      - From the window hint array
-   * - ``tage_mask``
-     - From the entry
-     - All ones
 
 When ``cfg_i.en_ubtb`` is clear the unit never hits and answers the miss column, hints included. Training continues, so the entries are current when the enable is set again.
 
 Window hints
 ------------
 
-The window hint array holds the four kind hints of 1,024 windows in flops (4,096 bits), indexed by PC bits ``[14:5]``, so code within 32 KiB never shares an entry. Every entry is reset to all ones, so a window that has not reached S3 since reset reads every table.
+The window hint array holds the four kind hints of 1,024 windows in flops (4,096 bits), indexed by PC bits ``[14:5]``, so code within 32 KiB never shares an entry. A second array of 4,096 flops holds PC bits ``[18:15]`` of the window that wrote each entry. A lookup whose PC bits ``[18:15]`` differ from the stored ones gets all ones. Every hint entry is reset to all ones and every tag to 0, so a window that has not reached S3 since reset reads every table.
 
-A block that goes from S3 and read the BTB (``train_i.hint_valid``) writes the entry of its window. The value is the BTB hints on a BTB hit and 0 on a BTB miss. Writing 0 loses no branch or load for good, because the update engine allocates a BTB entry for every retired block with a CFI or a load, and the next lookup of that window reads the BTB (it is never gated) and writes the new hints. Until then one lookup of the window may read too little. A window whose BTB was not read (``en_btb`` clear) writes nothing.
+A block that goes from S3 and read the BTB (``train_i.hint_valid``) writes the entry of its window, hints and tag. The hints are the BTB hints on a BTB hit and 0 on a BTB miss. Writing 0 loses no branch or load for good, because the update engine allocates a BTB entry for every retired block with a CFI or a load, and the next lookup of that window reads the BTB (it is never gated) and writes the new hints. Until then one lookup of the window may read too little. A window whose BTB was not read (``en_btb`` clear) writes nothing.
 
-Windows 32 KiB apart share an entry. When two such windows alternate, each may be looked up with the other's hints and miss a read that it needs, which can cost a misprediction or a value prediction on each alternation. The workloads in this project are smaller than 32 KiB, so no test reaches this case.
+Windows 32 KiB apart share an entry. When two such windows alternate, the one that did not write the entry reads every table, so it never reads with hints of the other window. Windows 512 KiB apart have the same tag and still share hints.
 
 Training
 --------
@@ -118,9 +109,9 @@ The pipeline trains the unit from S3 (``train_i.valid``) when the block is not s
    * - Case
      - Outcome
    * - A valid entry has the tag
-     - That entry is rewritten with the new prediction and hints. The mask is kept, and ``train_i.tage_mask`` is ORed into ``hit_seen``.
+     - That entry is rewritten with the new prediction, and ``train_i.hints`` is ORed into its hints.
    * - No entry has the tag
-     - An entry is allocated: the lowest-numbered invalid entry, or else the pseudo-LRU victim. Its mask is all ones and its ``hit_seen`` is ``train_i.tage_mask``.
+     - An entry is allocated: the lowest-numbered invalid entry, or else the pseudo-LRU victim. Its hints are ``train_i.hints``.
    * - ``train_i.drop`` (redirect cycle only)
      - An entry with the tag of ``train_i.start_pc`` is invalidated.
    * - The block is taken and ``target[47:20]`` differs from ``start_pc[47:20]``
@@ -135,19 +126,10 @@ Replacement is a binary tree pseudo-LRU of 63 bits. Node 0 is the root, and node
 
 An entry is touched when it hits for a lookup that fires (``lookup_i.valid``) and when a training writes it. Both touches in one cycle are applied, the lookup first. All tree bits are 0 after reset.
 
-Tagged-table mask
-~~~~~~~~~~~~~~~~~
+Kept hints
+~~~~~~~~~~
 
-The mask records which tagged TAGE tables the block needs, so that only those tables are read when read gating is on. A table that misses for one lookup of the block may still be the only one that knows another history of the same block (a loop exit, for example), so a miss alone never clears a bit. Instead the unit counts lookups that fire in epochs of 4,096. During an epoch each entry collects in ``hit_seen`` the tables that were read and hit for it (``train_i.tage_mask``). In the cycle of the epoch's last lookup every entry's mask becomes its ``hit_seen``, including the hits trained in that cycle, and ``hit_seen`` is cleared. An entry allocated in that cycle keeps its allocation values.
-
-Bits are set in three ways, and a set in the last cycle of an epoch survives the trim:
-
-* An allocation sets the whole mask, so a new block reads every tagged table until its first epoch ends.
-* The update engine ORs ``mask_set_i.set_mask`` into the entry whose tag matches ``mask_set_i.start_pc`` when it allocates in a tagged table for the block. When a training allocates a different entry in the same cycle, a set that matched the old contents is dropped.
-
-A table that the block needs is therefore read at least until the end of the first full epoch in which it does not hit. A block whose exit needs a table less than once in 4,096 lookups can lose the bit before the table is read again and then pays a misprediction. The bit returns only when the update engine allocates in that table and sends its mask change. An entry that is not looked up during a whole epoch ends it with an empty mask, so its next lookups read no tagged table until a mask change arrives.
-
-Conditional mispredictions do not fill the mask. A fill of all eight tables after every conditional misprediction was used before and kept most micro-BTB hits reading all eight tables. The measured figures are in the pipeline chapter.
+A rewrite never clears a hint bit of a live entry. A training whose BTB lookup missed, or whose BTB entry no longer holds the conditional slot, carries hints without ``has_cond``, and writing them would make the next lookups of the block skip both direction tables and predict its conditional not taken. Keeping the bits costs reads only for a block that really lost a kind. A bit is cleared when the entry is allocated to another block or invalidated.
 
 Ports
 -----
@@ -176,9 +158,5 @@ Ports
      - in
      - ``ubtb_train_t``
      - Training and window hints from S3, entry drop in a redirect cycle.
-   * - ``mask_set_i``
-     - in
-     - ``ubtb_mask_set_t``
-     - Tagged-table mask bits from the update engine.
 
-The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a drop never comes with a training, that a taken hit never has its CFI before the start offset, that the end offset and push bits of every training follow from the stored fields, and that a bit seen in an epoch is still set after the epoch ends. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).
+The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a drop never comes with a training, that a taken hit never has its CFI before the start offset, and that the end offset and push bits of every training follow from the stored fields. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).

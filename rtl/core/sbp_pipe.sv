@@ -5,62 +5,63 @@
 module sbp_pipe
   import sbp_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  va_t           boot_addr_i,
-    input  logic          ready_i,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  va_t                            boot_addr_i,
+    input  logic                           ready_i,
     // The micro-BTB and return stack apply their own enables
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t          cfg_i,
+    input  cfg_t                           cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ubtb_rsp_t     ubtb_rsp_i,
+    input  ubtb_rsp_t                      ubtb_rsp_i,
+    input  logic          [TageTables-1:0] tage_present_i,
     // The BTB way reaches the FTQ through the metadata
     /* verilator lint_off UNUSEDSIGNAL */
-    input  btb_rsp_t      btb_rsp_i,
+    input  btb_rsp_t                       btb_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  btb_meta_t     btb_meta_i,
+    input  btb_meta_t                      btb_meta_i,
     // Whether a direction came from a tagged table does not change the block
     /* verilator lint_off UNUSEDSIGNAL */
-    input  tage_rsp_t     tage_rsp_i,
+    input  tage_rsp_t                      tage_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tage_meta_t    tage_meta_i,
-    input  itt_rsp_t      itt_rsp_i,
-    input  itt_meta_t     itt_meta_i,
-    input  logic          ras_top_valid_i,
-    input  va_t           ras_top_i,
-    input  ras_ckpt_t     ras_ckpt_i,
-    input  logic          ras_redirect_top_valid_i,
-    input  va_t           ras_redirect_top_i,
-    input  hist_ckpt_t    hist_ckpt_i,
-    input  logic          redirect_valid_i,
+    input  tage_meta_t                     tage_meta_i,
+    input  itt_rsp_t                       itt_rsp_i,
+    input  itt_meta_t                      itt_meta_i,
+    input  logic                           ras_top_valid_i,
+    input  va_t                            ras_top_i,
+    input  ras_ckpt_t                      ras_ckpt_i,
+    input  logic                           ras_redirect_top_valid_i,
+    input  va_t                            ras_redirect_top_i,
+    input  hist_ckpt_t                     hist_ckpt_i,
+    input  logic                           redirect_valid_i,
     // The pipeline takes the target, source and kind, and lets each unit
     // restore its own checkpoint
     /* verilator lint_off UNUSEDSIGNAL */
-    input  redirect_t     redirect_i,
+    input  redirect_t                      redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic          ftq_alloc_ready_i,
-    input  ftq_idx_t      ftq_tail_i,
-    output lookup_req_t   lookup_o,
-    output pipe_ctrl_t    ctrl_o,
-    output logic          ftq_alloc_valid_o,
-    output ftq_alloc_t    ftq_alloc_o,
-    output logic          ftq_s3_valid_o,
-    output logic          ftq_s3_override_o,
-    output ftq_s3_write_t ftq_s3_write_o,
-    output ubtb_train_t   ubtb_train_o,
-    output logic          hist_s1_push_valid_o,
-    output hist_push_t    hist_s1_push_o,
-    output path_push_t    hist_s1_target_o,
-    output logic          hist_override_o,
-    output hist_push_t    hist_override_push_o,
-    output path_push_t    hist_override_target_o,
-    output logic          ras_s3_push_o,
-    output logic          ras_s3_pop_o,
-    output va_t           ras_s3_push_addr_o,
-    output vp_stage_t     vp_s3_block_o,
-    output logic          stall_o,
-    output logic          perf_lookup_o,
-    output logic          perf_override_o
+    input  logic                           ftq_alloc_ready_i,
+    input  ftq_idx_t                       ftq_tail_i,
+    output lookup_req_t                    lookup_o,
+    output pipe_ctrl_t                     ctrl_o,
+    output logic                           ftq_alloc_valid_o,
+    output ftq_alloc_t                     ftq_alloc_o,
+    output logic                           ftq_s3_valid_o,
+    output logic                           ftq_s3_override_o,
+    output ftq_s3_write_t                  ftq_s3_write_o,
+    output ubtb_train_t                    ubtb_train_o,
+    output logic                           hist_s1_push_valid_o,
+    output hist_push_t                     hist_s1_push_o,
+    output path_push_t                     hist_s1_target_o,
+    output logic                           hist_override_o,
+    output hist_push_t                     hist_override_push_o,
+    output path_push_t                     hist_override_target_o,
+    output logic                           ras_s3_push_o,
+    output logic                           ras_s3_pop_o,
+    output va_t                            ras_s3_push_addr_o,
+    output vp_stage_t                      vp_s3_block_o,
+    output logic                           stall_o,
+    output logic                           perf_lookup_o,
+    output logic                           perf_override_o
 );
 
   localparam offset_t LastOffset = offset_t'(HalfwordsPerWindow - 1);
@@ -76,63 +77,62 @@ module sbp_pipe
   } stage_t;
 
   // S1
-  logic                         boot_q;
-  va_t                          s1_pc_q;
-  va_t                          s1_pc_d;
-  va_t                          s1_pc;
-  logic                         s1_load;
-  logic                         s1_valid;
-  logic                         s1_fire;
-  block_pred_t                  s1_pred;
-  logic                         gate;
-  logic                         s1_cond;
-  lookup_en_t                   s1_en;
-  stage_t                       s1_stage;
-  va_t                          redirect_target;
+  logic                       boot_q;
+  va_t                        s1_pc_q;
+  va_t                        s1_pc_d;
+  va_t                        s1_pc;
+  logic                       s1_load;
+  logic                       s1_valid;
+  logic                       s1_fire;
+  block_pred_t                s1_pred;
+  logic                       gate;
+  logic                       s1_cond;
+  lookup_en_t                 s1_en;
+  stage_t                     s1_stage;
+  va_t                        redirect_target;
 
   // S2 and S3
-  logic                         s2_valid_q;
-  stage_t                       s2_q;
-  logic                         s3_valid_q;
-  stage_t                       s3_q;
-  logic                         s3_go;
+  logic                       s2_valid_q;
+  stage_t                     s2_q;
+  logic                       s3_valid_q;
+  stage_t                     s3_q;
+  logic                       s3_go;
 
   // S4 and S5
-  logic                         s4_valid_q;
-  ftq_idx_t                     s4_idx_q;
-  logic                         s5_valid_q;
-  ftq_idx_t                     s5_idx_q;
+  logic                       s4_valid_q;
+  ftq_idx_t                   s4_idx_q;
+  logic                       s5_valid_q;
+  ftq_idx_t                   s5_idx_q;
 
   // Kills
-  logic                         override;
-  logic                         kill_s1;
-  logic                         kill_s2;
-  logic                         kill_s3;
-  logic                         kill_s4;
-  logic                         kill_s5;
+  logic                       override;
+  logic                       kill_s1;
+  logic                       kill_s2;
+  logic                       kill_s3;
+  logic                       kill_s4;
+  logic                       kill_s5;
 
   // S3 resolution
-  offset_t                      s3_start_off;
-  logic        [  NumSlots-1:0] slot_in_block;
-  logic        [  NumSlots-1:0] slot_cond;
-  logic        [  NumSlots-1:0] slot_taken;
-  logic        [  NumSlots-1:0] slot_target_known;
-  va_t         [  NumSlots-1:0] slot_target;
-  logic        [  NumSlots-1:0] slot_ends;
-  logic        [  NumSlots-1:0] slot_pushes;
-  logic        [  NumSlots-1:0] slot_straddles;
-  logic        [  NumSlots-1:0] slot_after_extra;
-  logic                         extra_valid;
-  logic                         extra_ends;
-  va_t                          extra_target;
-  logic                         extra_straddles;
-  slot_pred_t  [  NumSlots-1:0] s3_slots;
-  block_pred_t                  s3_pred;
-  va_t                          s3_fall_through;
-  logic                         s3_differs;
-  logic        [TageTables-1:0] s3_tage_hit;
-  va_t                          s3_cfi_pc;
-  logic                         ubtb_drop;
+  offset_t                    s3_start_off;
+  logic        [NumSlots-1:0] slot_in_block;
+  logic        [NumSlots-1:0] slot_cond;
+  logic        [NumSlots-1:0] slot_taken;
+  logic        [NumSlots-1:0] slot_target_known;
+  va_t         [NumSlots-1:0] slot_target;
+  logic        [NumSlots-1:0] slot_ends;
+  logic        [NumSlots-1:0] slot_pushes;
+  logic        [NumSlots-1:0] slot_straddles;
+  logic        [NumSlots-1:0] slot_after_extra;
+  logic                       extra_valid;
+  logic                       extra_ends;
+  va_t                        extra_target;
+  logic                       extra_straddles;
+  slot_pred_t  [NumSlots-1:0] s3_slots;
+  block_pred_t                s3_pred;
+  va_t                        s3_fall_through;
+  logic                       s3_differs;
+  va_t                        s3_cfi_pc;
+  logic                       ubtb_drop;
 
   // Push with the bits past its count cleared, for comparison
   function automatic hist_push_t push_normal(hist_push_t push);
@@ -169,19 +169,19 @@ module sbp_pipe
   assign s1_pred = ubtb_rsp_i.pred;
   assign s1_fire = s1_valid && ftq_alloc_ready_i && !kill_s1;
 
-  // Gate table reads by the hints and tagged-table mask. On a micro-BTB miss
-  // the hints come from the window hint array and the mask is all ones.
+  // Gate table reads by the kind hints and the presence filter. On a
+  // micro-BTB miss the hints come from the window hint array.
   assign gate = cfg_i.gate_en;
   assign s1_cond = !gate || ubtb_rsp_i.hints.has_cond;
 
   always_comb begin
-    s1_en.btb    = cfg_i.en_btb;
-    s1_en.tgt    = cfg_i.en_btb && (!gate || ubtb_rsp_i.hints.has_far);
-    s1_en.bim    = cfg_i.en_btb && s1_cond;
+    s1_en.btb = cfg_i.en_btb;
+    s1_en.tgt = cfg_i.en_btb && (!gate || ubtb_rsp_i.hints.has_far);
+    s1_en.bim = cfg_i.en_btb && s1_cond;
     s1_en.tage   = {TageTables{cfg_i.en_btb && cfg_i.en_tage && s1_cond}} &
-        (gate ? ubtb_rsp_i.tage_mask : '1);
+        (gate ? tage_present_i : '1);
     s1_en.ittage = cfg_i.en_ittage && (!gate || ubtb_rsp_i.hints.has_ind);
-    s1_en.vp     = cfg_i.en_vp && (!gate || ubtb_rsp_i.hints.has_load);
+    s1_en.vp = cfg_i.en_vp && (!gate || ubtb_rsp_i.hints.has_load);
   end
 
   assign lookup_o = '{valid: s1_fire, pc: s1_pc, ftq_idx: ftq_tail_i, en: s1_en};
@@ -440,9 +440,6 @@ module sbp_pipe
   assign override = s3_valid_q && !redirect_valid_i && s3_differs;
   assign s3_go = s3_valid_q && !kill_s3;
 
-  // Report the tagged tables this block read and hit
-  assign s3_tage_hit = s3_q.en.tage & tage_meta_i.hit;
-
   // FTQ write
   assign ftq_s3_valid_o = s3_go;
   assign ftq_s3_override_o = override;
@@ -477,7 +474,6 @@ module sbp_pipe
           entry: s3_q.ubtb_entry,
           pred: s3_pred,
           hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
-          tage_mask: s3_tage_hit,
           hint_valid: s3_go && s3_q.en.btb,
           drop: ubtb_drop
       };

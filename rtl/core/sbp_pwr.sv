@@ -13,8 +13,10 @@ module sbp_pwr
     input  perf_evt_t   perf_i,
     input  sweep_busy_t sweep_busy_i,
     input  logic        stall_i,
+    input  pwr_work_t   work_i,
     output cfg_t        cfg_o,
-    output logic        sweep_req_o
+    output logic        sweep_req_o,
+    output clock_en_t   clock_en_o
 );
 
   // APB transfer state
@@ -39,10 +41,14 @@ module sbp_pwr
 
   // Register state
   cfg_t                             ctrl_q;
+  logic                             clock_force_q;
+  clock_en_t                        group_work;
+  hold_t                            hold_q        [NumClockGroups];
+  clock_en_t                        clock_en;
   logic                             sweep_req_q;
-  counter_t                         counter_q   [NumCounters];
-  counter_t                         counter_d   [NumCounters];
-  increment_t                       increment   [NumCounters];
+  counter_t                         counter_q     [   NumCounters];
+  counter_t                         counter_d     [   NumCounters];
+  increment_t                       increment     [   NumCounters];
   logic       [    NumCounters-1:0] counter_en;
   logic       [    NumCounters-1:0] counter_clk;
   logic                             clear_all;
@@ -78,22 +84,28 @@ module sbp_pwr
 
   // Pack the control and status words
   always_comb begin
-    ctrl_word                    = '0;
-    ctrl_word[CtrlUbtbBit]       = ctrl_q.en_ubtb;
-    ctrl_word[CtrlBtbBit]        = ctrl_q.en_btb;
-    ctrl_word[CtrlTageBit]       = ctrl_q.en_tage;
-    ctrl_word[CtrlIttageBit]     = ctrl_q.en_ittage;
-    ctrl_word[CtrlRasBit]        = ctrl_q.en_ras;
-    ctrl_word[CtrlVpBit]         = ctrl_q.en_vp;
-    ctrl_word[CtrlGateBit]       = ctrl_q.gate_en;
+    ctrl_word                        = '0;
+    ctrl_word[CtrlUbtbBit]           = ctrl_q.en_ubtb;
+    ctrl_word[CtrlBtbBit]            = ctrl_q.en_btb;
+    ctrl_word[CtrlTageBit]           = ctrl_q.en_tage;
+    ctrl_word[CtrlIttageBit]         = ctrl_q.en_ittage;
+    ctrl_word[CtrlRasBit]            = ctrl_q.en_ras;
+    ctrl_word[CtrlVpBit]             = ctrl_q.en_vp;
+    ctrl_word[CtrlGateBit]           = ctrl_q.gate_en;
+    ctrl_word[CtrlClockForceBit]     = clock_force_q;
 
-    status_word                  = '0;
-    status_word[StatusBtbBit]    = sweep_busy_i.btb;
-    status_word[StatusBimBit]    = sweep_busy_i.bim;
-    status_word[StatusTageBit]   = sweep_busy_i.tage;
-    status_word[StatusIttageBit] = sweep_busy_i.ittage;
-    status_word[StatusVpBit]     = sweep_busy_i.vp;
-    status_word[StatusIdleBit]   = stall_i;
+    status_word                      = '0;
+    status_word[StatusBtbBit]        = sweep_busy_i.btb;
+    status_word[StatusBimBit]        = sweep_busy_i.bim;
+    status_word[StatusTageBit]       = sweep_busy_i.tage;
+    status_word[StatusIttageBit]     = sweep_busy_i.ittage;
+    status_word[StatusVpBit]         = sweep_busy_i.vp;
+    status_word[StatusIdleBit]       = stall_i;
+    status_word[StatusClockPipeBit]  = clock_en[GROUP_PIPE];
+    status_word[StatusClockTableBit] = clock_en[GROUP_TABLE];
+    status_word[StatusClockUpdBit]   = clock_en[GROUP_UPD];
+    status_word[StatusClockVpBit]    = clock_en[GROUP_VP];
+    status_word[StatusClockVpvBit]   = clock_en[GROUP_VPV];
   end
 
   // Select the read data
@@ -169,6 +181,7 @@ module sbp_pwr
       ctrl_q.en_ras    <= CtrlResetValue[CtrlRasBit];
       ctrl_q.en_vp     <= CtrlResetValue[CtrlVpBit];
       ctrl_q.gate_en   <= CtrlResetValue[CtrlGateBit];
+      clock_force_q    <= CtrlResetValue[CtrlClockForceBit];
     end else if (write_done && is_ctrl) begin
       ctrl_q.en_ubtb   <= ctrl_merged[CtrlUbtbBit];
       ctrl_q.en_btb    <= ctrl_merged[CtrlBtbBit];
@@ -177,14 +190,45 @@ module sbp_pwr
       ctrl_q.en_ras    <= ctrl_merged[CtrlRasBit];
       ctrl_q.en_vp     <= ctrl_merged[CtrlVpBit];
       ctrl_q.gate_en   <= ctrl_merged[CtrlGateBit];
+      clock_force_q    <= ctrl_merged[CtrlClockForceBit];
     end
   end
 
   assign cfg_o = ctrl_q;
 
+  // Collect the work of each clock group
+  always_comb begin
+    group_work[GROUP_PIPE] = !work_i.stall || work_i.front_stages || work_i.value_stages ||
+        work_i.redirect || work_i.retire;
+    group_work[GROUP_TABLE] = work_i.lookup || work_i.front_stages || work_i.bank_req ||
+        work_i.sweep;
+    group_work[GROUP_UPD] = work_i.record || work_i.bank_req || work_i.sweep;
+    group_work[GROUP_VP] = work_i.lookup || work_i.front_stages || work_i.value_stages ||
+        work_i.commit || work_i.redirect || work_i.retire || work_i.writeback || work_i.sweep;
+    group_work[GROUP_VPV] = work_i.release_valid || work_i.rename || work_i.writeback ||
+        work_i.redirect || work_i.retire || work_i.commit || work_i.vflush;
+  end
+
+  // Keep each group clocked for its hold after the last work
+  for (genvar g = 0; g < NumClockGroups; g++) begin : g_hold
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[g] <= '0;
+      end else if (group_work[g]) begin
+        hold_q[g] <= HoldCycles[g];
+      end else if (hold_q[g] != '0) begin
+        hold_q[g] <= hold_q[g] - 1'b1;
+      end
+    end
+
+    assign clock_en[g] = clock_force_q || group_work[g] || hold_q[g] != '0;
+  end
+
+  assign clock_en_o = clock_en;
+
   // Decode the command register
-  assign cmd_word = apply_strobe('0, apb_req_i.pwdata, apb_req_i.pstrb);
-  assign clear_all = write_done && is_cmd && cmd_word[CmdClearBit];
+  assign cmd_word   = apply_strobe('0, apb_req_i.pwdata, apb_req_i.pstrb);
+  assign clear_all  = write_done && is_cmd && cmd_word[CmdClearBit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,6 +268,11 @@ module sbp_pwr
     increment[CNT_COMMITTED] = increment_t'(perf_i.committed);
     increment[CNT_IDLE] = increment_t'(stall_i);
     increment[CNT_CYCLE] = increment_t'(1'b1);
+    increment[CNT_GATED_PIPE] = increment_t'(!clock_en[GROUP_PIPE]);
+    increment[CNT_GATED_TABLE] = increment_t'(!clock_en[GROUP_TABLE]);
+    increment[CNT_GATED_UPD] = increment_t'(!clock_en[GROUP_UPD]);
+    increment[CNT_GATED_VP] = increment_t'(!clock_en[GROUP_VP]);
+    increment[CNT_GATED_VPV] = increment_t'(!clock_en[GROUP_VPV]);
   end
 
   // Update the counters
@@ -285,9 +334,19 @@ module sbp_pwr
   `SBP_ASSERT_KNOWN(ApbRspKnown_A, apb_rsp_o)
   `SBP_ASSERT_KNOWN(PerfKnown_A, perf_i)
   `SBP_ASSERT_KNOWN(StallKnown_A, stall_i)
+  `SBP_ASSERT_KNOWN(WorkKnown_A, work_i)
 
   // Outputs
   `SBP_ASSERT_KNOWN(CfgKnown_A, cfg_o)
+  `SBP_ASSERT_KNOWN(ClockEnKnown_A, clock_en_o)
+  `SBP_ASSERT(ClockForce_A, clock_force_q |-> &clock_en_o)
+  for (genvar g = 0; g < NumClockGroups; g++) begin : g_clock_check
+    `SBP_ASSERT(WorkClocked_A, group_work[g] |-> clock_en_o[g])
+    `SBP_ASSERT(QuietStopped_A,
+                !clock_force_q && !group_work[g] && hold_q[g] == '0 |-> !clock_en_o[g])
+  end
+  `SBP_COVER(PipeGated_C, !clock_en_o[GROUP_PIPE])
+  `SBP_COVER(UpdGated_C, !clock_en_o[GROUP_UPD])
   `SBP_ASSERT_NEVER(SweepReqTwice_A, sweep_req_q && $past(sweep_req_q))
   `SBP_ASSERT(SweepReqFromCmd_A, sweep_req_q |-> $past(write_done && is_cmd))
   `SBP_COVER(HiLatchUsed_C,

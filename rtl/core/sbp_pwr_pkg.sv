@@ -28,6 +28,7 @@ package sbp_pwr_pkg;
   localparam int unsigned CtrlRasBit = 4;
   localparam int unsigned CtrlVpBit = 5;
   localparam int unsigned CtrlGateBit = 8;
+  localparam int unsigned CtrlClockForceBit = 9;
   localparam reg_data_t CtrlResetValue = 32'h0000_013f;
 
   // STATUS fields
@@ -37,6 +38,11 @@ package sbp_pwr_pkg;
   localparam int unsigned StatusIttageBit = 3;
   localparam int unsigned StatusVpBit = 4;
   localparam int unsigned StatusIdleBit = 8;
+  localparam int unsigned StatusClockPipeBit = 16;
+  localparam int unsigned StatusClockTableBit = 17;
+  localparam int unsigned StatusClockUpdBit = 18;
+  localparam int unsigned StatusClockVpBit = 19;
+  localparam int unsigned StatusClockVpvBit = 20;
 
   // CMD fields
   localparam int unsigned CmdSweepBit = 0;
@@ -66,13 +72,58 @@ package sbp_pwr_pkg;
     CNT_VP_FLUSH           = 5'd19,
     CNT_COMMITTED          = 5'd20,
     CNT_IDLE               = 5'd21,
-    CNT_CYCLE              = 5'd22
+    CNT_CYCLE              = 5'd22,
+    CNT_GATED_PIPE         = 5'd23,
+    CNT_GATED_TABLE        = 5'd24,
+    CNT_GATED_UPD          = 5'd25,
+    CNT_GATED_VP           = 5'd26,
+    CNT_GATED_VPV          = 5'd27
   } counter_e;
 
-  localparam int unsigned NumCounters = 23;
+  localparam int unsigned NumCounters = 28;
   localparam int unsigned CounterIdxWidth = 5;
   localparam int unsigned CounterWidth = 64;
   localparam int unsigned IncrementWidth = 6;
+
+  // Clock groups, in STATUS and counter order
+  typedef enum logic [2:0] {
+    GROUP_PIPE  = 3'd0,
+    GROUP_TABLE = 3'd1,
+    GROUP_UPD   = 3'd2,
+    GROUP_VP    = 3'd3,
+    GROUP_VPV   = 3'd4
+  } clock_group_e;
+
+  localparam int unsigned NumClockGroups = 5;
+
+  // Cycles a group stays clocked after its last work. The short tails let
+  // registered pulse outputs fall back to 0, and the long ones cover the queue
+  // drain of the update engine and the value training queue.
+  localparam int unsigned HoldWidth = 6;
+
+  typedef logic [HoldWidth-1:0] hold_t;
+
+  localparam hold_t HoldCycles[NumClockGroups] = '{4, 4, 32, 32, 8};
+
+  // Activity that gives a clock group work
+  typedef struct packed {
+    logic stall;
+    logic lookup;
+    logic front_stages;
+    logic value_stages;
+    logic redirect;
+    logic retire;
+    logic commit;
+    logic record;
+    logic bank_req;
+    logic sweep;
+    logic release_valid;
+    logic rename;
+    logic writeback;
+    logic vflush;
+  } pwr_work_t;
+
+  typedef logic [NumClockGroups-1:0] clock_en_t;
 
   typedef logic [CounterWidth-1:0] counter_t;
   typedef logic [IncrementWidth-1:0] increment_t;

@@ -5,21 +5,20 @@
 module sbp_ubtb
   import sbp_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
+    input  logic        clk_i,
+    input  logic        rst_ni,
     // Only the micro-BTB enable is used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t           cfg_i,
+    input  cfg_t        cfg_i,
     // The answer depends on the PC alone, so the other lookup fields are unused
-    input  lookup_req_t    lookup_i,
+    input  lookup_req_t lookup_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output ubtb_rsp_t      rsp_o,
+    output ubtb_rsp_t   rsp_o,
     // Training matches the start PC again, because the entry that answered in
     // S1 may have been replaced by the time the block reaches S3
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ubtb_train_t    train_i,
+    input  ubtb_train_t train_i
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ubtb_mask_set_t mask_set_i
 );
 
   localparam int unsigned TagWidth = 12;
@@ -28,13 +27,11 @@ module sbp_ubtb
   localparam int unsigned TargetMsb = 19;
   localparam int unsigned TargetLowWidth = TargetMsb - TargetLsb + 1;
   localparam int unsigned PlruBits = UbtbEntries - 1;
-  localparam int unsigned EpochWidth = 12;
   localparam offset_t LastOffset = offset_t'(HalfwordsPerWindow - 1);
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [UbtbIdxWidth-1:0] index_t;
   typedef logic [PlruBits-1:0] plru_t;
-  typedef logic [TageTables-1:0] table_mask_t;
 
   // End offset and push bits are rebuilt from the other fields on a hit
   typedef struct packed {
@@ -47,8 +44,6 @@ module sbp_ubtb
     logic [TargetLowWidth-1:0] target_low;
     logic [1:0]                push_count;
     hints_t                    hints;
-    table_mask_t               tage_mask;
-    table_mask_t               hit_seen;
   } entry_t;
 
   entry_t [UbtbEntries-1:0] entry_q;
@@ -58,8 +53,6 @@ module sbp_ubtb
   logic   [UbtbEntries-1:0] valid_d;
   plru_t                    plru_q;
   plru_t                    plru_d;
-  logic   [ EpochWidth-1:0] epoch_q;
-  logic                     epoch_end;
 
   tag_t                     lookup_tag;
   logic   [UbtbEntries-1:0] lookup_match;
@@ -80,9 +73,6 @@ module sbp_ubtb
   index_t                   train_index;
   logic                     train_write;
   entry_t                   train_entry;
-
-  tag_t                     mask_tag;
-  logic   [UbtbEntries-1:0] mask_match;
 
   // Keep the start offset exact and fold the window address onto the rest.
   // An alias then always starts at the same offset, so it can never predict a
@@ -188,7 +178,7 @@ module sbp_ubtb
     lookup_i.pc[VaWidth-1:WindowLsb] + 1'b1, 3'b000, lookup_hit && hit_entry.straddle, 1'b0
   };
 
-  // A miss reads every tagged table its window hints allow
+  // Answer the hit, or the next window with the window hints
   always_comb begin
     rsp_o               = '0;
     rsp_o.hit           = lookup_hit;
@@ -197,7 +187,6 @@ module sbp_ubtb
     rsp_o.pred.cfi_kind = CFI_NONE;
     rsp_o.pred.target   = fall_through;
     rsp_o.hints         = window_hints;
-    rsp_o.tage_mask     = '1;
     if (lookup_hit) begin
       rsp_o.pred.end_off  = end_of(hit_entry.taken, hit_entry.cfi_off, hit_entry.cfi_rvc);
       rsp_o.pred.straddle = hit_entry.straddle;
@@ -207,7 +196,6 @@ module sbp_ubtb
       rsp_o.pred.cfi_rvc  = hit_entry.cfi_rvc;
       rsp_o.pred.push     = push_of(hit_entry.push_count, hit_entry.taken, hit_entry.cfi_kind);
       rsp_o.hints         = hit_entry.hints;
-      rsp_o.tage_mask     = hit_entry.tage_mask;
       if (hit_entry.taken) begin
         rsp_o.pred.target = {lookup_i.pc[VaWidth-1:TargetMsb+1], hit_entry.target_low, 1'b0};
       end
@@ -260,72 +248,30 @@ module sbp_ubtb
     train_entry.target_low = train_i.pred.target[TargetMsb:TargetLsb];
     train_entry.push_count = train_i.pred.push.count;
     train_entry.hints      = train_i.hints;
-    train_entry.tage_mask  = '1;
-    train_entry.hit_seen   = train_i.tage_mask;
   end
 
-  // Match the update engine's mask change
-  assign mask_tag = pc_tag(mask_set_i.start_pc[VaWidth-1:1]);
-
+  // Rewrite a matching entry in place, or allocate
   always_comb begin
     for (int i = 0; i < UbtbEntries; i++) begin
-      mask_match[i] = mask_set_i.valid && valid_q[i] && entry_q[i].tag == mask_tag;
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // Tagged-table mask epochs
-  //--------------------------------------------------------------------------
-
-  // Count lookups that fire, an epoch every 4,096
-  assign epoch_end = lookup_i.valid && epoch_q == '1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else if (lookup_i.valid) begin
-      epoch_q <= epoch_q + 1'b1;
-    end
-  end
-
-  // Set bits on allocation and mask change, record hits, and trim at the epoch end.
-  // A miss alone never clears a bit, because other histories of the same
-  // block may need the table that missed.
-  always_comb begin
-    for (int i = 0; i < UbtbEntries; i++) begin
-      table_mask_t set_bits;
-      table_mask_t seen;
-      logic        rewrite;
-      logic        allocate;
+      logic rewrite;
+      logic allocate;
 
       rewrite = train_write && train_found && train_match[i];
       allocate = train_write && !train_found && train_index == index_t'(i);
-      set_bits = mask_match[i] ? mask_set_i.set_mask : '0;
-      seen = entry_q[i].hit_seen | (rewrite ? train_i.tage_mask : '0);
 
       entry_d[i] = entry_q[i];
-      if (rewrite) begin
-        entry_d[i].straddle   = train_entry.straddle;
-        entry_d[i].taken      = train_entry.taken;
-        entry_d[i].cfi_off    = train_entry.cfi_off;
-        entry_d[i].cfi_kind   = train_entry.cfi_kind;
-        entry_d[i].cfi_rvc    = train_entry.cfi_rvc;
-        entry_d[i].target_low = train_entry.target_low;
-        entry_d[i].push_count = train_entry.push_count;
-        entry_d[i].hints      = train_entry.hints;
-      end
-      if (epoch_end) begin
-        entry_d[i].tage_mask = seen | set_bits;
-        entry_d[i].hit_seen  = '0;
-      end else begin
-        entry_d[i].tage_mask = entry_q[i].tage_mask | set_bits;
-        entry_d[i].hit_seen  = seen;
-      end
-      if (allocate) begin
+      if (rewrite || allocate) begin
         entry_d[i] = train_entry;
       end
 
-      entry_we[i] = rewrite || allocate || epoch_end || (|set_bits);
+      // Keep every kind the block has shown while it stays in the entry. A BTB
+      // that loses a slot or misses would otherwise clear a hint that the next
+      // lookups still need, and a block that skips its direction tables on a
+      // clear has_cond is predicted not taken.
+      if (rewrite) begin
+        entry_d[i].hints = entry_q[i].hints | train_entry.hints;
+      end
+      entry_we[i] = rewrite || allocate;
     end
   end
 
@@ -390,16 +336,6 @@ module sbp_ubtb
   `SBP_ASSERT(TrainPushDerived_A,
               train_i.valid && train_i.pred.push.count != 2'd3 |-> train_i.pred.push == push_of(
               train_i.pred.push.count, train_i.pred.taken, train_i.pred.cfi_kind))
-
-  // A bit seen in an epoch survives its end
-  for (genvar i = 0; i < UbtbEntries; i++) begin : g_entry_check
-    `SBP_ASSERT(SeenBitsKept_A,
-                valid_q[i] && epoch_end && !train_write |=> (entry_q[i].tage_mask & $past(
-                    entry_q[i].hit_seen
-                )) == $past(
-                    entry_q[i].hit_seen
-                ))
-  end
 
   // Every entry fits in 64 bits with its valid bit
   if ($bits(entry_t) + 1 > 64) begin : g_entry_too_wide

@@ -16,34 +16,42 @@ module sbp_ubtb_hints
 
   localparam int unsigned Windows = 1024;
   localparam int unsigned IndexWidth = 10;
+  localparam int unsigned TagLsb = WindowLsb + IndexWidth;
+  localparam int unsigned TagWidth = 4;
 
   typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [TagWidth-1:0] tag_t;
 
   hints_t [Windows-1:0] hints_q;
+  tag_t   [Windows-1:0] tag_q;
   index_t               read_index;
   index_t               write_index;
 
   // Index by the low window bits, so code within 32 KiB never aliases
-  assign read_index   = read_pc_i[WindowLsb+:IndexWidth];
-  assign write_index  = write_pc_i[WindowLsb+:IndexWidth];
+  assign read_index = read_pc_i[WindowLsb+:IndexWidth];
+  assign write_index = write_pc_i[WindowLsb+:IndexWidth];
 
-  assign read_hints_o = hints_q[read_index];
+  // Answer all ones for a window whose entry another window wrote, because a
+  // straight-line window would otherwise clear has_cond of a hot loop 32 KiB away
+  assign read_hints_o = tag_q[read_index] == read_pc_i[TagLsb+:TagWidth] ? hints_q[read_index] : '1;
 
   // Reset to all ones so that an unknown window reads every table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hints_q <= '1;
+      tag_q   <= '0;
     end else if (write_i) begin
       hints_q[write_index] <= write_hints_i;
+      tag_q[write_index]   <= write_pc_i[TagLsb+:TagWidth];
     end
   end
 
   // Upper address bits select nothing here
   logic unused_pc;
   assign unused_pc = ^{
-    read_pc_i[VaWidth-1:WindowLsb+IndexWidth],
+    read_pc_i[VaWidth-1:TagLsb+TagWidth],
     read_pc_i[WindowLsb-1:0],
-    write_pc_i[VaWidth-1:WindowLsb+IndexWidth],
+    write_pc_i[VaWidth-1:TagLsb+TagWidth],
     write_pc_i[WindowLsb-1:0]
   };
 

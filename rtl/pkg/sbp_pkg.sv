@@ -249,12 +249,12 @@ package sbp_pkg;
 
   // Macro read enables formed in S1
   typedef struct packed {
-    logic                   btb;
-    logic                   tgt;
-    logic                   bim;
-    logic [TageTables-1:0]  tage;
-    logic                   ittage;
-    logic                   vp;
+    logic                  btb;
+    logic                  tgt;
+    logic                  bim;
+    logic [TageTables-1:0] tage;
+    logic                  ittage;
+    logic                  vp;
   } lookup_en_t;
 
   // Table sweep status
@@ -268,25 +268,25 @@ package sbp_pkg;
 
   // Counter events, each a pulse or a small count per cycle
   typedef struct packed {
-    logic       lookup;
-    logic       override_s3;
-    logic       redirect_backend;
-    logic       redirect_predecode;
-    logic       redirect_ignored;
-    logic       mispredict_cond;
-    logic       mispredict_ind;
-    logic       mispredict_ret;
-    logic [2:0] sram_rd_btb;
-    logic [1:0] sram_rd_bim;
-    logic [3:0] sram_rd_tage;
-    logic [1:0] sram_rd_ittage;
-    logic [2:0] sram_rd_vp;
-    logic       update_drop;
-    logic       update_discard;
-    logic       train_drop;
-    logic [1:0] vp_used;
-    logic [1:0] vp_correct;
-    logic       vp_flush;
+    logic                        lookup;
+    logic                        override_s3;
+    logic                        redirect_backend;
+    logic                        redirect_predecode;
+    logic                        redirect_ignored;
+    logic                        mispredict_cond;
+    logic                        mispredict_ind;
+    logic                        mispredict_ret;
+    logic [2:0]                  sram_rd_btb;
+    logic [1:0]                  sram_rd_bim;
+    logic [3:0]                  sram_rd_tage;
+    logic [1:0]                  sram_rd_ittage;
+    logic [2:0]                  sram_rd_vp;
+    logic                        update_drop;
+    logic                        update_discard;
+    logic                        train_drop;
+    logic [1:0]                  vp_used;
+    logic [1:0]                  vp_correct;
+    logic                        vp_flush;
     logic [CommitCountWidth-1:0] committed;
   } perf_evt_t;
 
@@ -365,29 +365,26 @@ package sbp_pkg;
 
   // Micro-BTB answer in S1
   typedef struct packed {
-    logic                  hit;
+    logic                    hit;
     logic [UbtbIdxWidth-1:0] entry;
-    block_pred_t           pred;
-    hints_t                hints;
-    logic [TageTables-1:0] tage_mask;
+    block_pred_t             pred;
+    hints_t                  hints;
   } ubtb_rsp_t;
 
-  // Micro-BTB training from S3. tage_mask holds the tagged tables that were
-  // read and hit. hint_valid writes the window hints from an S3 BTB answer,
-  // drop (redirect cycle only) invalidates the entry of start_pc.
+  // Micro-BTB training from S3. hint_valid writes the window hints from an S3
+  // BTB answer, drop (redirect cycle only) invalidates the entry of start_pc.
   typedef struct packed {
-    logic                  valid;
-    va_t                   start_pc;
-    logic                  hit;
+    logic                    valid;
+    va_t                     start_pc;
+    logic                    hit;
     logic [UbtbIdxWidth-1:0] entry;
-    block_pred_t           pred;
-    hints_t                hints;
-    logic [TageTables-1:0] tage_mask;
-    logic                  hint_valid;
-    logic                  drop;
+    block_pred_t             pred;
+    hints_t                  hints;
+    logic                    hint_valid;
+    logic                    drop;
   } ubtb_train_t;
 
-  // Tagged-table mask change from the update engine
+  // Tagged tables in which the update engine installed an entry this cycle
   typedef struct packed {
     logic                  valid;
     va_t                   start_pc;
@@ -416,17 +413,17 @@ package sbp_pkg;
   } btb_slot_t;
 
   typedef struct packed {
-    logic [2:0]             pad;
-    logic                   valid;
-    logic [BtbTagWidth-1:0] tag;
+    logic [2:0]               pad;
+    logic                     valid;
+    logic [BtbTagWidth-1:0]   tag;
     btb_slot_t [NumSlots-1:0] slot;
-    hints_t                 hints;
+    hints_t                   hints;
   } btb_way_t;
 
   typedef struct packed {
-    logic                 valid;
+    logic                   valid;
     logic [TgtTagWidth-1:0] tag;
-    logic [VaWidth-2:0]   target;
+    logic [VaWidth-2:0]     target;
   } tgt_entry_t;
 
   // BTB answer in S3 with targets formed
@@ -449,11 +446,11 @@ package sbp_pkg;
   //--------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [10:0]                             pad;
-    logic                                    valid;
-    logic [TageTagWidth-1:0]                 tag;
-    logic [NumSlots-1:0][TageCtrWidth-1:0]   ctr;
-    logic [TageUsefulWidth-1:0]              useful;
+    logic [10:0]                           pad;
+    logic                                  valid;
+    logic [TageTagWidth-1:0]               tag;
+    logic [NumSlots-1:0][TageCtrWidth-1:0] ctr;
+    logic [TageUsefulWidth-1:0]            useful;
   } tage_entry_t;
 
   typedef struct packed {
@@ -496,12 +493,12 @@ package sbp_pkg;
   } itt_rsp_t;
 
   typedef struct packed {
-    logic [1:0]                           provider;
-    logic [1:0]                           alt;
-    logic [IttTables-1:0]                 hit;
-    logic [1:0]                           provider_conf;
-    logic                                 provider_useful;
-    logic [IttTables-1:0][7:0]            idx;
+    logic [1:0]                            provider;
+    logic [1:0]                            alt;
+    logic [IttTables-1:0]                  hit;
+    logic [1:0]                            provider_conf;
+    logic                                  provider_useful;
+    logic [IttTables-1:0][7:0]             idx;
     logic [IttTables-1:0][IttTagWidth-1:0] tag;
   } itt_meta_t;
 
@@ -686,11 +683,11 @@ package sbp_pkg;
 
   // Block-level pipeline control for the value stages
   typedef struct packed {
-    logic       valid;
-    ftq_idx_t   ftq_idx;
-    va_t        start_pc;
-    offset_t    end_off;
-    logic       taken;
+    logic     valid;
+    ftq_idx_t ftq_idx;
+    va_t      start_pc;
+    offset_t  end_off;
+    logic     taken;
   } vp_stage_t;
 
   //--------------------------------------------------------------------------

@@ -3,18 +3,18 @@
 `include "sbp_assert.svh"
 
 module sbp_clock_gate (
-  input  logic clk_i,
-  input  logic en_i,
-  input  logic test_en_i,
-  output logic clk_o
+    input  logic clk_i,
+    input  logic en_i,
+    input  logic test_en_i,
+    output logic clk_o
 );
 
 `ifdef SBP_ASAP7_MACROS
   ICGx1_ASAP7_75t_R u_icg (
-    .CLK (clk_i),
-    .ENA (en_i),
-    .SE  (test_en_i),
-    .GCLK(clk_o)
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (test_en_i),
+      .GCLK(clk_o)
   );
 `else
   // Latch the enable while the clock is low to avoid glitches

@@ -3,12 +3,12 @@
 module tb_sbp_pipe;
   import sbp_pkg::*;
 
-  localparam int unsigned EpochLookups = 4096;
+  localparam int unsigned PhaseLookups = 4096;
   localparam int unsigned HintWindows = 1024;
   localparam int unsigned MacrosPerLookup = 18;
   localparam int unsigned LoopTable = 1;
   localparam int unsigned ExitTable = 4;
-  localparam int unsigned MaskSetDelay = 10;
+  localparam int unsigned OutageCycles = 40;
   localparam int unsigned WatchdogCycles = 400000;
 
   typedef enum logic [1:0] {
@@ -51,58 +51,53 @@ module tb_sbp_pipe;
     logic      exit;
   } outcome_t;
 
-  typedef struct {
-    int unsigned cycle;
-    va_t         pc;
-  } mask_event_t;
-
   //--------------------------------------------------------------------------
   // Design under test
   //--------------------------------------------------------------------------
 
-  logic           clk;
-  logic           rst_n;
-  va_t            boot_addr;
-  cfg_t           cfg;
-  ubtb_rsp_t      ubtb_rsp;
-  btb_rsp_t       btb_rsp;
-  btb_meta_t      btb_meta;
-  tage_rsp_t      tage_rsp;
-  tage_meta_t     tage_meta;
-  itt_rsp_t       itt_rsp;
-  itt_meta_t      itt_meta;
-  logic           ras_top_valid;
-  va_t            ras_top;
-  ras_ckpt_t      ras_ckpt;
-  logic           ras_redirect_top_valid;
-  va_t            ras_redirect_top;
-  hist_ckpt_t     hist_ckpt;
-  logic           redirect_valid;
-  redirect_t      redirect;
-  logic           ftq_alloc_ready;
-  ftq_idx_t       ftq_tail;
-  lookup_req_t    lookup;
-  pipe_ctrl_t     ctrl;
-  logic           ftq_alloc_valid;
-  ftq_alloc_t     ftq_alloc;
-  logic           ftq_s3_valid;
-  logic           ftq_s3_override;
-  ftq_s3_write_t  ftq_s3_write;
-  ubtb_train_t    ubtb_train;
-  logic           hist_s1_push_valid;
-  hist_push_t     hist_s1_push;
-  path_push_t     hist_s1_target;
-  logic           hist_override;
-  hist_push_t     hist_override_push;
-  path_push_t     hist_override_target;
-  logic           ras_s3_push;
-  logic           ras_s3_pop;
-  va_t            ras_s3_push_addr;
-  vp_stage_t      vp_s3_block;
-  logic           stall;
-  logic           perf_lookup;
-  logic           perf_override;
-  ubtb_mask_set_t mask_set;
+  logic                           clk;
+  logic                           rst_n;
+  va_t                            boot_addr;
+  cfg_t                           cfg;
+  ubtb_rsp_t                      ubtb_rsp;
+  btb_rsp_t                       btb_rsp;
+  btb_meta_t                      btb_meta;
+  tage_rsp_t                      tage_rsp;
+  tage_meta_t                     tage_meta;
+  itt_rsp_t                       itt_rsp;
+  itt_meta_t                      itt_meta;
+  logic                           ras_top_valid;
+  va_t                            ras_top;
+  ras_ckpt_t                      ras_ckpt;
+  logic                           ras_redirect_top_valid;
+  va_t                            ras_redirect_top;
+  hist_ckpt_t                     hist_ckpt;
+  logic                           redirect_valid;
+  redirect_t                      redirect;
+  logic                           ftq_alloc_ready;
+  ftq_idx_t                       ftq_tail;
+  lookup_req_t                    lookup;
+  pipe_ctrl_t                     ctrl;
+  logic                           ftq_alloc_valid;
+  ftq_alloc_t                     ftq_alloc;
+  logic                           ftq_s3_valid;
+  logic                           ftq_s3_override;
+  ftq_s3_write_t                  ftq_s3_write;
+  ubtb_train_t                    ubtb_train;
+  logic                           hist_s1_push_valid;
+  hist_push_t                     hist_s1_push;
+  path_push_t                     hist_s1_target;
+  logic                           hist_override;
+  hist_push_t                     hist_override_push;
+  path_push_t                     hist_override_target;
+  logic                           ras_s3_push;
+  logic                           ras_s3_pop;
+  va_t                            ras_s3_push_addr;
+  vp_stage_t                      vp_s3_block;
+  logic                           stall;
+  logic                           perf_lookup;
+  logic                           perf_override;
+  logic          [TageTables-1:0] tage_present;
 
   sbp_pipe u_pipe (
       .clk_i                   (clk),
@@ -111,6 +106,7 @@ module tb_sbp_pipe;
       .ready_i                 (rst_n),
       .cfg_i                   (cfg),
       .ubtb_rsp_i              (ubtb_rsp),
+      .tage_present_i          (tage_present),
       .btb_rsp_i               (btb_rsp),
       .btb_meta_i              (btb_meta),
       .tage_rsp_i              (tage_rsp),
@@ -151,13 +147,12 @@ module tb_sbp_pipe;
   );
 
   sbp_ubtb u_ubtb (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .cfg_i     (cfg),
-      .lookup_i  (lookup),
-      .rsp_o     (ubtb_rsp),
-      .train_i   (ubtb_train),
-      .mask_set_i(mask_set)
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .cfg_i   (cfg),
+      .lookup_i(lookup),
+      .rsp_o   (ubtb_rsp),
+      .train_i (ubtb_train)
   );
 
   initial begin
@@ -169,60 +164,66 @@ module tb_sbp_pipe;
   // Test state
   //--------------------------------------------------------------------------
 
-  window_desc_t program_q         [   window_t];
-  int unsigned  exec_count        [   window_t];
-  hints_t       hint_model        [HintWindows];
-  mask_event_t  mask_events       [          $];
+  window_desc_t       program_q             [   window_t];
+  int unsigned        exec_count            [   window_t];
+  hints_t             hint_model            [HintWindows];
+  logic         [3:0] hint_tag_model        [HintWindows];
 
-  int unsigned  seed;
-  int unsigned  errors;
-  int unsigned  cycle;
-  int unsigned  loop_period;
-  int unsigned  ready_percent;
-  int unsigned  inject_percent;
-  logic         model_mask_set;
-  va_t          arch_pc;
-  va_t          watch_pc;
+  int unsigned        seed;
+  int unsigned        errors;
+  int unsigned        cycle;
+  int unsigned        loop_period;
+  int unsigned        ready_percent;
+  int unsigned        inject_percent;
+  int unsigned        false_present_percent;
+  logic               btb_outage;
+  logic               btb_outage_done;
+  va_t                arch_pc;
+  va_t                watch_pc;
 
-  stage_t       s2_m;
-  stage_t       s3_m;
-  ftq_idx_t     tail_m;
-  logic         redirect_next;
-  redirect_t    redirect_pending;
-  logic         ras_top_pending;
-  va_t          expect_s1_pc;
-  logic         expect_s1_valid;
-  int unsigned  override_cycle;
-  logic         override_seen;
-  va_t          override_target;
-  va_t          last_pc;
-  logic         last_held;
+  stage_t             s2_m;
+  stage_t             s3_m;
+  ftq_idx_t           tail_m;
+  logic               redirect_next;
+  redirect_t          redirect_pending;
+  logic               ras_top_pending;
+  va_t                expect_s1_pc;
+  logic               expect_s1_valid;
+  int unsigned        override_cycle;
+  logic               override_seen;
+  va_t                override_target;
+  va_t                last_pc;
+  logic               last_held;
 
   // Counters of the current test
-  int unsigned  lookups;
-  int unsigned  s3_blocks;
-  int unsigned  overrides;
-  int unsigned  override_checks;
-  int unsigned  redirects;
-  int unsigned  collisions;
-  int unsigned  stalls;
-  int unsigned  cond_mispredicts;
-  int unsigned  exits;
-  int unsigned  exits_unread;
-  int unsigned  fills_checked;
-  int unsigned  macro_reads;
-  int unsigned  miss_lookups;
-  int unsigned  miss_rule_errors;
-  int unsigned  kind_lookups;
-  int unsigned  watch_lookups;
-  int unsigned  watch_extra_reads;
-  logic         measuring;
-  logic         fill_expected;
-  logic         drop_pending;
-  va_t          drop_pc;
-  int unsigned  drops_checked;
-  int unsigned  drop_hits;
-  int unsigned  shape_errors;
+  int unsigned        lookups;
+  int unsigned        s3_blocks;
+  int unsigned        overrides;
+  int unsigned        override_checks;
+  int unsigned        redirects;
+  int unsigned        collisions;
+  int unsigned        stalls;
+  int unsigned        cond_mispredicts;
+  int unsigned        exits;
+  int unsigned        exits_unread;
+  int unsigned        outage_lookups;
+  int unsigned        outage_unread;
+  int unsigned        size_checks;
+  int unsigned        alias_lookups;
+  int unsigned        alias_unread;
+  int unsigned        size_errors;
+  int unsigned        macro_reads;
+  int unsigned        miss_lookups;
+  int unsigned        miss_rule_errors;
+  int unsigned        kind_lookups;
+  int unsigned        watch_lookups;
+  int unsigned        watch_extra_reads;
+  logic               measuring;
+  logic               drop_pending;
+  va_t                drop_pc;
+  int unsigned        drops_checked;
+  int unsigned        drop_hits;
+  int unsigned        shape_errors;
 
   task automatic fail(input string text);
     errors++;
@@ -340,7 +341,7 @@ module tb_sbp_pipe;
     if (!s3_m.valid) return;
     desc  = window_desc(s3_m.pc);
     count = count_of(s3_m.pc);
-    if (s3_m.en.btb && btb_holds(desc)) begin
+    if (s3_m.en.btb && btb_holds(desc) && !btb_outage) begin
       btb_rsp.hit   = 1'b1;
       btb_rsp.hints = hints_of(desc);
       btb_meta.hit  = 1'b1;
@@ -379,7 +380,8 @@ module tb_sbp_pipe;
   //--------------------------------------------------------------------------
 
   // Read enables by the gating table of the pipeline chapter
-  function automatic lookup_en_t expected_en(cfg_t config_now, ubtb_rsp_t rsp);
+  function automatic lookup_en_t expected_en(cfg_t config_now, ubtb_rsp_t rsp,
+                                             logic [TageTables-1:0] present);
     lookup_en_t en;
     logic       gate;
     logic       cond;
@@ -388,8 +390,7 @@ module tb_sbp_pipe;
     en.btb = config_now.en_btb;
     en.tgt = config_now.en_btb && (!gate || rsp.hints.has_far);
     en.bim = config_now.en_btb && cond;
-    en.tage = {TageTables{config_now.en_btb && config_now.en_tage && cond}} &
-        (gate ? rsp.tage_mask : '1);
+    en.tage = {TageTables{config_now.en_btb && config_now.en_tage && cond}} & (gate ? present : '1);
     en.ittage = config_now.en_ittage && (!gate || rsp.hints.has_ind);
     en.vp = config_now.en_vp && (!gate || rsp.hints.has_load);
     return en;
@@ -425,15 +426,44 @@ module tb_sbp_pipe;
     redirect = redirect_pending;
     ras_redirect_top_valid = redirect_next && ras_top_pending;
     ras_redirect_top = redirect_pending.target ^ va_t'(48'h40);
-    mask_set = '0;
-    if (mask_events.size() != 0 && mask_events[0].cycle <= cycle) begin
-      mask_set.valid = 1'b1;
-      mask_set.start_pc = mask_events[0].pc;
-      mask_set.set_mask = TageTables'(1) << ExitTable;
-      void'(mask_events.pop_front());
-    end
     drive_s3();
+    drive_present();
   endtask
+
+  // The loop and exit tables hold entries for a loop window, and the other
+  // tables answer present at random as a short tag would
+  task automatic drive_present();
+    window_desc_t desc;
+    desc = window_desc(lookup.pc);
+    tage_present = '0;
+    for (int t = 0; t < TageTables; t++) begin
+      if ($urandom_range(0, 99) < false_present_percent) tage_present[t] = 1'b1;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (desc.slot[s].valid && desc.slot[s].behavior == DIR_LOOP) begin
+        tage_present[LoopTable] = 1'b1;
+        tage_present[ExitTable] = 1'b1;
+      end
+    end
+  endtask
+
+  // Size of the program's CFI at an offset of the block's window
+  function automatic logic cfi_size_known(va_t pc, offset_t offset, output logic rvc);
+    window_desc_t desc;
+    desc = window_desc(pc);
+    rvc  = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (desc.slot[s].valid && desc.slot[s].offset == offset) begin
+        rvc = desc.slot[s].rvc;
+        return 1'b1;
+      end
+    end
+    if (desc.hidden.valid && desc.hidden.offset == offset) begin
+      rvc = desc.hidden.rvc;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic check_cycle();
     logic       would_override;
@@ -511,7 +541,7 @@ module tb_sbp_pipe;
     // Read enables of every lookup
     if (lookup.valid) begin
       lookups++;
-      en_rule = expected_en(cfg, ubtb_rsp);
+      en_rule = expected_en(cfg, ubtb_rsp, tage_present);
       if (lookup.en != en_rule) begin
         fail($sformatf("read enables %h, rule gives %h", lookup.en, en_rule));
       end
@@ -520,14 +550,10 @@ module tb_sbp_pipe;
         hints_t expected_hints;
         window_desc_t desc;
         miss_lookups++;
-        expected_hints = hint_model[lookup.pc[WindowLsb+:10]];
-        if (ubtb_rsp.hints != expected_hints || ubtb_rsp.tage_mask != '1) begin
-          fail($sformatf(
-               "miss hints %b mask %b, expected %b and all ones",
-               ubtb_rsp.hints,
-               ubtb_rsp.tage_mask,
-               expected_hints
-               ));
+        expected_hints = hint_tag_model[lookup.pc[WindowLsb+:10]] == lookup.pc[15+:4] ?
+            hint_model[lookup.pc[WindowLsb+:10]] : '1;
+        if (ubtb_rsp.hints != expected_hints) begin
+          fail($sformatf("miss hints %b, expected %b", ubtb_rsp.hints, expected_hints));
         end
 
         // A miss in a window that has reached S3 reads exactly what it holds.
@@ -539,7 +565,7 @@ module tb_sbp_pipe;
           kind_en = '0;
           kind_en.btb = 1'b1;
           kind_en.bim = hints_of(desc).has_cond;
-          kind_en.tage = hints_of(desc).has_cond ? '1 : '0;
+          kind_en.tage = hints_of(desc).has_cond ? tage_present : '0;
           kind_en.vp = desc.has_load;
           if (lookup.en != kind_en) miss_rule_errors++;
         end
@@ -549,10 +575,43 @@ module tb_sbp_pipe;
         if ((lookup.en.tage & ~((TageTables'(1) << LoopTable) | (TageTables'(1) << ExitTable))) != '0)
           watch_extra_reads++;
       end
-      if (fill_expected && window_of(lookup.pc) == window_of(watch_pc)) begin
-        if (!lookup.en.tage[ExitTable]) fail("block did not read the table its mask change set");
-        fill_expected = 1'b0;
-        fills_checked++;
+      if (measuring && btb_outage_done && ubtb_rsp.hit && window_of(
+              lookup.pc
+          ) == window_of(
+              watch_pc
+          )) begin
+        outage_lookups++;
+        if (!lookup.en.bim) outage_unread++;
+      end
+
+      // A window never reads with hints that another window wrote
+      if (measuring && !ubtb_rsp.hit && window_of(
+              lookup.pc
+          ) == window_of(
+              watch_pc
+          ) && exec_count.exists(
+              window_of(lookup.pc)
+          )) begin
+        alias_lookups++;
+        if (!lookup.en.bim) alias_unread++;
+      end
+
+      // The S1 answer keeps the size of the CFI that ends the block
+      if (ubtb_rsp.hit && ftq_alloc.pred.taken) begin
+        logic rvc;
+        if (cfi_size_known(lookup.pc, ftq_alloc.pred.cfi_off, rvc)) begin
+          size_checks++;
+          if (ftq_alloc.pred.cfi_rvc != rvc) begin
+            size_errors++;
+            fail($sformatf(
+                 "S1 CFI at %0d of %h has size bit %0b, program has %0b",
+                 ftq_alloc.pred.cfi_off,
+                 lookup.pc,
+                 ftq_alloc.pred.cfi_rvc,
+                 rvc
+                 ));
+          end
+        end
       end
     end
 
@@ -581,14 +640,28 @@ module tb_sbp_pipe;
         if (actual.kind == CFI_COND) begin
           cond_mispredicts++;
         end
-        if (model_mask_set && actual.exit) begin
-          mask_events.push_back('{cycle: cycle + MaskSetDelay, pc: s3_m.pc});
+      end
+      if (ftq_s3_write.pred.taken) begin
+        logic rvc;
+        if (cfi_size_known(s3_m.pc, ftq_s3_write.pred.cfi_off, rvc)) begin
+          size_checks++;
+          if (ftq_s3_write.pred.cfi_rvc != rvc) begin
+            size_errors++;
+            fail($sformatf(
+                 "S3 CFI at %0d of %h has size bit %0b, program has %0b",
+                 ftq_s3_write.pred.cfi_off,
+                 s3_m.pc,
+                 ftq_s3_write.pred.cfi_rvc,
+                 rvc
+                 ));
+          end
         end
       end
       exec_count[window_of(s3_m.pc)] = count_of(s3_m.pc) + 1;
       arch_pc = actual.next;
       if (s3_m.en.btb) begin
         hint_model[s3_m.pc[WindowLsb+:10]] = btb_rsp.hit ? btb_rsp.hints : '0;
+        hint_tag_model[s3_m.pc[WindowLsb+:10]] = s3_m.pc[15+:4];
       end
     end
 
@@ -613,10 +686,6 @@ module tb_sbp_pipe;
     end
     if (redirect_now) redirects++;
 
-    // The next lookup of the window reads the table the mask change set
-    if (mask_set.valid && window_of(mask_set.start_pc) == window_of(watch_pc)) begin
-      fill_expected = 1'b1;
-    end
     if (redirect_now && redirect.src == SRC_PREDECODE) begin
       drop_pending = 1'b1;
       drop_pc = redirect.start_pc;
@@ -683,8 +752,10 @@ module tb_sbp_pipe;
         gate_en: gate_en
     };
     exec_count.delete();
-    mask_events.delete();
-    for (int w = 0; w < HintWindows; w++) hint_model[w] = '1;
+    for (int w = 0; w < HintWindows; w++) begin
+      hint_model[w] = '1;
+      hint_tag_model[w] = '0;
+    end
     s2_m = '0;
     s3_m = '0;
     tail_m = '0;
@@ -697,9 +768,16 @@ module tb_sbp_pipe;
     loop_period = 8;
     ready_percent = 100;
     inject_percent = 0;
-    model_mask_set = 1'b0;
+    false_present_percent = 12;
+    btb_outage = 1'b0;
+    btb_outage_done = 1'b0;
+    outage_lookups = 0;
+    outage_unread = 0;
+    size_checks = 0;
+    alias_lookups = 0;
+    alias_unread = 0;
+    size_errors = 0;
     measuring = 1'b0;
-    fill_expected = 1'b0;
     drop_pending = 1'b0;
     drops_checked = 0;
     drop_hits = 0;
@@ -714,7 +792,6 @@ module tb_sbp_pipe;
     cond_mispredicts = 0;
     exits = 0;
     exits_unread = 0;
-    fills_checked = 0;
     macro_reads = 0;
     miss_lookups = 0;
     miss_rule_errors = 0;
@@ -883,41 +960,89 @@ module tb_sbp_pipe;
   task automatic test_loop_exit(input logic gate_en, output int unsigned mispredicts);
     load_loop(va_t'(48'h1000));
     start_test("loop_exit", va_t'(48'h1000), gate_en);
-    model_mask_set = 1'b1;
-    run_lookups(2 * EpochLookups);
+    run_lookups(PhaseLookups);
     clear_counts();
     measuring = 1'b1;
-    run_lookups(4 * EpochLookups);
+    run_lookups(4 * PhaseLookups);
     mispredicts = cond_mispredicts;
     $display("unit_pipe:   %0d exits, %0d without a table %0d read, %0d conditional mispredictions",
              exits, exits_unread, ExitTable, cond_mispredicts);
     $display(
-        "unit_pipe:   %0d loop lookups, %0d read a table that never hits, %.2f macros a lookup",
+        "unit_pipe:   %0d loop lookups, %0d read a table outside the loop and exit tables, %.2f macros a lookup",
         watch_lookups, watch_extra_reads, real'(macro_reads) / real'(lookups));
     if (exits == 0) fail("no loop exit measured");
     if (exits_unread != 0) fail("a loop exit did not read the table that predicts it");
-    if (gate_en && watch_extra_reads != 0) fail("mask kept a table that never hit past an epoch");
   endtask
 
-  // A bit trimmed in a long epoch returns after one conditional misprediction
-  task automatic test_mask_fill();
+  // A block keeps its conditional hint while the BTB misses for it
+  task automatic test_hint_keep();
     load_loop(va_t'(48'h5000));
-    start_test("mask_fill", va_t'(48'h5000), 1'b1);
-    loop_period = 0;
-    model_mask_set = 1'b1;
-    run_lookups(3 * EpochLookups);
-    loop_period = 8;
+    start_test("hint_keep", va_t'(48'h5000), 1'b1);
+    run_lookups(PhaseLookups);
     clear_counts();
-    while (cond_mispredicts == 0 && lookups < 100) step();
-    if (cond_mispredicts != 1) fail("trimmed exit was not mispredicted once");
     measuring = 1'b1;
-    run_lookups(lookups + 2 * EpochLookups);
+    btb_outage_done = 1'b1;
+    btb_outage = 1'b1;
+    run(OutageCycles);
+    btb_outage = 1'b0;
+    run_lookups(PhaseLookups);
     $display(
-        "unit_pipe:   %0d fills checked, %0d exits, %0d unread, %0d conditional mispredictions",
-        fills_checked, exits, exits_unread, cond_mispredicts);
-    if (fills_checked != 1) fail("mask change after the misprediction was not seen");
-    if (cond_mispredicts != 1 || exits_unread != 0)
-      fail("exit mispredicted again after the mask change");
+        "unit_pipe:   %0d micro-BTB hits of the loop during and after a BTB outage, %0d without a direction read",
+        outage_lookups, outage_unread);
+    if (outage_lookups == 0) fail("no micro-BTB hit of the loop around the outage");
+    if (outage_unread != 0) fail("a micro-BTB hit lost its conditional hint to the outage");
+  endtask
+
+  // The S1 and S3 answers keep the size of compressed CFIs
+  task automatic test_cfi_size();
+    window_desc_t desc;
+    program_q.delete();
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd5, CFI_JUMP, 1'b1, va_t'(48'h9040), DIR_TAKEN);
+    program_q[window_of(va_t'(48'h9000))] = desc;
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd2, CFI_COND, 1'b0, va_t'(48'h9080), DIR_TAKEN);
+    program_q[window_of(va_t'(48'h9040))] = desc;
+    desc = '0;
+    desc.hidden = make_cfi(4'd15, CFI_JUMP, 1'b1, va_t'(48'h9000), DIR_TAKEN);
+    desc.slot[0] = make_cfi(4'd1, CFI_COND, 1'b1, va_t'(48'h9100), DIR_NOT_TAKEN);
+    program_q[window_of(va_t'(48'h9080))] = desc;
+    start_test("cfi_size", va_t'(48'h9000), 1'b1);
+    run(3000);
+    $display("unit_pipe:   %0d CFI sizes checked, %0d wrong, %0d overrides", size_checks,
+             size_errors, overrides);
+    if (size_checks < 1000) fail("too few CFI sizes checked");
+  endtask
+
+  // A loop window and a straight-line window 32 KiB apart share a hint entry
+  task automatic test_hint_alias();
+    window_desc_t desc;
+    va_t          base;
+    va_t          far_window;
+    base = va_t'(48'h60000);
+    far_window = base + va_t'(48'h8000);
+    program_q.delete();
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd3, CFI_COND, 1'b0, far_window, DIR_TAKEN);
+    program_q[window_of(base)] = desc;
+    desc = '0;
+    desc.slot[0] = make_cfi(4'd0, CFI_JUMP, 1'b0, base + va_t'(48'h20), DIR_TAKEN);
+    program_q[window_of(far_window)+1] = desc;
+    for (int k = 1; k < 200; k++) begin
+      desc = '0;
+      if (k == 199) desc.slot[0] = make_cfi(4'd0, CFI_JUMP, 1'b0, base, DIR_TAKEN);
+      else desc.has_load = 1'b1;
+      program_q[window_of(base)+43'(k)] = desc;
+    end
+    start_test("hint_alias", base, 1'b1);
+    run_lookups(1000);
+    clear_counts();
+    measuring = 1'b1;
+    run_lookups(4000);
+    $display("unit_pipe:   %0d micro-BTB misses of the loop window, %0d without a direction read",
+             alias_lookups, alias_unread);
+    if (alias_lookups < 10) fail("too few misses of the aliased window");
+    if (alias_unread != 0) fail("the loop window read with the hints of the window 32 KiB away");
   endtask
 
   // Code larger than the micro-BTB reads by window hints
@@ -979,7 +1104,9 @@ module tb_sbp_pipe;
            "gated loop mispredicts %0d times, ungated %0d", gated_mispredicts, ungated_mispredicts
            ));
     end
-    test_mask_fill();
+    test_hint_keep();
+    test_cfi_size();
+    test_hint_alias();
     test_many_windows();
 
     if (errors != 0) begin

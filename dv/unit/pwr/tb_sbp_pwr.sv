@@ -2,6 +2,7 @@
 
 module tb_sbp_pwr;
   import sbp_pkg::*;
+  import sbp_pwr_pkg::pwr_work_t;
 
   // Register map as published in the register documentation
   localparam logic [11:0] RegId = 12'h000;
@@ -10,24 +11,27 @@ module tb_sbp_pwr;
   localparam logic [11:0] RegStatus = 12'h014;
   localparam logic [11:0] RegCmd = 12'h018;
   localparam logic [11:0] RegCounter = 12'h100;
-  localparam int Counters = 23;
+  localparam int Counters = 28;
   localparam logic [31:0] IdReset = 32'h5342_5055;
   localparam logic [31:0] VersionReset = 32'h0001_0000;
   localparam logic [31:0] CtrlReset = 32'h0000_013f;
-  localparam logic [31:0] CtrlMask = 32'h0000_013f;
+  localparam logic [31:0] CtrlMask = 32'h0000_033f;
+  localparam int Holds[5] = '{4, 4, 32, 32, 8};
 
   localparam int HalfPeriod = 5;
   localparam int CycleLimit = 200000;
 
-  logic        clk;
-  logic        rst_n;
-  apb_req_t    apb_req;
-  apb_rsp_t    apb_rsp;
-  perf_evt_t   perf;
-  sweep_busy_t sweep_busy;
-  logic        stall;
-  cfg_t        cfg;
-  logic        sweep_req;
+  logic              clk;
+  logic              rst_n;
+  apb_req_t          apb_req;
+  apb_rsp_t          apb_rsp;
+  perf_evt_t         perf;
+  sweep_busy_t       sweep_busy;
+  logic              stall;
+  cfg_t              cfg;
+  logic              sweep_req;
+  pwr_work_t         work;
+  logic        [4:0] clock_en;
 
   sbp_pwr dut (
       .clk_i       (clk),
@@ -37,8 +41,10 @@ module tb_sbp_pwr;
       .perf_i      (perf),
       .sweep_busy_i(sweep_busy),
       .stall_i     (stall),
+      .work_i      (work),
       .cfg_o       (cfg),
-      .sweep_req_o (sweep_req)
+      .sweep_req_o (sweep_req),
+      .clock_en_o  (clock_en)
   );
 
   initial clk = 1'b0;
@@ -51,8 +57,8 @@ module tb_sbp_pwr;
       12'h01c,
       12'h020,
       12'h0fc,
-      12'h1b8,
-      12'h1bc,
+      12'h1e0,
+      12'h1e4,
       12'h1fc,
       12'h200,
       12'h800,
@@ -69,6 +75,8 @@ module tb_sbp_pwr;
   logic [31:0] model_hi_latch;
   int model_hi_idx;
   logic model_hi_valid;
+  int model_hold[5];
+  int gated_cycles[5];
 
   int errors = 0;
   int checks = 0;
@@ -127,7 +135,28 @@ module tb_sbp_pwr;
     value[3] = sweep_busy.ittage;
     value[4] = sweep_busy.vp;
     value[8] = stall;
+    value[20:16] = model_clock_en();
     return value;
+  endfunction
+
+  // Clock enables by the group table of the power chapter, PIPE in bit 0
+  function automatic logic [4:0] model_work();
+    logic [4:0] busy;
+    busy[0] = !work.stall || work.front_stages || work.value_stages || work.redirect || work.retire;
+    busy[1] = work.lookup || work.front_stages || work.bank_req || work.sweep;
+    busy[2] = work.record || work.bank_req || work.sweep;
+    busy[3] = work.lookup || work.front_stages || work.value_stages || work.commit ||
+        work.redirect || work.retire || work.writeback || work.sweep;
+    busy[4] = work.release_valid || work.rename || work.writeback || work.redirect ||
+        work.retire || work.commit || work.vflush;
+    return busy;
+  endfunction
+
+  function automatic logic [4:0] model_clock_en();
+    logic [4:0] en;
+    en = model_work();
+    for (int g = 0; g < 5; g++) en[g] = en[g] || model_hold[g] != 0 || model_ctrl[9];
+    return en;
   endfunction
 
   function automatic logic [31:0] model_read(logic [11:0] addr);
@@ -170,6 +199,7 @@ module tb_sbp_pwr;
       20: return 64'(perf.committed);
       21: return 64'(stall);
       22: return 64'd1;
+      23, 24, 25, 26, 27: return 64'(!model_clock_en() [index-23]);
       default: return 64'd0;
     endcase
   endfunction
@@ -184,6 +214,7 @@ module tb_sbp_pwr;
     model_hi_latch = '0;
     model_hi_idx = 0;
     model_hi_valid = 1'b0;
+    foreach (model_hold[g]) model_hold[g] = 0;
   endfunction
 
   // Check the outputs just pulses_before a rising edge, then advance the model over it
@@ -216,6 +247,8 @@ module tb_sbp_pwr;
                  model_ctrl[8]
                  }));
     expect_equal("sweep_req", 64'(sweep_req), 64'(model_sweep));
+    expect_equal("clock enables", 64'(clock_en), 64'(model_clock_en()));
+    for (int g = 0; g < 5; g++) gated_cycles[g] += clock_en[g] ? 0 : 1;
     if (expected_ready) begin
       expect_equal("pslverr", 64'(apb_rsp.pslverr), 64'(model_error));
       if (!apb_req.pwrite) expect_equal("prdata", 64'(apb_rsp.prdata), 64'(model_rdata));
@@ -264,6 +297,12 @@ module tb_sbp_pwr;
       model_hi_valid = 1'b0;
     end
 
+    // Hold counters after the last visible activity
+    for (int g = 0; g < 5; g++) begin
+      if (model_work() [g]) model_hold[g] = Holds[g];
+      else if (model_hold[g] != 0) model_hold[g]--;
+    end
+
     model_captured = apb_req.psel && !expected_ready;
   endtask
 
@@ -307,12 +346,24 @@ module tb_sbp_pwr;
     perf.committed = 4'($urandom_range(8));
     stall = ($urandom_range(3) == 0);
     sweep_busy = 5'($urandom);
+    drive_random_work(8);
+  endtask
+
+  // Sparse activity, so that every group also sees long quiet stretches
+  task automatic drive_random_work(int sparse);
+    work = '0;
+    work.stall = ($urandom_range(3) != 0);
+    if ($urandom_range(sparse - 1) == 0) begin
+      work = pwr_work_t'($urandom);
+      work.stall = 1'b1;
+    end
   endtask
 
   task automatic idle_inputs();
     perf = '0;
     stall = 1'b0;
     sweep_busy = '0;
+    work = '0;
   endtask
 
   // One APB transfer, with an optional number of idle cycles first
@@ -380,14 +431,16 @@ module tb_sbp_pwr;
     expect_read(RegId, IdReset, 1'b0);
     expect_read(RegVersion, VersionReset, 1'b0);
     expect_read(RegCtrl, CtrlReset, 1'b0);
-    expect_read(RegStatus, 32'h0, 1'b0);
+    expect_read(RegStatus, 32'h0001_0000, 1'b0);
     expect_read(RegCmd, 32'h0, 1'b0);
     for (int n = 0; n < Counters; n++) begin
       logic [31:0] rdata;
       logic error;
       read_reg(RegCounter + 12'(8 * n), rdata, error);
       read_reg(RegCounter + 12'(8 * n + 4), rdata, error);
-      if (n != 22) expect_equal($sformatf("counter %0d after reset", n), 64'(rdata), 64'd0);
+      if (n < 22 || n == 23) begin
+        expect_equal($sformatf("counter %0d after reset", n), 64'(rdata), 64'd0);
+      end
     end
   endtask
 
@@ -398,7 +451,7 @@ module tb_sbp_pwr;
     expect_write(RegStatus, 32'hffff_ffff, 4'hf, 1'b1);
     expect_read(RegId, IdReset, 1'b0);
     expect_read(RegVersion, VersionReset, 1'b0);
-    expect_write(RegCtrl, 32'hffff_fec0, 4'hf, 1'b0);
+    expect_write(RegCtrl, 32'hffff_fcc0, 4'hf, 1'b0);
     expect_read(RegCtrl, 32'h0, 1'b0);
     expect_write(RegCtrl, 32'hffff_ffff, 4'hf, 1'b0);
     expect_read(RegCtrl, CtrlMask, 1'b0);
@@ -440,7 +493,67 @@ module tb_sbp_pwr;
     expect_equal("sweep pulses", 64'(sweep_pulses - pulses_before), 64'd1);
     sweep_busy = 5'b10101;
     stall = 1'b1;
-    expect_read(RegStatus, 32'h0000_0115, 1'b0);
+    expect_read(RegStatus, 32'h0001_0115, 1'b0);
+    idle_inputs();
+  endtask
+
+  // Quiet stall, holds after the last record and writeback, and the force bit
+  task automatic test_clock_groups();
+    logic [31:0] rdata;
+    logic error;
+    logic [31:0] start_count[5];
+    $display("test: clock groups");
+    expect_write(RegCmd, 32'h2, 4'h1, 1'b0);
+    work = '0;
+    work.stall = 1'b1;
+    idle(10);
+    expect_read(RegStatus, 32'h0, 1'b0);
+    for (int g = 0; g < 5; g++) begin
+      read_reg(RegCounter + 12'(8 * (23 + g)), start_count[g], error);
+    end
+    idle(1000);
+    for (int g = 0; g < 5; g++) begin
+      read_reg(RegCounter + 12'(8 * (23 + g)), rdata, error);
+      if (rdata - start_count[g] < 1000) begin
+        errors++;
+        $display("ERROR: group %0d gated for %0d of 1000 stalled cycles", g,
+                 rdata - start_count[g]);
+      end
+    end
+
+    // A record keeps the update group clocked for the hold
+    work.record = 1'b1;
+    tick();
+    work.record = 1'b0;
+    repeat (Holds[2]) begin
+      expect_equal("update clock in the hold", 64'(clock_en[2]), 64'd1);
+      tick();
+    end
+    idle(2);
+    expect_equal("update clock after the hold", 64'(clock_en[2]), 64'd0);
+
+    // A writeback keeps the value group clocked and wakes the tracker at once
+    work.writeback = 1'b1;
+    #1;
+    expect_equal("tracker clock on a writeback", 64'(clock_en[4]), 64'd1);
+    tick();
+    work.writeback = 1'b0;
+    idle(Holds[3] + 2);
+    expect_equal("value clock after the hold", 64'(clock_en[3]), 64'd0);
+
+    // Force every clock on
+    expect_write(RegCtrl, CtrlReset | 32'h200, 4'hf, 1'b0);
+    expect_read(RegStatus, 32'h001f_0000, 1'b0);
+    for (int g = 0; g < 5; g++) begin
+      read_reg(RegCounter + 12'(8 * (23 + g)), start_count[g], error);
+    end
+    idle(100);
+    for (int g = 0; g < 5; g++) begin
+      read_reg(RegCounter + 12'(8 * (23 + g)), rdata, error);
+      expect_equal($sformatf("group %0d gated cycles under force", g), 64'(rdata - start_count[g]),
+                   64'd0);
+    end
+    expect_write(RegCtrl, CtrlReset, 4'hf, 1'b0);
     idle_inputs();
   endtask
 
@@ -474,9 +587,11 @@ module tb_sbp_pwr;
     random_events = 1'b0;
     idle_inputs();
     expect_write(RegCmd, 32'h2, 4'h1, 1'b0);
-    for (int n = 0; n < Counters - 1; n++) begin
-      expect_read(RegCounter + 12'(8 * n), 32'h0, 1'b0);
-      expect_read(RegCounter + 12'(8 * n + 4), 32'h0, 1'b0);
+    for (int n = 0; n < Counters; n++) begin
+      if (n < 22 || n == 23) begin
+        expect_read(RegCounter + 12'(8 * n), 32'h0, 1'b0);
+        expect_read(RegCounter + 12'(8 * n + 4), 32'h0, 1'b0);
+      end
     end
   endtask
 
@@ -575,6 +690,7 @@ module tb_sbp_pwr;
     test_access_types();
     test_strobes();
     test_sweep_command();
+    test_clock_groups();
     test_counters();
     test_reset_mid_transfer();
     test_random(4000);

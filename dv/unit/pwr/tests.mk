@@ -4,6 +4,8 @@ PWR_TB_DIR   := build/infra/unit_pwr
 PWR_TB_SEEDS := 1 2 3
 PWR_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_pwr_pkg.sv \
                 rtl/core/sbp_pwr.sv dv/unit/pwr/tb_sbp_pwr.sv
+FILTER_TB_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_gate.sv \
+                  rtl/core/sbp_pwr_filter.sv dv/unit/pwr/tb_sbp_pwr_filter.sv
 
 TESTS += unit_pwr
 
@@ -21,4 +23,14 @@ test-unit_pwr:
 	@for seed in $(PWR_TB_SEEDS); do \
 	  echo "unit_pwr: seed $$seed"; \
 	  $(PWR_TB_DIR)/Vtb_sbp_pwr +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+	done
+	@echo "unit_pwr: building the presence filter testbench"
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
+	  -Irtl/include lint/sbp.vlt $(FILTER_TB_SRCS) --top-module tb_sbp_pwr_filter \
+	  --Mdir $(PWR_TB_DIR)/filter -o Vtb_sbp_pwr_filter > $(PWR_TB_DIR)/filter_build.log 2>&1 \
+	  || { tail -n 40 $(PWR_TB_DIR)/filter_build.log; exit 1; }
+	@for seed in $(PWR_TB_SEEDS); do \
+	  echo "unit_pwr: presence filter, seed $$seed"; \
+	  $(PWR_TB_DIR)/filter/Vtb_sbp_pwr_filter +verilator+rand+reset+2 +seed=$$seed || exit 1; \
 	done

@@ -1,0 +1,312 @@
+Power control
+=============
+
+Starboard-BPU saves power in two ways. Read gating keeps the chip enable of a table macro low for a lookup that cannot use its answer, and clock gating stops the clock of a unit group that has no work. ``sbp_pwr`` holds the registers that control both (see the register chapter), ``sbp_pipe`` forms the read enables in S1, ``sbp_pwr_filter`` keeps the presence filter of the tagged tables, and ``sbp_top`` places one clock gate per unit group.
+
+Gating
+------
+
+Read enables
+~~~~~~~~~~~~
+
+Every lookup that fires in S1 (``lookup.valid``) carries the read enables ``lookup.en``. A table reads only for a lookup that fires, so a held S1 block reads nothing. When ``CTRL.GATE_EN`` is clear, every enabled table is read. When it is set, the enables are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Enable
+     - ``GATE_EN`` set
+     - ``GATE_EN`` clear
+   * - ``btb``
+     - ``BTB_EN``
+     - ``BTB_EN``
+   * - ``tgt``
+     - ``BTB_EN`` and ``has_far``
+     - ``BTB_EN``
+   * - ``bim``
+     - ``BTB_EN`` and ``has_cond``
+     - ``BTB_EN``
+   * - ``tage[t]``
+     - ``BTB_EN`` and ``TAGE_EN`` and ``has_cond`` and ``present[t]``
+     - ``BTB_EN`` and ``TAGE_EN``
+   * - ``ittage``
+     - ``ITTAGE_EN`` and ``has_ind``
+     - ``ITTAGE_EN``
+   * - ``vp``
+     - ``VP_EN`` and ``has_load``
+     - ``VP_EN``
+
+The kind hints (``has_cond``, ``has_ind``, ``has_far``, ``has_load``) come from the micro-BTB answer of the same cycle: from the hit entry on a hit and from the window hint array on a miss. ``present[t]`` comes from the presence filter of the same cycle. The BTB is read for every lookup, because its answer keeps the hints current.
+
+A write to ``CTRL`` applies to lookups in S1 from the cycle after the write completes. Blocks past S1 keep the enables they were given. The presence filter and the hints are kept up to date whatever ``GATE_EN`` holds, so you can toggle the bit with blocks in flight.
+
+Kind hints
+~~~~~~~~~~
+
+The BTB hints of a window describe the CFIs in its two slots and whether a committed load was seen in it (see the BTB chapter). A micro-BTB training carries the S3 BTB hints, or 0 when the BTB missed. A micro-BTB entry keeps the hints of its block as follows:
+
+* An allocation writes the training's hints.
+* A rewrite of a matching entry ORs the training's hints into the entry's hints. A hint bit of an entry is therefore cleared only when the entry is allocated again or invalidated.
+
+A rewrite in the same cycle as a lookup of the entry takes effect for the lookups of the next cycle.
+
+The window hint array is written for every block that goes from S3 and read the BTB, with the BTB hints on a hit and 0 on a miss, together with PC bits ``[18:15]`` of the window (see the micro-BTB chapter). A micro-BTB miss whose PC bits ``[18:15]`` differ from the stored ones takes all ones, so a window never reads with the hints of another window 32 KiB away. A window whose hints are 0 because its BTB entry did not yet exist reads too little once, because the next lookup of the window after the BTB allocation writes the new hints.
+
+A block whose ``has_cond`` is clear reads neither the bimodal table nor a tagged table. Its conditional slots then take the weak not-taken counter, as described in the TAGE chapter.
+
+Presence filter
+~~~~~~~~~~~~~~~
+
+The filter keeps, in flops, a copy of the valid bit and the lowest tag bit of every way of every tagged table. It has one array per table of 512 sets of two ways, each way ``{valid, tag[0]}``, which is 2,048 flops per table and 16,384 flops for the eight tables. The arrays are reset to 0. The number of tag bits is the parameter ``TagBits`` of ``sbp_pwr_filter`` (1).
+
+In S1 the filter computes, for each table *t*, the index ``tage_idx(t, pc, folds.idx[t])`` and the tag ``tage_tag(pc, folds.tag[t])`` of the lookup with the functions of ``sbp_hash_pkg`` and the folded history of the same cycle, exactly as ``sbp_tage`` does. ``present[t]`` is set when any of these holds:
+
+#. A way of the filter set at that index is valid and its stored bit equals ``tag[0]``.
+#. A valid row of the update engine's write-back buffer for table *t* (``upd_fwd.tage[t][e]``) has that index, and one of its two ways is valid with the full 12-bit tag.
+#. The update engine installs an entry in table *t* in this cycle (``ubtb_mask_set.valid`` and ``ubtb_mask_set.set_mask[t]``).
+
+Rule 3 covers an allocation that reaches the write-back buffer at the end of the lookup's S1 cycle, because S2 takes the buffered row over the macro row. A table with ``present[t]`` clear holds no valid way with the lookup's tag, neither in the macro nor in the buffer, so reading it would miss. The filter never clears a bit that could have hit, so it changes no prediction. ``sbp_pwr_filter`` asserts this for the buffer: a table skipped in S1 has no valid buffered row in S2 with the lookup's index and a way with its tag. The update engine raises ``ubtb_mask_set`` in the cycle in which the write-back buffer applies the allocation, so the lookup of that cycle reads the table.
+
+The filter is written in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event, in one cycle
+     - Change at the end of the cycle
+   * - ``sweep_req`` pulses
+     - Every way of every table becomes 0. A macro write granted in the same cycle is not copied, because the sweep that starts clears its row.
+   * - A granted update write to table *t*, bank *b* (``tage_bank_req[t][b].valid``, ``.write`` and ``tage_bank_gnt[t][b]``)
+     - The set ``{row, b}`` of table *t* takes ``valid`` and ``tag[0]`` of both ways of ``wdata`` (way *w* is ``wdata[32w+31:32w]``).
+   * - Anything else
+     - Nothing changes. Each table array has its own clock gate, enabled only in the cycles above.
+
+Only the update engine and the sweeps write the tagged macros. An update that changes counters or usefulness leaves valid and tag as they were, so the filter stays equal to the macros in the fields it keeps.
+
+Exactness
+~~~~~~~~~
+
+A table that is not read predicts nothing and is not trained from the lookup: its hit bit in the metadata is 0, so the update engine neither updates it as provider or alternate nor counts it as a hit when it allocates. A value lookup that is not read leaves the value predictor's uncounted mark, so no value entry is trained or released from it (see the value predictor chapter).
+
+A block whose ``has_cond`` was clear reads no tagged table, so its metadata shows no hit. When such a block mispredicts, the update engine allocates as if every table had missed, and it installs nothing in a row that already holds the tag (see the update engine chapter).
+
+The presence filter therefore changes no prediction by itself. The read gating as a whole can still change predictions in two ways: a block reads no direction table while its hints lack a conditional branch it holds, and updates land in other cycles because gated lookups leave bank cycles free.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - In one cycle
+     - Outcome
+   * - Write to ``CTRL.GATE_EN`` with blocks in flight
+     - Lookups in S1 from the next cycle use the new value. Blocks past S1 keep their enables.
+   * - An install in table *t* and a lookup whose set it changes
+     - The lookup reads table *t* (rule 3).
+   * - A granted update write and a lookup of the same table
+     - They use different banks, because a lookup that reads a bank blocks its grant. The lookup checks the filter as it was before the write.
+   * - ``sweep_req`` and a lookup
+     - The lookup uses the filter as it was. The tables answer no hit while they sweep.
+   * - Reset
+     - The filter is cleared, and the tables sweep after reset.
+
+Choice of scheme
+~~~~~~~~~~~~~~~~
+
+The cause analysis below shows that the tagged-table mask accounted for 37 of the 500 gated mispredictions in the gating classes, and the kind hints of micro-BTB entries for 428. The mask candidates (fill the mask after a misprediction, keep the mask with the window hints, never gate the last provider and alternate) act only on the 37, so none of them can bring the rise under 1% alone. The filter removes the mask cases without a prediction change, and the OR of the entry hints removes most hint cases.
+
+The number of filter tag bits was chosen by measurement with ``make test-top_workloads`` (seed 26) on an earlier state of the other units. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
+
+The figures below are from the harness of ``make test-top_power_reads`` and ``make test-top_power_mispredict`` (seed 26), which run the same gated and ungated phases, with the reference model not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 12 12 12 16
+
+   * - Trace
+     - Reads per 1,000 gated
+     - Reads per 1,000 ungated
+     - Read ratio
+     - Conditional mispredictions gated
+     - Conditional mispredictions ungated
+     - Rise
+   * - ``counter_loop``
+     - 1,505.0
+     - 4,447.8
+     - 0.338
+     - 88
+     - 79
+     - 11.39%
+   * - ``hash_probe``
+     - 2,318.0
+     - 9,458.0
+     - 0.245
+     - 5,005
+     - 4,924
+     - 1.65%
+   * - ``jump_table``
+     - 529.8
+     - 3,055.1
+     - 0.173
+     - 33
+     - 31
+     - 6.45%
+   * - ``many_functions``
+     - 5,021.1
+     - 20,932.9
+     - 0.240
+     - 389
+     - 389
+     - 0.00%
+   * - ``narrow_wide``
+     - 2,454.2
+     - 6,182.2
+     - 0.397
+     - 175
+     - 170
+     - 2.94%
+   * - ``pointer_chase``
+     - 4,044.2
+     - 17,756.9
+     - 0.228
+     - 12,560
+     - 12,528
+     - 0.26%
+   * - ``recursion``
+     - 701.3
+     - 4,163.6
+     - 0.168
+     - 164
+     - 128
+     - 28.12%
+   * - ``strided_sum``
+     - 1,620.8
+     - 6,905.1
+     - 0.235
+     - 69
+     - 63
+     - 9.52%
+   * - ``ubtb_loop``
+     - 1,007.4
+     - 4,242.4
+     - 0.237
+     - 50
+     - 58
+     - −13.79%
+   * - ``window_straddle``
+     - 251.1
+     - 3,179.3
+     - 0.079
+     - 37
+     - 53
+     - −30.19%
+   * - Whole set
+     - 1,789.9
+     - 7,426.6
+     - 0.241
+     - 18,570
+     - 18,423
+     - 0.80%
+
+The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count.
+
+Causes of the misprediction rise
+--------------------------------
+
+The earlier scheme gated the tagged tables by a per-block mask kept in the micro-BTB and trimmed every 4,096 lookups. It met the read limit (0.347 of the ungated reads over the workload set) but raised conditional mispredictions by 1.50% (limit 1%). Every conditional misprediction of ``make test-top_workloads`` was classified in a gated and an ungated run. A copy of the design read every tagged table behind each lookup without using the result, so the direction that the ungated lookup would have given was known for each block. A misprediction was then put in the first class of the table below that fits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 28
+
+   * - Class
+     - Gated
+     - Ungated
+     - Cause
+   * - The mispredicted branch had no BTB slot in the block at S3
+     - 6,277
+     - 6,342
+     - Not gating
+   * - The block read no direction table because its micro-BTB entry's ``has_cond`` was clear
+     - 428
+     - 0
+     - Kind hint wrong (entry)
+   * - As above, with hints from the window hint array
+     - 35
+     - 0
+     - Kind hint wrong (window)
+   * - As above, with a window hint written by another window (alias)
+     - 0
+     - 0
+     - Window-hint alias
+   * - A tagged table that was not read would have been the provider
+     - 37
+     - 0
+     - Table not read (mask)
+   * - A tagged table that was not read would have been the alternate
+     - 0
+     - 0
+     - Table not read (mask)
+   * - The ungated lookup would have mispredicted too
+     - 12,058
+     - 12,215
+     - Table state that differs, because unread tables are not trained and lookups free bank cycles for updates
+   * - Total
+     - 18,835
+     - 18,557
+     -
+
+Of the 37 provider cases, 7 came from an entry whose mask had been trimmed at the end of the epoch in which the entry was allocated (mask lost by replacement) and 30 from a full epoch without a hit (mask trimmed). The gated run has 278 more conditional mispredictions than the ungated one, and 500 of its mispredictions fall in the gating classes, so some of those branches would have been mispredicted without gating as well. The wrong ``has_cond`` of micro-BTB entries is the main cause (428). A training rewrote the entry with hints that lacked the conditional, and the next lookups of the block skipped both direction tables and predicted the branch not taken. The counter, strided and narrow/wide loops lose most, with 145, 103 and 87 such cases.
+
+The redesign therefore keeps the hints of an entry for as long as the entry lives and replaces the mask with the presence filter, which skips a tagged table only when it cannot hit.
+
+Clock gating
+------------
+
+``sbp_pwr`` forms one clock enable per unit group, and ``sbp_top`` passes each through its own ``sbp_clock_gate`` to the clock pins of the group's instances. The enable of a cycle decides whether the group's flops take the clock edge at the end of that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Group
+     - Instances
+     - Work
+   * - ``PIPE``
+     - ``sbp_pipe``, ``sbp_ubtb``, ``sbp_hist``, ``sbp_ras``
+     - S1 not stalled (``stall`` of the pipeline clear), a block in S2 to S5, a redirect, or a retire (FTQ retire or return-stack retire)
+   * - ``TABLE``
+     - ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``
+     - A lookup that fires, a block in S2 or S3, a bank request of the update engine, a sweep in progress, or a sweep request
+   * - ``UPD``
+     - ``sbp_upd``
+     - A retire record, a bank request of the update engine, a sweep in progress, or a sweep request
+   * - ``VP``
+     - ``sbp_vp``
+     - A lookup that fires, a block in S2 to S5, a commit lane, a redirect, a retire, a load writeback, a sweep in progress, or a sweep request
+   * - ``VPV``
+     - ``sbp_vpv``
+     - A value release, a rename request, a load writeback, a redirect, a retire, a commit lane, a pending value flush, or a value flush request on the port
+
+A sweep in progress is any bit of ``STATUS[4:0]``. Each group has a hold count, reset to 0. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or a hold count above 0. At the end of a cycle with work the count is loaded with the group's hold, 4 for ``PIPE`` and ``TABLE``, 32 for ``UPD`` and ``VP`` and 8 for ``VPV``, and at the end of any other cycle it decreases by 1 unless it is 0. A group is therefore enabled for exactly its hold of cycles after its last work. The count runs the same way while ``CLK_FORCE`` is set. The short holds let registered outputs that pulse for one cycle after the work (the tracker's rename answer and its writeback verdicts, for example) fall back to 0. The long holds cover work that the ports of the unit do not show: in the update engine a queued record that retires without a bank access, and an operation that completes in the write-back buffer, and in the value predictor the training queue and its write-back buffer. The hold lengths rest on the drain times seen in simulation, not on a proven bound, so the assertions below check in every test that a group stops only with its queues empty. ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+
+While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop once the blocks in S2 to S5 have drained and the holds have run out. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. Those accesses are not counted by the SRAM read counters, which count lookup chip enables only.
+
+Setting ``CTRL.CLK_FORCE`` enables every group in every cycle. ``STATUS[20:16]`` gives the enables of the capture cycle, and the counters ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each enable was low (see the register chapter).
+
+``sbp_top`` asserts that a group whose enable is low has no work: ``PIPE`` no block in S1 that fires and none in S2 to S5 and no redirect, ``TABLE`` no lookup, block in S2 or S3, bank request or sweep, ``UPD`` no record, bank request, queued record or busy lane, ``VP`` no lookup, commit or block in S4 or S5 and an empty training queue, ``VPV`` no release, writeback, rename or flush request. The update engine and training queue checks read the occupancy inside ``sbp_upd`` and ``sbp_vp``, because their ports do not carry it.
+
+A run of ``make test-top_workloads`` on an earlier state of the other units gave the same counters and cycle counts with ``CLK_FORCE`` set from reset as with clock gating, apart from ``STATUS[20:16]``.
+
+Verification
+------------
+
+``make test-unit_pwr`` runs two testbenches on seeds 1 to 3. The register testbench checks every register, counter and clock enable of ``sbp_pwr`` against its own model in every cycle, including 1,000 stalled cycles in which every group stops, the holds after a record and a writeback, and ``CLK_FORCE``. The filter testbench drives random lookups, macro writes, write-back buffer fills, installs and evictions, and sweeps into ``sbp_pwr_filter``. In every cycle it checks ``present`` against the three rules above and that no table that would hit is skipped.
+
+``make test-unit_pipe`` checks the read enables of every lookup against the enable table with a presence answer that the testbench drives, and covers the kept entry hints (``hint_keep``) and the tagged window hints (``hint_alias``) (see the pipeline chapter).
+
+``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both fail: 301 against 260 and 615 against 554 conditional mispredictions (limit 1% higher). Their cause is not settled. Three variants were run on copies of the design. Reading the bimodal and tagged tables by the filter alone, without the kind hints, gave 360 and 541. Adding bank slots that a gated lookup keeps for the update engine as if it had read changed neither figure. Reading every direction table on every lookup, with only the target, ITTAGE and value reads gated, gave 301 on the loop test. With every direction table read, the loop test still mispredicts 301 times, so its 41 extra mispredictions do not come from skipped direction-table reads. The spread of the variants suggests that a count of about 260 moves by more than 1% whenever the cycles of the run change.
