@@ -88,38 +88,26 @@ module sbp_btb
   assign lookup_tgt_row = tgt_row(lookup_i.pc);
 
   for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_bank
-    logic                   ce;
-    logic                   we;
-    logic [BtbRowWidth-1:0] addr;
-    logic [BtbLineBits-1:0] wdata;
+    assign lookup_rd[b] = lookup_ce && (lookup_bank == btb_bank_t'(b));
 
-    assign lookup_rd[b]  = lookup_ce && (lookup_bank == btb_bank_t'(b));
-    assign bank_gnt_o[b] = bank_req_i[b].valid && !lookup_rd[b] && !sweep_busy_q;
-
-    // Select sweep, lookup or update
-    always_comb begin
-      ce    = sweep_busy_q || lookup_rd[b] || bank_gnt_o[b];
-      we    = sweep_busy_q || (bank_gnt_o[b] && bank_req_i[b].write);
-      addr  = bank_req_i[b].row;
-      wdata = bank_req_i[b].wdata;
-      if (sweep_busy_q) begin
-        addr  = sweep_row_q;
-        wdata = '0;
-      end else if (lookup_rd[b]) begin
-        addr = lookup_row;
-      end
-    end
-
-    sbp_sram_sp #(
+    sbp_bank_port #(
         .Depth(BtbRows),
         .Width(BtbLineBits)
-    ) u_sram (
-        .clk_i  (clk_i),
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(btb_rdata[b])
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .sweep_i      (sweep_busy_q),
+        .sweep_write_i(sweep_busy_q),
+        .sweep_row_i  (sweep_row_q),
+        .sweep_data_i ('0),
+        .lookup_i     (lookup_rd[b]),
+        .lookup_row_i (lookup_row),
+        .req_valid_i  (bank_req_i[b].valid),
+        .req_write_i  (bank_req_i[b].write),
+        .req_row_i    (bank_req_i[b].row),
+        .req_wdata_i  (bank_req_i[b].wdata),
+        .gnt_o        (bank_gnt_o[b]),
+        .rdata_o      (btb_rdata[b])
     );
 
     assign bank_rdata_o[b].data = btb_rdata[b];
@@ -149,41 +137,30 @@ module sbp_btb
   tgt_entry_t [TgtBanks-1:0] tgt_rdata;
 
   for (genvar s = 0; s < TgtBanks; s++) begin : g_tgt_bank
-    logic                    ce;
-    logic                    we;
-    logic [ TgtRowWidth-1:0] addr;
-    logic [TgtMacroBits-1:0] wdata;
-    logic [TgtMacroBits-1:0] rdata;
     logic                    sweep_row_live;
+    logic [TgtMacroBits-1:0] rdata;
     logic                    unused_rdata;
 
     assign sweep_row_live = sweep_busy_q && (sweep_row_q < BtbRowWidth'(TgtRows));
-    assign tgt_bank_gnt_o[s] = tgt_bank_req_i[s].valid && !tgt_lookup_ce && !sweep_busy_q;
 
-    // Select sweep, lookup or update
-    always_comb begin
-      ce    = sweep_row_live || tgt_lookup_ce || tgt_bank_gnt_o[s];
-      we    = sweep_row_live || (tgt_bank_gnt_o[s] && tgt_bank_req_i[s].write);
-      addr  = tgt_bank_req_i[s].row;
-      wdata = TgtMacroBits'(tgt_bank_req_i[s].wdata);
-      if (sweep_busy_q) begin
-        addr  = sweep_row_q[TgtRowWidth-1:0];
-        wdata = '0;
-      end else if (tgt_lookup_ce) begin
-        addr = lookup_tgt_row;
-      end
-    end
-
-    sbp_sram_sp #(
+    sbp_bank_port #(
         .Depth(TgtRows),
         .Width(TgtMacroBits)
-    ) u_sram (
-        .clk_i  (clk_i),
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(rdata)
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .sweep_i      (sweep_busy_q),
+        .sweep_write_i(sweep_row_live),
+        .sweep_row_i  (sweep_row_q[TgtRowWidth-1:0]),
+        .sweep_data_i ('0),
+        .lookup_i     (tgt_lookup_ce),
+        .lookup_row_i (lookup_tgt_row),
+        .req_valid_i  (tgt_bank_req_i[s].valid),
+        .req_write_i  (tgt_bank_req_i[s].write),
+        .req_row_i    (tgt_bank_req_i[s].row),
+        .req_wdata_i  (TgtMacroBits'(tgt_bank_req_i[s].wdata)),
+        .gnt_o        (tgt_bank_gnt_o[s]),
+        .rdata_o      (rdata)
     );
 
     // The top macro bit is spare

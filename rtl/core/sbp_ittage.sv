@@ -72,11 +72,7 @@ module sbp_ittage
   for (genvar t = 0; t < IttTables; t++) begin : g_table
     localparam int unsigned RowWidth = IttRowWidth[t];
 
-    logic                      sweep_row_live;
-    logic                      ce;
-    logic                      we;
-    logic       [RowWidth-1:0] addr;
-    itt_entry_t                wdata;
+    logic sweep_row_live;
 
     assign lookup_idx[t]  = itt_idx(t, lookup_i.pc, path_hist_i);
     assign lookup_tag[t]  = itt_tag(t, lookup_i.pc, path_hist_i);
@@ -88,32 +84,25 @@ module sbp_ittage
     end else begin : g_full_sweep
       assign sweep_row_live = sweep_busy_q;
     end
-    assign bank_gnt_o[t] = bank_req_i[t].valid && !lookup_ce && !sweep_busy_q;
 
-    // Select sweep, lookup or update
-    always_comb begin
-      ce    = sweep_row_live || lookup_ce || bank_gnt_o[t];
-      we    = sweep_row_live || (bank_gnt_o[t] && bank_req_i[t].write);
-      addr  = bank_req_i[t].row[RowWidth-1:0];
-      wdata = bank_req_i[t].wdata;
-      if (sweep_busy_q) begin
-        addr  = sweep_row_q[RowWidth-1:0];
-        wdata = '0;
-      end else if (lookup_ce) begin
-        addr = lookup_idx[t][RowWidth-1:0];
-      end
-    end
-
-    sbp_sram_sp #(
+    sbp_bank_port #(
         .Depth(IttRows[t]),
         .Width(IttLineBits)
-    ) u_sram (
-        .clk_i  (clk_i),
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(itt_rdata[t])
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .sweep_i      (sweep_busy_q),
+        .sweep_write_i(sweep_row_live),
+        .sweep_row_i  (sweep_row_q[RowWidth-1:0]),
+        .sweep_data_i ('0),
+        .lookup_i     (lookup_ce),
+        .lookup_row_i (lookup_idx[t][RowWidth-1:0]),
+        .req_valid_i  (bank_req_i[t].valid),
+        .req_write_i  (bank_req_i[t].write),
+        .req_row_i    (bank_req_i[t].row[RowWidth-1:0]),
+        .req_wdata_i  (bank_req_i[t].wdata),
+        .gnt_o        (bank_gnt_o[t]),
+        .rdata_o      (itt_rdata[t])
     );
 
     assign bank_rdata_o[t].data = itt_rdata[t];

@@ -83,38 +83,26 @@ module sbp_tage
   assign bim_lookup_row = bim_row(lookup_i.pc);
 
   for (genvar b = 0; b < BimBanks; b++) begin : g_bim_bank
-    logic                   ce;
-    logic                   we;
-    logic [BimRowWidth-1:0] addr;
-    logic [BimLineBits-1:0] wdata;
+    assign bim_lookup_rd[b] = bim_ce && (bim_lookup_bank == bim_bank_t'(b));
 
-    assign bim_lookup_rd[b]  = bim_ce && (bim_lookup_bank == bim_bank_t'(b));
-    assign bim_bank_gnt_o[b] = bim_bank_req_i[b].valid && !bim_lookup_rd[b] && !sweep_busy_q;
-
-    // Select sweep, lookup or update
-    always_comb begin
-      ce    = sweep_busy_q || bim_lookup_rd[b] || bim_bank_gnt_o[b];
-      we    = sweep_busy_q || (bim_bank_gnt_o[b] && bim_bank_req_i[b].write);
-      addr  = bim_bank_req_i[b].row;
-      wdata = bim_bank_req_i[b].wdata;
-      if (sweep_busy_q) begin
-        addr  = sweep_row_q;
-        wdata = BimSweepLine;
-      end else if (bim_lookup_rd[b]) begin
-        addr = bim_lookup_row;
-      end
-    end
-
-    sbp_sram_sp #(
+    sbp_bank_port #(
         .Depth(BimRows),
         .Width(BimLineBits)
-    ) u_sram (
-        .clk_i  (clk_i),
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
-        .rdata_o(bim_rdata[b])
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .sweep_i      (sweep_busy_q),
+        .sweep_write_i(sweep_busy_q),
+        .sweep_row_i  (sweep_row_q),
+        .sweep_data_i (BimSweepLine),
+        .lookup_i     (bim_lookup_rd[b]),
+        .lookup_row_i (bim_lookup_row),
+        .req_valid_i  (bim_bank_req_i[b].valid),
+        .req_write_i  (bim_bank_req_i[b].write),
+        .req_row_i    (bim_bank_req_i[b].row),
+        .req_wdata_i  (bim_bank_req_i[b].wdata),
+        .gnt_o        (bim_bank_gnt_o[b]),
+        .rdata_o      (bim_rdata[b])
     );
 
     assign bim_bank_rdata_o[b].data = bim_rdata[b];
@@ -157,39 +145,26 @@ module sbp_tage
     assign lookup_tag[t] = tage_tag(lookup_i.pc, folds_i.tag[t]);
 
     for (genvar b = 0; b < TageBanks; b++) begin : g_bank
-      logic                    ce;
-      logic                    we;
-      logic [TageRowWidth-1:0] addr;
-      logic [TageLineBits-1:0] wdata;
-
       assign tage_lookup_rd[t][b] = tage_ce[t] && (tage_bank(lookup_idx[t]) == 1'(b));
-      assign tage_bank_gnt_o[t][b] = tage_bank_req_i[t][b].valid && !tage_lookup_rd[t][b] &&
-          !sweep_busy_q;
 
-      // Select sweep, lookup or update
-      always_comb begin
-        ce    = sweep_busy_q || tage_lookup_rd[t][b] || tage_bank_gnt_o[t][b];
-        we    = sweep_busy_q || (tage_bank_gnt_o[t][b] && tage_bank_req_i[t][b].write);
-        addr  = tage_bank_req_i[t][b].row;
-        wdata = tage_bank_req_i[t][b].wdata;
-        if (sweep_busy_q) begin
-          addr  = sweep_row_q;
-          wdata = '0;
-        end else if (tage_lookup_rd[t][b]) begin
-          addr = tage_row(lookup_idx[t]);
-        end
-      end
-
-      sbp_sram_sp #(
+      sbp_bank_port #(
           .Depth(TageRows),
           .Width(TageLineBits)
-      ) u_sram (
-          .clk_i  (clk_i),
-          .ce_i   (ce),
-          .we_i   (we),
-          .addr_i (addr),
-          .wdata_i(wdata),
-          .rdata_o(tage_rdata[t][b])
+      ) u_port (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .sweep_i      (sweep_busy_q),
+          .sweep_write_i(sweep_busy_q),
+          .sweep_row_i  (sweep_row_q),
+          .sweep_data_i ('0),
+          .lookup_i     (tage_lookup_rd[t][b]),
+          .lookup_row_i (tage_row(lookup_idx[t])),
+          .req_valid_i  (tage_bank_req_i[t][b].valid),
+          .req_write_i  (tage_bank_req_i[t][b].write),
+          .req_row_i    (tage_bank_req_i[t][b].row),
+          .req_wdata_i  (tage_bank_req_i[t][b].wdata),
+          .gnt_o        (tage_bank_gnt_o[t][b]),
+          .rdata_o      (tage_rdata[t][b])
       );
 
       assign tage_bank_rdata_o[t][b].data = tage_rdata[t][b];

@@ -578,24 +578,9 @@ module sbp_upd
 
   logic                                      btb_hit;
   logic [  BtbLineBits-1:0]                  btb_line;
-
-  logic [     BtbBanks-1:0]                  btb_req_valid;
-  logic [     BtbBanks-1:0]                  btb_req_write;
-  logic [     BtbBanks-1:0][BtbRowWidth-1:0] btb_req_row;
-  logic [     BtbBanks-1:0][BtbLineBits-1:0] btb_req_wdata;
   logic [UpdWbbEntries-1:0]                  btb_fwd_valid;
   logic [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
   logic [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
-
-  logic [     BtbBanks-1:0][BtbLineBits-1:0] btb_rdata;
-  logic [     BtbBanks-1:0]                  btb_snoop_valid;
-  logic [     BtbBanks-1:0][BtbRowWidth-1:0] btb_snoop_row;
-
-  for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_rsp
-    assign btb_rdata[b]       = btb_bank_rdata_i[b].data;
-    assign btb_snoop_valid[b] = btb_bank_rdata_i[b].lookup;
-    assign btb_snoop_row[b]   = btb_bank_rdata_i[b].row;
-  end
 
   assign btb_result = btb_apply(btb_line, btb_head_q);
 
@@ -603,39 +588,29 @@ module sbp_upd
       .Entries  (UpdWbbEntries),
       .Banks    (BtbBanks),
       .KeyWidth (BtbSetWidth),
-      .DataWidth(BtbLineBits)
+      .DataWidth(BtbLineBits),
+      .req_t    (btb_bank_req_t),
+      .rsp_t    (btb_bank_rsp_t)
   ) u_btb_wbb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (sweep_busy_i.btb),
-      .op_valid_i   (lane_valid_q[LaneBtb]),
-      .op_key_i     (btb_head_q.set),
-      .op_ready_i   (&tgt_room),
-      .op_hit_o     (btb_hit),
-      .op_line_o    (btb_line),
-      .op_line_i    (btb_result.line),
-      .op_done_o    (lane_done[LaneBtb]),
-      .pre_valid_i  (lane_valid_q[LaneBtb] && lane_next_valid[LaneBtb]),
-      .pre_key_i    (btb_ops_q[lane_next[LaneBtb]].set),
-      .req_valid_o  (btb_req_valid),
-      .req_write_o  (btb_req_write),
-      .req_row_o    (btb_req_row),
-      .req_wdata_o  (btb_req_wdata),
-      .gnt_i        (btb_bank_gnt_i),
-      .rdata_i      (btb_rdata),
-      .snoop_valid_i(btb_snoop_valid),
-      .snoop_row_i  (btb_snoop_row),
-      .fwd_valid_o  (btb_fwd_valid),
-      .fwd_key_o    (btb_fwd_key),
-      .fwd_line_o   (btb_fwd_line)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (sweep_busy_i.btb),
+      .op_valid_i (lane_valid_q[LaneBtb]),
+      .op_key_i   (btb_head_q.set),
+      .op_ready_i (&tgt_room),
+      .op_hit_o   (btb_hit),
+      .op_line_o  (btb_line),
+      .op_line_i  (btb_result.line),
+      .op_done_o  (lane_done[LaneBtb]),
+      .pre_valid_i(lane_valid_q[LaneBtb] && lane_next_valid[LaneBtb]),
+      .pre_key_i  (btb_ops_q[lane_next[LaneBtb]].set),
+      .req_o      (btb_bank_req_o),
+      .gnt_i      (btb_bank_gnt_i),
+      .rsp_i      (btb_bank_rdata_i),
+      .fwd_valid_o(btb_fwd_valid),
+      .fwd_key_o  (btb_fwd_key),
+      .fwd_line_o (btb_fwd_line)
   );
-
-  for (genvar b = 0; b < BtbBanks; b++) begin : g_btb_req
-    assign btb_bank_req_o[b].valid = btb_req_valid[b];
-    assign btb_bank_req_o[b].write = btb_req_write[b];
-    assign btb_bank_req_o[b].row   = btb_req_row[b];
-    assign btb_bank_req_o[b].wdata = btb_req_wdata[b];
-  end
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_btb_fwd
     assign fwd_o.btb[e].valid = btb_fwd_valid[e];
@@ -649,61 +624,37 @@ module sbp_upd
 
   logic                                      bim_hit;
   logic [  BimLineBits-1:0]                  bim_line;
-
-  logic [     BimBanks-1:0]                  bim_req_valid;
-  logic [     BimBanks-1:0]                  bim_req_write;
-  logic [     BimBanks-1:0][BimRowWidth-1:0] bim_req_row;
-  logic [     BimBanks-1:0][BimLineBits-1:0] bim_req_wdata;
   logic [UpdWbbEntries-1:0]                  bim_fwd_valid;
   logic [UpdWbbEntries-1:0][BimKeyWidth-1:0] bim_fwd_key;
   logic [UpdWbbEntries-1:0][BimLineBits-1:0] bim_fwd_line;
-  logic [     BimBanks-1:0][BimLineBits-1:0] bim_rdata;
-  logic [     BimBanks-1:0]                  bim_snoop_valid;
-  logic [     BimBanks-1:0][BimRowWidth-1:0] bim_snoop_row;
-
-  for (genvar b = 0; b < BimBanks; b++) begin : g_bim_rsp
-    assign bim_rdata[b]       = bim_bank_rdata_i[b].data;
-    assign bim_snoop_valid[b] = bim_bank_rdata_i[b].lookup;
-    assign bim_snoop_row[b]   = bim_bank_rdata_i[b].row;
-  end
 
   sbp_upd_wbb #(
       .Entries  (UpdWbbEntries),
       .Banks    (BimBanks),
       .KeyWidth (BimKeyWidth),
-      .DataWidth(BimLineBits)
+      .DataWidth(BimLineBits),
+      .req_t    (bim_bank_req_t),
+      .rsp_t    (bim_bank_rsp_t)
   ) u_bim_wbb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (sweep_busy_i.bim),
-      .op_valid_i   (lane_valid_q[LaneBim]),
-      .op_key_i     (bim_head_q.key),
-      .op_ready_i   (1'b1),
-      .op_hit_o     (bim_hit),
-      .op_line_o    (bim_line),
-      .op_line_i    (bim_apply(bim_line, bim_head_q)),
-      .op_done_o    (lane_done[LaneBim]),
-      .pre_valid_i  (lane_valid_q[LaneBim] && lane_next_valid[LaneBim]),
-      .pre_key_i    (bim_ops_q[lane_next[LaneBim]].key),
-      .req_valid_o  (bim_req_valid),
-      .req_write_o  (bim_req_write),
-      .req_row_o    (bim_req_row),
-      .req_wdata_o  (bim_req_wdata),
-      .gnt_i        (bim_bank_gnt_i),
-      .rdata_i      (bim_rdata),
-      .snoop_valid_i(bim_snoop_valid),
-      .snoop_row_i  (bim_snoop_row),
-      .fwd_valid_o  (bim_fwd_valid),
-      .fwd_key_o    (bim_fwd_key),
-      .fwd_line_o   (bim_fwd_line)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (sweep_busy_i.bim),
+      .op_valid_i (lane_valid_q[LaneBim]),
+      .op_key_i   (bim_head_q.key),
+      .op_ready_i (1'b1),
+      .op_hit_o   (bim_hit),
+      .op_line_o  (bim_line),
+      .op_line_i  (bim_apply(bim_line, bim_head_q)),
+      .op_done_o  (lane_done[LaneBim]),
+      .pre_valid_i(lane_valid_q[LaneBim] && lane_next_valid[LaneBim]),
+      .pre_key_i  (bim_ops_q[lane_next[LaneBim]].key),
+      .req_o      (bim_bank_req_o),
+      .gnt_i      (bim_bank_gnt_i),
+      .rsp_i      (bim_bank_rdata_i),
+      .fwd_valid_o(bim_fwd_valid),
+      .fwd_key_o  (bim_fwd_key),
+      .fwd_line_o (bim_fwd_line)
   );
-
-  for (genvar b = 0; b < BimBanks; b++) begin : g_bim_req
-    assign bim_bank_req_o[b].valid = bim_req_valid[b];
-    assign bim_bank_req_o[b].write = bim_req_write[b];
-    assign bim_bank_req_o[b].row   = bim_req_row[b];
-    assign bim_bank_req_o[b].wdata = bim_req_wdata[b];
-  end
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_bim_fwd
     assign fwd_o.bim[e].valid = bim_fwd_valid[e];
@@ -731,23 +682,10 @@ module sbp_upd
   logic         [   TageTables-1:0][TageIdxWidth-1:0] age_set_q;
 
   for (genvar t = 0; t < TageTables; t++) begin : g_tage
-    logic [    TageBanks-1:0]                   req_valid;
-    logic [    TageBanks-1:0]                   req_write;
-    logic [    TageBanks-1:0][TageRowWidth-1:0] req_row;
-    logic [    TageBanks-1:0][TageLineBits-1:0] req_wdata;
     logic [UpdWbbEntries-1:0]                   fwd_valid;
     logic [UpdWbbEntries-1:0][TageIdxWidth-1:0] fwd_key;
     logic [UpdWbbEntries-1:0][TageLineBits-1:0] fwd_line;
     logic [ TageIdxWidth-1:0]                   key;
-    logic [    TageBanks-1:0][TageLineBits-1:0] rdata;
-    logic [    TageBanks-1:0]                   snoop_valid;
-    logic [    TageBanks-1:0][TageRowWidth-1:0] snoop_row;
-
-    for (genvar b = 0; b < TageBanks; b++) begin : g_rsp
-      assign rdata[b]       = tage_bank_rdata_i[t][b].data;
-      assign snoop_valid[b] = tage_bank_rdata_i[t][b].lookup;
-      assign snoop_row[b]   = tage_bank_rdata_i[t][b].row;
-    end
 
     // Ageing runs only while the lane has no queued operation
     assign tage_age[t]           = !lane_valid_q[LaneTage+t] && age_active_q[t];
@@ -763,39 +701,29 @@ module sbp_upd
         .Entries  (UpdWbbEntries),
         .Banks    (TageBanks),
         .KeyWidth (TageIdxWidth),
-        .DataWidth(TageLineBits)
+        .DataWidth(TageLineBits),
+        .req_t    (tage_bank_req_t),
+        .rsp_t    (tage_bank_rsp_t)
     ) u_tage_wbb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .flush_i      (sweep_busy_i.tage),
-        .op_valid_i   (tage_valid[t]),
-        .op_key_i     (key),
-        .op_ready_i   (tage_ready[t]),
-        .op_hit_o     (tage_hit[t]),
-        .op_line_o    (tage_line[t]),
-        .op_line_i    (tage_result[t].line),
-        .op_done_o    (tage_done[t]),
-        .pre_valid_i  (lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
-        .pre_key_i    (tage_next_op[t].idx),
-        .req_valid_o  (req_valid),
-        .req_write_o  (req_write),
-        .req_row_o    (req_row),
-        .req_wdata_o  (req_wdata),
-        .gnt_i        (tage_bank_gnt_i[t]),
-        .rdata_i      (rdata),
-        .snoop_valid_i(snoop_valid),
-        .snoop_row_i  (snoop_row),
-        .fwd_valid_o  (fwd_valid),
-        .fwd_key_o    (fwd_key),
-        .fwd_line_o   (fwd_line)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (sweep_busy_i.tage),
+        .op_valid_i (tage_valid[t]),
+        .op_key_i   (key),
+        .op_ready_i (tage_ready[t]),
+        .op_hit_o   (tage_hit[t]),
+        .op_line_o  (tage_line[t]),
+        .op_line_i  (tage_result[t].line),
+        .op_done_o  (tage_done[t]),
+        .pre_valid_i(lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
+        .pre_key_i  (tage_next_op[t].idx),
+        .req_o      (tage_bank_req_o[t]),
+        .gnt_i      (tage_bank_gnt_i[t]),
+        .rsp_i      (tage_bank_rdata_i[t]),
+        .fwd_valid_o(fwd_valid),
+        .fwd_key_o  (fwd_key),
+        .fwd_line_o (fwd_line)
     );
-
-    for (genvar b = 0; b < TageBanks; b++) begin : g_req
-      assign tage_bank_req_o[t][b].valid = req_valid[b];
-      assign tage_bank_req_o[t][b].write = req_write[b];
-      assign tage_bank_req_o[t][b].row   = req_row[b];
-      assign tage_bank_req_o[t][b].wdata = req_wdata[b];
-    end
 
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
       assign fwd_o.tage[t][e].valid = fwd_valid[e];
@@ -866,10 +794,6 @@ module sbp_upd
   for (genvar t = 0; t < IttTables; t++) begin : g_itt
     itt_op_t                                      op;
     logic    [  IttLineBits-1:0]                  line;
-    logic    [              0:0]                  req_valid;
-    logic    [              0:0]                  req_write;
-    logic    [              0:0][IttKeyWidth-1:0] req_row;
-    logic    [              0:0][IttLineBits-1:0] req_wdata;
     logic    [UpdWbbEntries-1:0]                  fwd_valid;
     logic    [UpdWbbEntries-1:0][IttKeyWidth-1:0] fwd_key;
     logic    [UpdWbbEntries-1:0][IttLineBits-1:0] fwd_line;
@@ -880,37 +804,29 @@ module sbp_upd
         .Entries  (UpdWbbEntries),
         .Banks    (1),
         .KeyWidth (IttKeyWidth),
-        .DataWidth(IttLineBits)
+        .DataWidth(IttLineBits),
+        .req_t    (itt_bank_req_t),
+        .rsp_t    (itt_bank_rsp_t)
     ) u_itt_wbb (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .flush_i      (sweep_busy_i.ittage),
-        .op_valid_i   (lane_valid_q[LaneItt+t]),
-        .op_key_i     (op.idx),
-        .op_ready_i   (1'b1),
-        .op_hit_o     (itt_hit[t]),
-        .op_line_o    (line),
-        .op_line_i    (itt_apply(line, op)),
-        .op_done_o    (lane_done[LaneItt+t]),
-        .pre_valid_i  (lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
-        .pre_key_i    (itt_next_op[t].idx),
-        .req_valid_o  (req_valid),
-        .req_write_o  (req_write),
-        .req_row_o    (req_row),
-        .req_wdata_o  (req_wdata),
-        .gnt_i        (itt_bank_gnt_i[t]),
-        .rdata_i      (itt_bank_rdata_i[t].data),
-        .snoop_valid_i(itt_bank_rdata_i[t].lookup),
-        .snoop_row_i  (itt_bank_rdata_i[t].row),
-        .fwd_valid_o  (fwd_valid),
-        .fwd_key_o    (fwd_key),
-        .fwd_line_o   (fwd_line)
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (sweep_busy_i.ittage),
+        .op_valid_i (lane_valid_q[LaneItt+t]),
+        .op_key_i   (op.idx),
+        .op_ready_i (1'b1),
+        .op_hit_o   (itt_hit[t]),
+        .op_line_o  (line),
+        .op_line_i  (itt_apply(line, op)),
+        .op_done_o  (lane_done[LaneItt+t]),
+        .pre_valid_i(lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
+        .pre_key_i  (itt_next_op[t].idx),
+        .req_o      (itt_bank_req_o[t]),
+        .gnt_i      (itt_bank_gnt_i[t]),
+        .rsp_i      (itt_bank_rdata_i[t]),
+        .fwd_valid_o(fwd_valid),
+        .fwd_key_o  (fwd_key),
+        .fwd_line_o (fwd_line)
     );
-
-    assign itt_bank_req_o[t].valid = req_valid[0];
-    assign itt_bank_req_o[t].write = req_write[0];
-    assign itt_bank_req_o[t].row   = req_row[0];
-    assign itt_bank_req_o[t].wdata = req_wdata[0];
 
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
       assign fwd_o.itt[t][e].valid = fwd_valid[e];

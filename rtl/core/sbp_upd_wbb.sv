@@ -9,6 +9,8 @@ module sbp_upd_wbb
     parameter int unsigned Banks = 4,
     parameter int unsigned KeyWidth = 10,
     parameter int unsigned DataWidth = 256,
+    parameter type req_t = logic,
+    parameter type rsp_t = logic,
     localparam int unsigned BankShift = (Banks > 1) ? $clog2(Banks) : 0,
     localparam int unsigned RowWidth = KeyWidth - BankShift,
     localparam int unsigned RankWidth = (Entries > 1) ? $clog2(Entries) : 1,
@@ -31,17 +33,10 @@ module sbp_upd_wbb
     input logic                pre_valid_i,
     input logic [KeyWidth-1:0] pre_key_i,
 
-    // Bank ports
-    output logic [Banks-1:0]                req_valid_o,
-    output logic [Banks-1:0]                req_write_o,
-    output logic [Banks-1:0][ RowWidth-1:0] req_row_o,
-    output logic [Banks-1:0][DataWidth-1:0] req_wdata_o,
-    input  logic [Banks-1:0]                gnt_i,
-    input  logic [Banks-1:0][DataWidth-1:0] rdata_i,
-
-    // Row a lookup read on each bank, whose data is on rdata_i now
-    input logic [Banks-1:0]               snoop_valid_i,
-    input logic [Banks-1:0][RowWidth-1:0] snoop_row_i,
+    // Bank ports, with the row a lookup read on each bank whose data is on rsp_i now
+    output req_t [Banks-1:0] req_o,
+    input  logic [Banks-1:0] gnt_i,
+    input  rsp_t [Banks-1:0] rsp_i,
 
     // Rows that lookups take over the macro
     output logic [Entries-1:0]                fwd_valid_o,
@@ -51,6 +46,25 @@ module sbp_upd_wbb
 
   typedef logic [RankWidth-1:0] rank_t;
   typedef rank_t [Entries-1:0] rank_vec_t;
+
+  logic [Banks-1:0]                req_valid;
+  logic [Banks-1:0]                req_write;
+  logic [Banks-1:0][ RowWidth-1:0] req_row;
+  logic [Banks-1:0][DataWidth-1:0] req_wdata;
+  logic [Banks-1:0][DataWidth-1:0] rdata;
+  logic [Banks-1:0]                snoop_valid;
+  logic [Banks-1:0][ RowWidth-1:0] snoop_row;
+
+  // Map the bank ports
+  for (genvar b = 0; b < Banks; b++) begin : g_port
+    assign req_o[b].valid = req_valid[b];
+    assign req_o[b].write = req_write[b];
+    assign req_o[b].row   = req_row[b];
+    assign req_o[b].wdata = req_wdata[b];
+    assign rdata[b]       = rsp_i[b].data;
+    assign snoop_valid[b] = rsp_i[b].lookup;
+    assign snoop_row[b]   = rsp_i[b].row;
+  end
 
   row_state_e [Entries-1:0]                state_q;
   row_state_e [Entries-1:0]                state_d;
@@ -103,8 +117,8 @@ module sbp_upd_wbb
     logic [RowWidth-1:0] lookup_row;
     logic [RowWidth-1:0] own_row;
 
-    assign lookup_valid = snoop_valid_i[bank_of(key_q[e])];
-    assign lookup_row = snoop_row_i[bank_of(key_q[e])];
+    assign lookup_valid = snoop_valid[bank_of(key_q[e])];
+    assign lookup_row = snoop_row[bank_of(key_q[e])];
     assign own_row = row_of(key_q[e]);
     assign row_snoop[e] = (state_q[e] == ROW_READ) && lookup_valid && (lookup_row == own_row);
   end
@@ -170,18 +184,18 @@ module sbp_upd_wbb
   logic [Banks-1:0][RankWidth-1:0] req_entry;
 
   always_comb begin
-    req_valid_o  = '0;
+    req_valid  = '0;
     req_is_write = '0;
     req_entry    = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
       if (state_q[e] == ROW_READ && !flush_i) begin
-        req_valid_o[bank_of(key_q[e])] = 1'b1;
-        req_entry[bank_of(key_q[e])]   = RankWidth'(e);
+        req_valid[bank_of(key_q[e])] = 1'b1;
+        req_entry[bank_of(key_q[e])] = RankWidth'(e);
       end
     end
     for (int e = Entries - 1; e >= 0; e--) begin
       if (evict_q[e] && !flush_i) begin
-        req_valid_o[bank_of(key_q[e])]  = 1'b1;
+        req_valid[bank_of(key_q[e])]  = 1'b1;
         req_is_write[bank_of(key_q[e])] = 1'b1;
         req_entry[bank_of(key_q[e])]    = RankWidth'(e);
       end
@@ -189,9 +203,9 @@ module sbp_upd_wbb
   end
 
   for (genvar b = 0; b < Banks; b++) begin : g_req
-    assign req_write_o[b] = req_is_write[b];
-    assign req_row_o[b]   = row_of(key_q[req_entry[b]]);
-    assign req_wdata_o[b] = line_q[req_entry[b]];
+    assign req_write[b] = req_is_write[b];
+    assign req_row[b]   = row_of(key_q[req_entry[b]]);
+    assign req_wdata[b] = line_q[req_entry[b]];
   end
 
   //--------------------------------------------------------------------------
@@ -224,14 +238,14 @@ module sbp_upd_wbb
       if (state_q[e] == ROW_WAIT || row_snoop[e]) begin
         state_d[e] = ROW_VALID;
         dirty_d[e] = 1'b0;
-        line_d[e] = rdata_i[bank_of(key_q[e])];
+        line_d[e] = rdata[bank_of(key_q[e])];
         rank_d = touch(rank_d, e);
       end
     end
 
     // Grants
     for (int unsigned b = 0; b < Banks; b++) begin
-      if (req_valid_o[b] && gnt_i[b]) begin
+      if (req_valid[b] && gnt_i[b]) begin
         if (req_is_write[b]) begin
           evict_d[req_entry[b]] = 1'b0;
           dirty_d[req_entry[b]] = 1'b0;
@@ -313,7 +327,7 @@ module sbp_upd_wbb
 
   // A granted read keeps lookups off its bank, so a waiting row never sees a lookup's data
   for (genvar e = 0; e < Entries; e++) begin : g_wait_snoop
-    assign row_wait_snooped[e] = (state_q[e] == ROW_WAIT) && snoop_valid_i[bank_of(key_q[e])];
+    assign row_wait_snooped[e] = (state_q[e] == ROW_WAIT) && snoop_valid[bank_of(key_q[e])];
   end
 
   always_comb begin
@@ -334,10 +348,10 @@ module sbp_upd_wbb
   `SBP_ASSERT(OneEvict_A, $onehot0(evict_q))
   `SBP_ASSERT(EvictOnlyDirty_A, (evict_q & ~dirty_q) == '0)
   `SBP_ASSERT(EvictValid_A, evict_q == (evict_q & fwd_valid_o))
-  `SBP_ASSERT_KNOWN(ReqValidKnown_A, req_valid_o)
+  `SBP_ASSERT_KNOWN(ReqValidKnown_A, req_valid)
   `SBP_ASSERT(DoneNeedsHit_A, op_done_o |-> op_valid_i && (|row_hit))
   `SBP_ASSERT_NEVER(SnoopOnWaitingRow_A, |row_wait_snooped)
-  `SBP_COVER(Evict_C, |(req_valid_o & req_write_o & gnt_i))
+  `SBP_COVER(Evict_C, |(req_valid & req_write & gnt_i))
   `SBP_COVER(SnoopFill_C, |row_snoop)
 
 endmodule
