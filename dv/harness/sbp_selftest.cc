@@ -1,11 +1,12 @@
-// Harness self-test on the behavioural stand-in
+// Harness self-test on the reference model
 
 #include <cstdio>
 #include <cstring>
 #include <string>
 
+#include "ref_compare.h"
+#include "ref_top.h"
 #include "sbp_bench.h"
-#include "sbp_bpu_model.h"
 #include "sbp_port_model.h"
 
 using namespace sbp;
@@ -205,6 +206,61 @@ int broken_sequences() {
   return missed;
 }
 
+// Reference model with one output changed in one cycle
+class AlteredModel : public Dut {
+ public:
+  AlteredModel(const std::string &field, uint64_t when) : field_(field), when_(when) {}
+
+  void drive(const PortsIn &in, PortsOut &out) override {
+    model_.drive(in, out);
+    if (cycle_ != when_) return;
+    if (field_ == "fetch_block") out.fetch.end_off ^= 1;
+    if (field_ == "fetch_valid") out.fetch_valid = !out.fetch_valid;
+    if (field_ == "fetch_flush") out.flush_valid = !out.flush_valid;
+    if (field_ == "rename") out.rename[1].hit = !out.rename[1].hit;
+    if (field_ == "vflush") out.vflush_valid = !out.vflush_valid;
+    if (field_ == "apb") out.apb.pready = !out.apb.pready;
+  }
+  void clock() override {
+    model_.clock();
+    cycle_++;
+  }
+
+ private:
+  ref::RefTop model_;
+  std::string field_;
+  uint64_t when_;
+  uint64_t cycle_ = 0;
+};
+
+// The lockstep comparison must report a changed output and nothing else
+int lockstep_checks() {
+  int missed = 0;
+  const char *fields[] = {"", "fetch_block", "fetch_valid", "fetch_flush", "rename", "vflush", "apb"};
+  for (const char *field : fields) {
+    AlteredModel altered(field, 40);
+    ref::RefCompare compare(altered);
+    for (uint64_t cycle = 0; cycle < 80; cycle++) {
+      PortsIn in;
+      in.rst_n = cycle >= 4;
+      in.boot_addr = 0x80000000;
+      in.fetch_ready = cycle % 3 != 0;
+      in.apb.psel = cycle >= 38;
+      in.apb.penable = cycle >= 39;
+      in.apb.paddr = 0x000;
+      PortsOut out;
+      compare.drive(in, out);
+      compare.clock();
+    }
+    bool reported = !compare.report().empty();
+    bool expected = field[0] != 0;
+    printf("lockstep: %s -> %s%s\n", expected ? field : "no change", reported ? "mismatch" : "no mismatch",
+           reported == expected ? "" : (expected ? " (MISSED)" : " (FALSE ALARM)"));
+    if (reported != expected) missed++;
+  }
+  return missed;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -227,8 +283,11 @@ int main(int argc, char **argv) {
   int missed = broken_sequences();
   if (missed) printf("FAIL %d broken sequences were not caught\n", missed);
   failures += missed;
+  int lockstep_missed = lockstep_checks();
+  if (lockstep_missed) printf("FAIL %d lockstep checks went wrong\n", lockstep_missed);
+  failures += lockstep_missed;
 
-  // The harness against the stand-in: tests whose checks the stand-in can meet
+  // The harness against the reference model alone
   const char *tests[] = {"top_override", "top_redirects", "top_ras_calls", "top_ras_recursion", "top_history", "top_straddle",
                          "top_reset", "top_value_stride", "top_value_dr7", "top_value_squash",
                          "top_ignored", "top_predictors_off", "top_apb"};
@@ -243,8 +302,7 @@ int main(int argc, char **argv) {
     spec.bounds.clear();
     spec.max_insts = spec.max_insts ? std::min<uint64_t>(spec.max_insts, 30000) : 30000;
     if (spec.resets.size()) spec.resets = {2000, 6000, 9000};
-    spec.counters_only = {"committed", "redirect_ignored"};
-    BpuModel dut(spec.seed);
+    ref::RefTop dut;
     failures += run_test(spec, dut, "") ? 1 : 0;
   }
   printf("selftest: %s\n", failures ? "FAILED" : "PASSED");

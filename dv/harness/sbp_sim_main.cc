@@ -7,6 +7,7 @@
 #include <string>
 
 #include "Vsbp_top.h"
+#include "ref_compare.h"
 #include "sbp_bench.h"
 #include "verilated.h"
 
@@ -75,6 +76,15 @@ class VerilatedDut : public Dut {
     top_->eval();
     context_->timeInc(1);
     top_->rst_ni = 0;
+    top_->eval();
+
+    // Clock once in reset too. A synchronized reset net that starts low has no
+    // falling edge, and the flops behind it would stay random until a clock.
+    context_->timeInc(1);
+    top_->clk_i = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk_i = 0;
     top_->eval();
   }
   ~VerilatedDut() override { top_->final(); }
@@ -243,13 +253,31 @@ int main(int argc, char **argv) {
   }
   printf("%s: seed %llu\n", spec.name.c_str(), static_cast<unsigned long long>(spec.seed));
   VerilatedDut dut(context.get());
+  bool lockstep = true;
   for (int i = 1; i < argc; i++) {
     if (!strcmp(argv[i], "+keep_going")) dut.keep_going = true;
+    if (!strcmp(argv[i], "+no_ref")) lockstep = false;
   }
-  int failures = run_test(spec, dut, trace_dir);
+
+  // Run the design in lockstep with the reference model unless told not to
+  int failures = 0;
+  if (lockstep) {
+    ref::RefCompare compare(dut);
+    failures = run_test(spec, compare, trace_dir);
+    printf("%s: lockstep with the reference model, %llu cycles compared, %s\n", spec.name.c_str(),
+           static_cast<unsigned long long>(compare.cycles_compared()), compare.report().empty() ? "no mismatch" : "MISMATCH");
+    if (!compare.report().empty()) {
+      printf("FAIL the design and the reference model differ\n");
+      failures++;
+    }
+  } else {
+    printf("%s: reference model not run (+no_ref)\n", spec.name.c_str());
+    failures = run_test(spec, dut, trace_dir);
+  }
   if (context->gotError()) {
     printf("FAIL design assertions fired during the run\n");
     failures++;
   }
+  printf("%s: %s\n", spec.name.c_str(), failures ? "FAILED" : "PASSED");
   return failures ? 1 : 0;
 }

@@ -1,0 +1,127 @@
+Reference model
+===============
+
+The reference model is a cycle-level C++17 model of ``sbp_top`` in ``dv/model/ref/``. It is written from the unit chapters, :doc:`interface`, :doc:`registers` and the types of ``sbp_pkg`` and ``sbp_vp_pkg``, and it reads nothing from the design. Its predictions, table updates and value flush requests are meant to be bit-exact, and it computes bank arbitration and the cycle in which each update and training lands from the port inputs and its own state.
+
+Structure
+---------
+
+The model is split into one class per design unit, so that each class can be read against its chapter. Every class keeps the state of its unit, including its table arrays in the documented row layout, and has an evaluate step that forms the outputs of a cycle from its state and inputs, and a clock step for the rising edge. The signals between the units use the structs of ``ref_pkg.h``, which mirrors every type of the two packages in namespace ``sbp::ref`` under the SV names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Class
+     - File
+     - Unit and contents
+   * - ``RefTop``
+     - ``ref_top``
+     - ``sbp_top``: wiring, the two-stage reset synchronizer, the order of evaluation and the invariant checks. It implements the harness ``Dut`` interface.
+   * - ``RefPipe``
+     - ``ref_pipe``
+     - ``sbp_pipe``: S1 to S5, read enables, the S3 final prediction and override, next PC, kills and stall.
+   * - ``RefFtq``
+     - ``ref_ftq``
+     - ``sbp_ftq``: entries, fetch port and bypass, registered redirects and their corrected push, commit accumulation, retire, update records.
+   * - ``RefPwr``
+     - ``ref_pwr``
+     - ``sbp_pwr``: APB4 transfers, ``CTRL``, ``STATUS``, ``CMD``, the 28 counters, the high-word latch and the clock-group enables with their hold counts.
+   * - ``RefUbtb``, ``RefHist``, ``RefRas``
+     - ``ref_ubtb``, ``ref_hist``, ``ref_ras``
+     - Micro-BTB and window hints, global and path history with the folds, return stack.
+   * - ``RefBtb``, ``RefTage``, ``RefIttage``
+     - ``ref_btb``, ``ref_tage``, ``ref_ittage``
+     - Table units with their macros, sweeps and bank ports.
+   * - ``RefPresenceFilter``
+     - ``ref_tage``
+     - ``sbp_pwr_filter``: the presence filter of the tagged tables.
+   * - ``RefUpd``
+     - ``ref_upd``
+     - ``sbp_upd``: update queue, lanes, write-back buffers, bank requests, allocation and ageing.
+   * - ``RefVp``, ``RefVpv``
+     - ``ref_vp``, ``ref_vp_store``, ``ref_vpv``
+     - Value predictor and its tracker.
+
+Within a cycle ``RefTop`` evaluates the units in the order of the design's combinational paths. It reads the flop outputs first (configuration, FTQ pointers and retire, value flush hold), then the update engine's requests, the S1 answers of the micro-BTB and the presence filter, the S3 table answers, the pipeline's S3 write, the redirect of the FTQ with the return-stack top of its checkpoint, the pipeline with that redirect, the fetch port, the S1 table lookups, the grants of the update engine's bank requests, the value predictor and the tracker, and last the counter events. The clock step then advances every unit with the signals of that cycle. While the synchronized reset is asserted every output is low and every unit is held in its reset state.
+
+Lockstep comparison
+-------------------
+
+Every top-level test runs the design and the model side by side. ``RefCompare`` (``ref_compare``) wraps the Verilated design and a ``RefTop``, drives both with the same port inputs in every cycle and compares their outputs before the clock edge. The first difference stops the test and fails it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Compared
+   * - ``fetch_valid_o``, ``fetch_block_o``
+     - In every cycle. Every field of the block while it is valid.
+   * - ``fetch_flush_valid_o``, ``fetch_flush_idx_o``
+     - In every cycle. The index while the flush is valid.
+   * - ``rename_rsp_o``
+     - ``hit`` of both lanes in every cycle, value and tag on a hit.
+   * - ``vflush_valid_o``, ``vflush_o``
+     - In every cycle. Index, offset and value while the request is valid.
+   * - ``apb_rsp_o``
+     - ``pready`` in every cycle, ``pslverr`` and ``prdata`` in the cycle that completes a transfer. Every counter read over APB, including ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP``, is therefore compared exactly.
+
+The predictions, overrides and redirects of each FTQ entry reach the ports as fetch blocks and flushes, and the counters carry the update and training drops, so all of them are covered by these comparisons. The update records themselves are internal to the design and are not compared directly.
+
+To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you pass ``+no_ref`` to the simulator. A run in lockstep ends with a line that gives the number of cycles compared.
+
+Reading a mismatch report
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A mismatch prints the cycle (counted from the first cycle of the run, reset included), the FTQ index where one applies, the field, the value on each side and the last eight blocks that fetch took from the design:
+
+.. code-block:: text
+
+   lockstep mismatch at cycle 19016, FTQ index 1, field fetch_block
+     design: idx 1 start 0x615956640fde end 15 cfi 0 kind 0
+     model:  idx 1 start 0 end 15 cfi 0 kind 0
+     last blocks taken by fetch:
+       cycle 19013: idx 2 start 0x800101c0 end 15 cfi 0 kind 0
+       cycle 19014: idx 3 start 0x800101e0 end 15 cfi 0 kind 0
+
+``kind`` is the ``cfi_kind_e`` value (1 conditional, 2 jump, 3 call, 4 return, 5 indirect, 6 indirect call). To see the redirects and commits that led there, you run the same test with ``SBP_VERBOSE=1`` and look at the cycles before the mismatch. A wrong start address usually comes from a redirect or an S3 override two cycles earlier, a wrong range or direction from the tables of the block's S3 cycle, and a wrong counter from the unit that owns its event.
+
+Invariant checks
+----------------
+
+The model checks the three invariants of the requirements on its own state in every cycle and fails the test on a breach, with the text ``reference model invariant``:
+
+* After a redirect, ``RefHist`` compares its positions with the checkpoint of the redirected entry plus the corrected push and recomputes every fold from its buffer, and ``RefRas`` compares its pointers and top with a 32-level stack kept for that entry plus the corrected call or return.
+* ``RefVp`` checks after every landing that no set holds two entries of one load across the narrow and wide ways.
+* ``RefTop`` keeps the allocation order of the live FTQ entries. Every retire must name the oldest live entry, every redirect and override must name a live entry and squash exactly the younger ones, and the number of live entries must equal the valid entries of ``RefFtq``.
+
+Self-test
+---------
+
+``make test-harness_selftest`` builds the harness with the model and no RTL. It runs the bench against ``RefTop`` alone on a shortened version of the top-level tests, with every counter compared, and it checks the comparison itself: a model with one output changed in one cycle (fetch valid, block, flush, rename hit, value flush, ``pready``) must be reported, and an unchanged model must not.
+
+Readings of the specification
+-----------------------------
+
+Where a chapter leaves a detail open, the model takes the reading below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Detail
+     - Reading
+   * - "A retire" in the work of the ``VP`` and ``VPV`` clock groups
+     - An FTQ retire or a return-stack retire, as the ``PIPE`` row defines it.
+   * - Target of a predecode return correction when the checkpoint's stack is empty or ``RAS_EN`` is clear
+     - The stack level at the checkpoint's committed pointer, as ``redirect_top_o`` gives it, because the FTQ ignores its valid bit.
+   * - Fields of an invalid slot in the S3 slot predictions
+     - All zero.
+
+Limits
+------
+
+* Values that the design takes from flops without reset are not modelled. A predecode correction of a return whose checkpoint holds an empty return stack sends fetch to the stack level at the committed pointer. When that level has not been written since reset, the design fetches from whatever its flops hold, and the model (which starts its arrays at zero) reports a mismatch on the start address.
+* ``prdata`` is not compared while ``pready`` is low.
+* The update records, bank requests and table rows of the design are not compared, because they are not visible at the ports. A lost or wrong update shows only when it changes a later prediction or a counter.
