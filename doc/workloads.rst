@@ -12,13 +12,9 @@ You build and convert every program with::
 
    make traces
 
-The target compiles each program into ``build/workloads/<program>.elf`` and writes ``build/traces/<program>.trace``. It prints one line per step and stops at the first error. A missing compiler, QEMU, objdump or Python is reported as an error, never skipped. ``make test`` builds the traces before any test starts, because ``traces`` is one of the shared test prerequisites. The traces are generated files and are not kept in git.
+The target compiles every program in ``dv/tests/cases/workloads/`` into ``build/workloads/<program>.elf`` and writes ``build/traces/<program>.trace``. A program is added to the set by adding its source to that folder. The target prints one line per step and stops at the first error. A missing compiler, QEMU, objdump or Python is reported as an error, never skipped. ``make test`` builds the traces before any test starts, because ``traces`` is one of the shared test prerequisites. The traces are generated files and are not kept in git.
 
 The programs need three Debian packages: ``gcc-riscv64-unknown-elf``, ``qemu-user`` and ``binutils-riscv64-unknown-elf`` (installed with the compiler). They use their own start-up code (``dv/workloads/crt0.S``) and no C library, so ``picolibc-riscv64-unknown-elf`` is not needed by them.
-
-To print a table of per-program counts (instructions, conditional branches and how many were taken, jumps, calls, returns, indirect transfers, loads, narrow and wide load values, fetch blocks and distinct block start PCs), run::
-
-   python3 dv/workloads/trace_stats.py [build/traces/<program>.trace ...]
 
 Trace format
 ------------
@@ -55,7 +51,7 @@ The next line always starts at ``target`` when ``taken`` is ``1`` and at ``pc + 
 Kind rules
 ~~~~~~~~~~
 
-The converter decodes the kind from the instruction encoding, compressed forms included. The link registers are ``ra`` (``x1``) and ``t0`` (``x5``).
+The converter takes the size, mnemonic and operands of every instruction from ``riscv64-unknown-elf-objdump -M no-aliases`` and applies the rules below, compressed forms included. The link registers are ``ra`` (``x1``) and ``t0`` (``x5``).
 
 .. list-table::
    :header-rows: 1
@@ -144,47 +140,38 @@ The sources are in ``dv/tests/cases/workloads/``. Programs written in C are buil
      - 256 small functions, each called directly and through a table of function pointers, which spreads the run over 744 distinct fetch blocks. It is the trace for the gating measurement on code that does not fit the micro-BTB.
      - 62,867
 
-The instruction counts and block counts were measured by ``make traces`` and ``trace_stats.py``. A fetch block here follows the architecture's rule on the committed path: it starts at a PC and ends after a taken CFI or at the end of its 32-byte window, and a 4-byte instruction at offset 30 belongs to the block in which it starts.
+The instruction counts were measured by ``make traces``. A fetch block here follows the architecture's rule on the committed path: it starts at a PC and ends after a taken CFI or at the end of its 32-byte window, and a 4-byte instruction at offset 30 belongs to the block in which it starts.
 
-Self-check
-----------
+Tests on the traces
+-------------------
 
-The test ``traces_selfcheck`` (``make test-traces_selfcheck``) reads every trace back and checks it against its program. The disassembly used for comparison comes from ``riscv64-unknown-elf-objdump -M no-aliases``, which decodes the instructions independently of the converter.
+Three top-level tests run the whole set, and each checks one requirement over it (see :doc:`verification`).
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 30 70
 
-   * - Check
-     - Rule
-   * - Format
-     - Every line has the seven fields in the form given above, and the field rules for ``taken``, ``target`` and ``value`` hold.
-   * - Flow
-     - Each line starts where the previous one went.
-   * - Decode
-     - Size, kind and ``is_load`` of every line agree with the disassembly at that PC under the kind rules.
-   * - Load extension
-     - A byte, halfword or word load value is exactly the sign or zero extension that its mnemonic produces.
-   * - Direct targets
-     - A direct jump, call or taken branch always goes to the same target.
-   * - Calls and returns
-     - A software return stack is pushed by every ``C`` and ``K`` and popped by every ``R``. Each return must go to the address its call pushed, and no return may find the stack empty.
-   * - End
-     - The last line is the exit ``ecall``.
-   * - Length
-     - Every program runs between 20,000 and 300,000 instructions.
-   * - Purpose
-     - Each program must show what it was written for (for example a call stack 42 deep in ``recursion``, all four crossings in ``narrow_wide``, every listed CFI at offset 30 in ``window_straddle``, at most 64 distinct blocks in ``ubtb_loop`` and more than 256 in ``many_functions``). A program without a purpose check fails.
-   * - Known values
-     - Loads whose values the source fixes must show them: the counter run 0 to 2047 and the constant -77 in ``counter_loop``, and 9 for the load at offset 30 in ``window_straddle``.
-   * - Repeatability
-     - ``ubtb_loop`` is converted a second time and must give the same bytes.
+   * - Test
+     - Use of the set
+   * - ``test-top_value_accuracy``
+     - Every trace once in the reset configuration. At least 99.5% of the used value predictions must be correct over the set, and the coverage of every program is printed.
+   * - ``test-top_power_reads``
+     - Every trace with ``CTRL.GATE_EN`` set and clear. Gated SRAM reads per 1,000 committed instructions must be at most 50% of ungated over the set.
+   * - ``test-top_power_mispredict``
+     - The same runs. Conditional mispredictions per 1,000 instructions must rise by at most 1% with gating over the set.
+
+``test-top_zero_bubble`` also runs ``ubtb_loop`` on its own for the blocks-per-cycle limit. The directed top-level tests use programs that the harness generates, so that each test owns the pattern it measures (see the programs section of :doc:`verification`).
+
+Purpose check
+-------------
+
+The test ``traces_purpose`` (``make test-traces_purpose``) reads every trace and checks that it holds what the top-level tests use it for. Every trace must run between 20,000 and 300,000 instructions. A program with a listed purpose must show it, for example a call stack 42 deep in ``recursion``, all four narrow and wide crossings in ``narrow_wide``, every listed CFI and a load at offset 30 in ``window_straddle``, at most 64 distinct blocks in ``ubtb_loop`` and more than 256 in ``many_functions``. A program with no listed purpose is checked for its length only, and the check says so.
 
 Limitations
 -----------
 
-The value of a full 64-bit load is checked against an expected value only for the loads listed under known values. Every other 64-bit load value is taken from QEMU's register dump as it stands, and the self-check confirms only its width rule.
+A load value is taken from QEMU's register dump as it stands. The purpose check confirms the values only where a program fixes them (the counter and the constant of ``counter_loop``, the load at offset 30 of ``window_straddle``).
 
-The kind rules are applied by both the converter and the self-check, so a rule that is wrong in the same way in both would not be found. No program uses a ``jal`` that links to a register other than ``ra`` or ``t0``, or a ``jalr`` that links and also reads a link register, so those two rules are not exercised.
+No program uses a ``jal`` that links to a register other than ``ra`` or ``t0``, or a ``jalr`` that links and also reads a link register, so those two kind rules are not exercised.
 
 QEMU runs each instruction as its own translation block with logging on, which costs about 40 µs per instruction. ``make traces`` converts three programs at a time (set ``WORKLOAD_JOBS`` to change it), and the whole set took under a minute.

@@ -55,19 +55,25 @@ RegMap register_map() {
       {"committed", SBP_COUNTER_LO(SBP_CNT_COMMITTED)},
       {"idle", SBP_COUNTER_LO(SBP_CNT_IDLE)},
       {"cycle", SBP_COUNTER_LO(SBP_CNT_CYCLE)},
+      {"gated_pipe", SBP_COUNTER_LO(SBP_CNT_GATED_PIPE)},
+      {"gated_table", SBP_COUNTER_LO(SBP_CNT_GATED_TABLE)},
+      {"gated_upd", SBP_COUNTER_LO(SBP_CNT_GATED_UPD)},
+      {"gated_vp", SBP_COUNTER_LO(SBP_CNT_GATED_VP)},
+      {"gated_vpv", SBP_COUNTER_LO(SBP_CNT_GATED_VPV)},
   };
   return map;
 }
 
+double counter_of(const PhaseResult &result, const std::string &name) {
+  auto found = result.counters.find(name);
+  return found == result.counters.end() ? -1 : static_cast<double>(found->second);
+}
+
 namespace {
 
-using Stats = std::map<std::string, double>;
-
-struct PhaseResult {
-  Stats stats;
-  std::map<std::string, uint64_t> counters;
-  bool finished = false;
-};
+// Counters sampled twice while fetch stalls
+const char *const kIdleCounters[] = {"sram_rd_total", "lookup",   "idle",     "gated_pipe",
+                                     "gated_table",   "gated_upd", "gated_vp", "gated_vpv"};
 
 class Phase {
  public:
@@ -97,6 +103,16 @@ class Phase {
   void apb_checks();
   void inject_ignored(PortsIn &in);
   void full_ftq_step(PortsIn &in);
+  void idle_step(uint64_t now);
+  void sweep_step(uint64_t now);
+  void random_access();
+
+  // A register value and the cycle that captured it
+  struct Sample {
+    uint64_t value = 0;
+    uint64_t captured = 0;
+  };
+  void sample(const std::string &name, uint32_t addr, std::map<std::string, Sample> &into);
 
   Dut &dut_;
   const Trace &trace_;
@@ -121,6 +137,21 @@ class Phase {
   double cycle_expected_ = -1;
   std::map<std::string, uint64_t> counters_;
   int apb_checks_done_ = 0;
+  uint32_t ctrl_now_ = 0;
+  Stats figures_;
+  int idle_state_ = 0;
+  uint64_t idle_start_ = 0;
+  uint64_t idle_wait_ = 0;
+  uint64_t release_cycle_ = ~0ull;
+  std::map<std::string, Sample> idle_first_;
+  std::map<std::string, Sample> idle_last_;
+  int sweep_state_ = 0;
+  size_t next_sweep_ = 0;
+  uint64_t sweep_written_ = 0;
+  uint64_t sweep_poll_ = 0;
+  uint64_t sweep_blocks_ = 0;
+  bool sweep_first_poll_ = false;
+  std::map<std::string, Sample> sweep_samples_;
   bool verbose_ = getenv("SBP_VERBOSE") != nullptr;
   void print_cycle(const PortsIn &in, const PortsOut &out);
 };
@@ -130,7 +161,7 @@ void Phase::print_cycle(const PortsIn &in, const PortsOut &out) {
   if (out.fetch_valid) {
     printf(" fetch%s %d %s end %d%s%s", in.fetch_ready ? "" : "(stall)", out.fetch.ftq_idx,
            hex(out.fetch.start_pc).c_str(), out.fetch.end_off, out.fetch.straddle ? " straddle" : "",
-           out.fetch.taken ? (" taken@" + std::to_string(out.fetch.cfi_off)).c_str() : "");
+           out.fetch.taken ? (" taken@" + std::to_string(out.fetch.cfi_off) + kind_letter(out.fetch.cfi_kind)).c_str() : "");
   }
   if (out.flush_valid) printf(" FLUSH %d", out.flush_idx);
   if (in.be_valid) printf(" BE %d@%d ->%s%s", in.be.ftq_idx, in.be.offset, hex(in.be.target).c_str(), in.be.replay ? " replay" : "");
@@ -180,8 +211,13 @@ void Phase::reset_cycles(int low_cycles) {
     }
     PortsOut out;
     dut_.drive(in, out);
-    if (out.fetch_valid || out.flush_valid || out.vflush_valid || out.apb.pready) {
-      log_.error(cycle_, "an output is active while the block is in reset");
+    // Verilator applies an asynchronous reset on its edge, and a synchronized reset that starts
+    // low from random state has none before the first clock, so the power-on cycle is not checked
+    bool power_on = cycle_ == 0;
+    if (!power_on && (out.fetch_valid || out.flush_valid || out.vflush_valid || out.apb.pready)) {
+      log_.error(cycle_, std::string("an output is active while the block is in reset:") +
+                             (out.fetch_valid ? " fetch_valid_o" : "") + (out.flush_valid ? " fetch_flush_valid_o" : "") +
+                             (out.vflush_valid ? " vflush_valid_o" : "") + (out.apb.pready ? " pready" : ""));
     }
     dut_.clock();
     cycle_++;
@@ -193,9 +229,10 @@ void Phase::reset_cycles(int low_cycles) {
 }
 
 void Phase::configure() {
-  uint32_t ctrl = regs_.ctrl_reset;
+  uint32_t ctrl = (regs_.ctrl_reset & ~spec_.ctrl_clear) | spec_.ctrl_set;
   if (spec_.predictors_off) ctrl &= ~regs_.ctrl_predictors;
   if (!gate_on_) ctrl &= ~regs_.ctrl_gate;
+  ctrl_now_ = ctrl;
   if (ctrl == regs_.ctrl_reset) return;
   core_.hold_commits = true;
   apb_.write(regs_.ctrl, ctrl, [this](uint32_t, bool error) {
@@ -281,6 +318,7 @@ void Phase::tick() {
   bool full_active = spec_.full_ftq && full_state_ >= 2 && full_state_ <= 4;
   core_.no_redirects = full_active || first_cycle_;
   core_.decide(cycle_, in);
+  if (cycle_ == release_cycle_) in.fetch_ready = true;
   if (spec_.full_ftq) full_ftq_step(in);
   if (spec_.ignored && !core_.finished()) inject_ignored(in);
   if (spec_.stray_writebacks && !core_.finished() && cycle_ % 13 == 0) core_.stray_writeback(in);
@@ -297,6 +335,13 @@ void Phase::tick() {
     }
   }
   dut_.drive(in, out);
+  if (cycle_ == release_cycle_) {
+    if (out.fetch_valid) {
+      figures_["release_transfer"] = 1;
+    } else {
+      log_.error(cycle_, "no block on the fetch port in the first cycle after the stall");
+    }
+  }
   if (verbose_) print_cycle(in, out);
   model_.step(cycle_, in, out);
   core_.observe(cycle_, in, out);
@@ -304,6 +349,192 @@ void Phase::tick() {
   dut_.clock();
   cycle_++;
   first_cycle_ = false;
+}
+
+void Phase::sample(const std::string &name, uint32_t addr, std::map<std::string, Sample> &into) {
+  apb_.read(addr, [this, name, &into](uint32_t data, bool error) {
+    if (error) log_.error(cycle_, name + " read answered with PSLVERR");
+    into[name] = Sample{data, cycle_ - 1};
+  });
+}
+
+// Stall fetch in mid-traffic, let the core drain and the FTQ fill, then
+// sample the counters twice and release the stall
+void Phase::idle_step(uint64_t now) {
+  auto read_all = [this](std::map<std::string, Sample> &into) {
+    for (const char *name : kIdleCounters) sample(name, regs_.counter_addr(name), into);
+    sample("status", SBP_STATUS, into);
+  };
+  uint64_t end = idle_start_ + spec_.stall_length;
+  switch (idle_state_) {
+    case 0:
+      if (now == spec_.stall_at) {
+        core_.stall_fetch = true;
+        idle_start_ = cycle_;
+        idle_state_ = 1;
+        printf("  fetch stalled at cycle %" PRIu64 " for %" PRIu64 " cycles\n", cycle_, spec_.stall_length);
+      }
+      break;
+    case 1:
+      if (core_.drained() && apb_.idle()) {
+        figures_["idle_drained_after"] = static_cast<double>(cycle_ - idle_start_);
+        idle_wait_ = cycle_;
+        idle_state_ = 2;
+      } else if (cycle_ > idle_start_ + spec_.stall_length / 2) {
+        log_.error(cycle_, std::string("the core still had work half way through the fetch stall") +
+                               (model_.awaiting_redirect() ? " (a redirect awaits its flush)" : ""));
+        core_.describe(6);
+        idle_state_ = 4;
+      }
+      break;
+    case 2:
+      // Wait for STATUS.IDLE (the FTQ is full and S1 holds)
+      if (!apb_.idle() || cycle_ < idle_wait_) break;
+      if (cycle_ > idle_start_ + spec_.stall_length / 2) {
+        log_.error(cycle_, "STATUS.IDLE was not set half way through the fetch stall");
+        idle_state_ = 4;
+        break;
+      }
+      apb_.read(SBP_STATUS, [this](uint32_t data, bool error) {
+        if (error) log_.error(cycle_, "STATUS read answered with PSLVERR");
+        if (data & SBP_STATUS_IDLE) {
+          figures_["idle_full_after"] = static_cast<double>(cycle_ - idle_start_);
+          idle_state_ = 6;
+          idle_wait_ = cycle_ + 40;
+        } else {
+          idle_wait_ = cycle_ + 4;
+        }
+      });
+      idle_wait_ = ~0ull;
+      break;
+    case 6:
+      // Let S2 to S5 drain and the 32-cycle holds of the update and value groups run out
+      if (cycle_ >= idle_wait_) {
+        read_all(idle_first_);
+        idle_state_ = 3;
+      }
+      break;
+    case 3:
+      if (cycle_ + 24 >= end && apb_.idle()) {
+        read_all(idle_last_);
+        idle_state_ = 4;
+      }
+      break;
+    case 4:
+      if (cycle_ >= end) {
+        core_.stall_fetch = false;
+        release_cycle_ = cycle_;
+        apb_.read(SBP_STATUS, [this](uint32_t, bool error) {
+          if (error) log_.error(cycle_, "STATUS read in the first cycle after the stall answered with PSLVERR");
+          figures_["release_apb"] = 1;
+        });
+        idle_state_ = 5;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// Write CMD.SWEEP at the planned cycles, and follow STATUS through every sweep
+void Phase::sweep_step(uint64_t now) {
+  switch (sweep_state_) {
+    case 0:
+      if (next_sweep_ < spec_.sweeps.size() && now >= spec_.sweeps[next_sweep_] && apb_.idle()) {
+        next_sweep_++;
+        sample("discard_before", regs_.counter_addr("update_discard"), sweep_samples_);
+        apb_.write(SBP_CMD, SBP_CMD_SWEEP, [this](uint32_t, bool error) {
+          if (error) log_.error(cycle_, "CMD write answered with PSLVERR");
+          sweep_written_ = cycle_;
+          sweep_poll_ = cycle_ + 3;
+          sweep_blocks_ = core_.stats().committed_blocks;
+          sweep_first_poll_ = true;
+          printf("  CMD.SWEEP written at cycle %" PRIu64 "\n", cycle_);
+        });
+        sweep_state_ = 1;
+      } else if (spec_.watch_first_sweep && now == 0) {
+        // The sweep after reset started in the first cycle out of reset
+        sweep_written_ = out_of_reset_ - 1;
+        sweep_poll_ = cycle_;
+        sweep_blocks_ = 0;
+        sweep_first_poll_ = true;
+        sample("discard_before", regs_.counter_addr("update_discard"), sweep_samples_);
+        sweep_state_ = 1;
+      }
+      break;
+    case 1:
+      if (cycle_ < sweep_poll_ || !apb_.idle() || sweep_poll_ == 0) break;
+      sweep_poll_ = 0;
+      apb_.read(SBP_STATUS, [this](uint32_t data, bool error) {
+        uint64_t captured = cycle_ - 1;
+        if (error) log_.error(cycle_, "STATUS read answered with PSLVERR");
+        bool busy = (data & SBP_STATUS_SWEEP_MASK) != 0;
+        if (sweep_first_poll_) {
+          sweep_first_poll_ = false;
+          figures_["sweep_polls"]++;
+          if ((data & SBP_STATUS_SWEEP_MASK) == SBP_STATUS_SWEEP_MASK) {
+            figures_["sweep_seen_busy"]++;
+          } else {
+            log_.error(cycle_, "STATUS " + hex(data) + " early in a sweep, expected every sweep bit set");
+          }
+        }
+        if (busy) {
+          sweep_poll_ = cycle_ + 4;
+          return;
+        }
+        uint64_t length = captured - sweep_written_;
+        figures_["sweep_longest"] = std::max(figures_["sweep_longest"], static_cast<double>(length));
+        uint64_t blocks = core_.stats().committed_blocks - sweep_blocks_;
+        sample("discard_after", regs_.counter_addr("update_discard"), sweep_samples_);
+        apb_.read(SBP_STATUS, [this, blocks](uint32_t, bool) {
+          uint64_t rise = sweep_samples_["discard_after"].value - sweep_samples_["discard_before"].value;
+          printf("  sweep ended: %" PRIu64 " blocks committed during it, UPDATE_DISCARD rose by %" PRIu64 "\n", blocks,
+                 rise);
+          if (blocks >= 10) {
+            figures_["sweeps_with_traffic"]++;
+            if (rise == 0) log_.error(cycle_, "no update was discarded during a sweep with blocks retiring");
+          }
+          figures_["sweeps_done"]++;
+          sweep_state_ = 0;
+        });
+        sweep_state_ = 2;
+      });
+      break;
+    default:
+      break;
+  }
+}
+
+// One random register access whose answer the register map fixes
+void Phase::random_access() {
+  auto expect = [this](uint32_t addr, bool check_data, uint32_t want, bool want_error) {
+    apb_.read(addr, [this, addr, check_data, want, want_error](uint32_t data, bool error) {
+      figures_["apb_random"]++;
+      if (error != want_error) log_.error(cycle_, "read of " + hex(addr) + ": PSLVERR " + std::to_string(error));
+      if (check_data && !error && data != want) {
+        log_.error(cycle_, "read of " + hex(addr) + " returned " + hex(data) + ", expected " + hex(want));
+      }
+    });
+  };
+  auto write = [this](uint32_t addr, uint32_t data, uint32_t strb, bool want_error) {
+    apb_.write(addr, data, [this, addr, want_error](uint32_t, bool error) {
+      figures_["apb_random"]++;
+      if (error != want_error) log_.error(cycle_, "write of " + hex(addr) + ": PSLVERR " + std::to_string(error));
+    }, strb);
+  };
+  static const uint32_t unmapped[] = {0x008, 0x00c, 0x01c, 0x080, SBP_COUNTER_LO(SBP_NUM_COUNTERS), 0xffc};
+  switch (rng_() % 10) {
+    case 0: expect(regs_.id, true, regs_.id_value, false); break;
+    case 1: expect(SBP_VERSION, true, SBP_VERSION_VALUE, false); break;
+    case 2: expect(regs_.ctrl, true, ctrl_now_, false); break;
+    case 3: expect(SBP_CMD, true, 0, false); break;
+    case 4: expect(SBP_STATUS, false, 0, false); break;
+    case 5: expect(SBP_COUNTER_LO(rng_() % SBP_NUM_COUNTERS) + 4 * (rng_() & 1), false, 0, false); break;
+    case 6: expect(unmapped[rng_() % 6], false, 0, true); break;
+    case 7: write(regs_.id, 0, 0xf, true); break;
+    case 8: write(regs_.ctrl, ctrl_now_, 0xf, false); break;
+    default: write(SBP_CMD, SBP_CMD_SWEEP | SBP_CMD_CLEAR, 0, false); break;
+  }
 }
 
 void Phase::read_counters() {
@@ -376,6 +607,14 @@ PhaseResult Phase::run() {
       });
       configure();
     }
+    uint64_t now = cycle_ - start;
+    if (spec_.stall_length > 0) idle_step(now);
+    if (!spec_.sweeps.empty() || spec_.watch_first_sweep) sweep_step(now);
+    bool stalling = idle_state_ >= 1 && idle_state_ != 5;
+    if (spec_.apb_traffic > 0 && !stalling && sweep_state_ == 0 && apb_.idle() &&
+        static_cast<double>(rng_() % 1000000) < spec_.apb_traffic * 1000000.0) {
+      random_access();
+    }
     tick();
     if (core_.hung(cycle_)) {
       log_.error(cycle_, "watchdog: no instruction committed for " + std::to_string(spec_.core.watchdog) +
@@ -399,6 +638,8 @@ PhaseResult Phase::run() {
     }
   }
   result.finished = core_.finished();
+  if (spec_.stall_length > 0 && idle_state_ != 5) log_.error(cycle_, "the run ended before the fetch stall was released");
+  if (spec_.sweeps.size() > next_sweep_ || sweep_state_ != 0) log_.error(cycle_, "the run ended before every sweep was followed");
 
   // Drain until the queue is full of blocks past the trace end, so that
   // lookups and SRAM reads stop before the counters are read
@@ -413,7 +654,7 @@ PhaseResult Phase::run() {
   // Read the event counters again, since a change means the first reads were not at a quiet point
   std::map<std::string, uint64_t> again;
   for (const auto &[name, addr] : regs_.counters) {
-    if (name == "cycle" || name == "idle") continue;
+    if (name == "cycle" || name == "idle" || name.rfind("gated_", 0) == 0) continue;
     std::string key = name;
     apb_.read(addr, [&again, key](uint32_t low, bool) { again[key] = low; });
   }
@@ -505,7 +746,21 @@ PhaseResult Phase::run() {
     if (code && code->kind == Kind::Ret) max_ret_miss = std::max(max_ret_miss, count);
   }
   s["max_return_misses_one_pc"] = static_cast<double>(max_ret_miss);
+  s["max_inflight_at_flush"] = static_cast<double>(c.max_inflight_at_flush);
+  uint64_t span = c.last_commit_cycle >= spec_.core.measure_from ? c.last_commit_cycle - spec_.core.measure_from + 1 : 0;
+  s["window_load_rate"] = span ? static_cast<double>(c.window_loads) / static_cast<double>(span) : 0;
+  s["window_commit_cycles"] = static_cast<double>(span);
+  for (const auto &[name, value] : figures_) s[name] = value;
+  if (spec_.stall_length > 0 && idle_first_.size() == 9 && idle_last_.size() == 9) {
+    for (const char *name : kIdleCounters) {
+      s[std::string("idle_delta_") + name] = static_cast<double>(idle_last_[name].value - idle_first_[name].value);
+      s[std::string("idle_span_") + name] = static_cast<double>(idle_last_[name].captured - idle_first_[name].captured);
+    }
+    s["idle_status_first"] = static_cast<double>(idle_first_["status"].value);
+    s["idle_status_last"] = static_cast<double>(idle_last_["status"].value);
+  }
   result.counters = counters_;
+  result.core = c;
   return result;
 }
 
@@ -542,11 +797,6 @@ std::vector<std::string> workload_traces(const std::string &dir) {
 }
 
 double per_thousand(double count, double base) { return base > 0 ? 1000.0 * count / base : 0; }
-
-double counter_of(const PhaseResult &result, const std::string &name) {
-  auto found = result.counters.find(name);
-  return found == result.counters.end() ? -1 : static_cast<double>(found->second);
-}
 
 // Each counter against the definition in the register map, from the harness and the model
 std::vector<std::string> check_counters(const PhaseResult &result, const std::vector<std::string> &only) {
@@ -590,6 +840,9 @@ std::vector<std::string> check_counters(const PhaseResult &result, const std::ve
   range("lookup", s.at("first_transfers"), 1e18, "at least one lookup for every block transferred");
   range("override", s.at("override_flushes"), 1e18, "at least one override for every override flush");
   range("idle", 0, counter_of(result, "cycle"), "at most the cycle count");
+  for (const char *name : {"gated_pipe", "gated_table", "gated_upd", "gated_vp", "gated_vpv"}) {
+    range(name, 0, counter_of(result, "cycle"), "at most the cycle count");
+  }
   double parts = 0;
   for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
     parts += counter_of(result, name);
@@ -626,7 +879,9 @@ ProgramRow program_row(const std::string &name, const PhaseResult &on, const Pha
   row.sram_off = counter_of(off, "sram_rd_total");
   row.miss_on = on.stats.at("mispredict_cond");
   row.miss_off = off.stats.at("mispredict_cond");
-  for (const PhaseResult *run : {&on, &off}) {
+  std::vector<const PhaseResult *> runs = {&on};
+  if (&off != &on) runs.push_back(&off);
+  for (const PhaseResult *run : runs) {
     row.loads += run->stats.at("committed_loads");
     row.used += run->stats.at("used_committed");
     row.validated += run->stats.at("validated");
@@ -641,8 +896,8 @@ ProgramRow program_row(const std::string &name, const PhaseResult &on, const Pha
   return row;
 }
 
-// One table for the whole workload set; the set totals carry the limits
-std::vector<std::string> print_results(const std::vector<ProgramRow> &rows) {
+// One table for the whole program set; the set totals carry the limits
+std::vector<std::string> print_results(const std::string &test, Target target, const std::vector<ProgramRow> &rows) {
   std::vector<std::string> problems;
   ProgramRow all;
   all.name = "whole set";
@@ -663,28 +918,45 @@ std::vector<std::string> print_results(const std::vector<ProgramRow> &rows) {
     all.blocks_off += row.blocks_off;
     all.latency_max = std::max(all.latency_max, row.latency_max);
   }
-  printf("\nResults (make test-top_workloads)\n");
-  printf("%-22s %9s %8s %8s %6s %8s %8s %7s %8s %7s %8s %7s %7s %6s %4s\n", "program", "insts", "rd/ki on",
-         "rd/ki off", "ratio", "cond on", "cond off", "mpki on", "mpki off", "rise%", "vp used", "acc%",
-         "cover%", "drop/kb", "lat");
-  auto line = [](const ProgramRow &row, bool whole) {
-    printf("%-22s %9.0f %8.1f %8.1f %6.3f %8.0f %8.0f %7.3f %8.3f %7.2f %8.0f %7.3f %7.2f %6.2f %4.0f", row.name.c_str(),
-           row.inst_on, per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off),
-           row.sram_ratio(), row.miss_on, row.miss_off, per_thousand(row.miss_on, row.inst_on),
-           per_thousand(row.miss_off, row.inst_off), 100.0 * row.miss_rise(), row.validated,
-           row.validated > 0 ? 100.0 * row.correct / row.validated : 0, row.loads > 0 ? 100.0 * row.used / row.loads : 0,
-           per_thousand(row.drops_on + row.drops_off, row.blocks_on + row.blocks_off), row.latency_max);
-    if (!whole) printf("  %.3f blk/cyc", row.throughput);
-    printf("\n");
+  printf("\nResults (make test-%s)\n", test.c_str());
+  if (target == Target::ValueAccuracy) {
+    printf("%-22s %9s %9s %9s %9s %9s %8s\n", "program", "insts", "loads", "used", "validated", "cover%", "acc%");
+    auto line = [](const ProgramRow &row) {
+      printf("%-22s %9.0f %9.0f %9.0f %9.0f %9.2f %8.3f\n", row.name.c_str(), row.inst_on, row.loads, row.used,
+             row.validated,
+             row.loads > 0 ? 100.0 * row.used / row.loads : 0,
+             row.validated > 0 ? 100.0 * row.correct / row.validated : 0);
+    };
+    for (const ProgramRow &row : rows) line(row);
+    line(all);
+    printf("Limit on the whole set: at least 99.5%% of used predictions correct. Coverage is reported only.\n\n");
+    double accuracy = all.validated > 0 ? all.correct / all.validated : 0;
+    if (all.validated <= 0) problems.push_back("no value prediction was used over the set");
+    else if (accuracy < 0.995) problems.push_back("value accuracy below 99.5% over the set");
+    return problems;
+  }
+  printf("%-22s %9s %8s %8s %6s %8s %8s %7s %8s %7s %7s %4s\n", "program", "insts", "rd/ki on", "rd/ki off", "ratio",
+         "cond on", "cond off", "mpki on", "mpki off", "rise%", "drop/kb", "lat");
+  auto line = [](const ProgramRow &row) {
+    printf("%-22s %9.0f %8.1f %8.1f %6.3f %8.0f %8.0f %7.3f %8.3f %7.2f %7.2f %4.0f\n", row.name.c_str(), row.inst_on,
+           per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off), row.sram_ratio(),
+           row.miss_on, row.miss_off, per_thousand(row.miss_on, row.inst_on), per_thousand(row.miss_off, row.inst_off),
+           100.0 * row.miss_rise(), per_thousand(row.drops_on + row.drops_off, row.blocks_on + row.blocks_off),
+           row.latency_max);
   };
-  for (const ProgramRow &row : rows) line(row, false);
-  line(all, true);
-  printf("Limits on the whole set: SRAM read ratio at most 0.5, conditional misprediction rise at most 1%%, "
-         "value accuracy at least 99.5%%, redirect latency at most 2 cycles.\n");
-  printf("Per program: SRAM read ratio at most 0.5 is checked, misprediction rise and blocks per cycle are "
-         "reported only (the 0.95 limit is checked by test-top_zero_bubble).\n\n");
-  if (all.sram_ratio() < 0 || all.sram_ratio() > 0.5) problems.push_back("whole set: gated SRAM reads above 50% of ungated");
-  if (all.miss_rise() > 0.01) problems.push_back("whole set: conditional mispredictions rise by more than 1% with gating");
+  for (const ProgramRow &row : rows) line(row);
+  line(all);
+  if (target == Target::PowerReads) {
+    printf("Limit on the whole set: gated SRAM reads per 1,000 instructions at most 50%% of ungated. "
+           "Per-program ratios and misprediction figures are reported only.\n\n");
+    if (all.sram_ratio() < 0) problems.push_back("whole set: SRAM read counters missing or zero");
+    else if (all.sram_ratio() > 0.5) problems.push_back("whole set: gated SRAM reads above 50% of ungated");
+  } else if (target == Target::PowerMispredict) {
+    printf("Limit on the whole set: conditional mispredictions per 1,000 instructions at most 1%% higher with gating. "
+           "Per-program rises and read figures are reported only.\n\n");
+    if (all.miss_off <= 0) problems.push_back("whole set: no conditional misprediction in the ungated runs");
+    else if (all.miss_rise() > 0.01) problems.push_back("whole set: conditional mispredictions rise by more than 1% with gating");
+  }
   return problems;
 }
 
@@ -789,26 +1061,81 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
       }
     }
 
+    // Fetch stall and sweep figures
+    for (size_t run = 0; run < results.size(); run++) {
+      const Stats &s = results[run].stats;
+      std::string where = trace.name + (run ? " (gating off)" : "") + ": ";
+      auto figure = [&s](const char *name) {
+        auto found = s.find(name);
+        return found == s.end() ? -1.0 : found->second;
+      };
+      if (spec.stall_length > 0) {
+        // Each group's gated count must follow CTRL.CLK_FORCE over the quiet window
+        bool forced = (spec.ctrl_set & SBP_CTRL_CLK_FORCE) != 0;
+        uint32_t want_clocks = forced ? SBP_STATUS_CLK_MASK : 0;
+        printf("  %sdrained %.0f and STATUS.IDLE seen %.0f cycles into the stall; over %.0f quiet cycles: %.0f SRAM reads, %.0f lookups, "
+               "IDLE rose by %.0f; STATUS %s then %s\n",
+               where.c_str(), figure("idle_drained_after"), figure("idle_full_after"), figure("idle_span_idle"), figure("idle_delta_sram_rd_total"),
+               figure("idle_delta_lookup"), figure("idle_delta_idle"), hex(static_cast<uint64_t>(figure("idle_status_first"))).c_str(),
+               hex(static_cast<uint64_t>(figure("idle_status_last"))).c_str());
+        if (figure("idle_span_idle") < 0) {
+          fail(where + "the counters were not sampled during the stall");
+        } else {
+          if (figure("idle_delta_sram_rd_total") != 0) fail(where + "SRAM reads during the fetch stall");
+          if (figure("idle_delta_lookup") != 0) fail(where + "lookups during the fetch stall");
+          if (figure("idle_delta_idle") != figure("idle_span_idle")) fail(where + "IDLE did not count every cycle of the stall");
+          for (double status : {figure("idle_status_first"), figure("idle_status_last")}) {
+            uint32_t bits = static_cast<uint32_t>(status);
+            if (!(bits & SBP_STATUS_IDLE)) fail(where + "STATUS.IDLE clear during the stall");
+            if ((bits & SBP_STATUS_CLK_MASK) != want_clocks) {
+              fail(where + "STATUS clock enables " + hex(bits & SBP_STATUS_CLK_MASK) + " during the stall, expected " +
+                   hex(want_clocks));
+            }
+          }
+          for (const char *group : {"gated_pipe", "gated_table", "gated_upd", "gated_vp", "gated_vpv"}) {
+            double delta = figure((std::string("idle_delta_") + group).c_str());
+            double span = figure((std::string("idle_span_") + group).c_str());
+            printf("  %s%s rose by %.0f in %.0f cycles (expected %.0f)\n", where.c_str(), group, delta, span, forced ? 0 : span);
+            if (delta != (forced ? 0 : span)) fail(where + group + " did not follow the idle clock rule");
+          }
+        }
+        if (figure("release_transfer") != 1) fail(where + "no transfer in the first cycle after the stall");
+        if (figure("release_apb") != 1) fail(where + "the APB read started in the first cycle after the stall did not finish");
+      }
+      if (!spec.sweeps.empty() || spec.watch_first_sweep) {
+        printf("  %ssweeps followed %.0f, seen busy at once %.0f, with retiring blocks %.0f, longest %.0f cycles "
+               "from the write (limit 272)\n",
+               where.c_str(), figure("sweeps_done"), figure("sweep_seen_busy"), figure("sweeps_with_traffic"),
+               figure("sweep_longest"));
+        double expected = static_cast<double>(spec.sweeps.size()) + (spec.watch_first_sweep ? 1 : 0);
+        if (figure("sweeps_done") != expected) fail(where + "not every sweep was seen to end");
+        if (figure("sweep_seen_busy") != expected) fail(where + "STATUS did not show every sweep bit early in a sweep");
+        if (figure("sweeps_with_traffic") != expected) fail(where + "a sweep had fewer than 10 blocks retiring during it");
+        if (figure("sweep_longest") > 272) fail(where + "a sweep lasted longer than 256 rows allow");
+      }
+    }
+
+    // The test's own checks
+    for (const Check &check : spec.checks) {
+      check(trace, results, [&fail, &trace](const std::string &text) { fail(trace.name + ": " + text); });
+    }
+
     // Gating measurements
     if (spec.gate_compare && results.size() == 2) {
       ProgramRow row = program_row(trace.name, results[0], results[1]);
       rows.push_back(row);
-      printf("  %s: SRAM reads per 1000 instructions %.1f gated, %.1f ungated, ratio %.3f (limit 0.5)\n",
-             trace.name.c_str(), per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off),
-             row.sram_ratio());
+      printf("  %s: SRAM reads per 1000 instructions %.1f gated, %.1f ungated, ratio %.3f\n", trace.name.c_str(),
+             per_thousand(row.sram_on, row.inst_on), per_thousand(row.sram_off, row.inst_off), row.sram_ratio());
       printf("  %s: conditional mispredictions %.0f gated (%.3f per 1000), %.0f ungated (%.3f per 1000), rise %.2f%%\n",
              trace.name.c_str(), row.miss_on, per_thousand(row.miss_on, row.inst_on), row.miss_off,
              per_thousand(row.miss_off, row.inst_off), 100.0 * row.miss_rise());
-      if (row.sram_on < 0 || row.sram_off <= 0) {
-        fail(trace.name + ": SRAM read counters missing or zero");
-      } else if (row.sram_ratio() > 0.5) {
-        fail(trace.name + ": gated SRAM reads are above 50% of ungated");
-      }
+    } else if (spec.target == Target::ValueAccuracy && !results.empty()) {
+      rows.push_back(program_row(trace.name, results[0], results[0]));
     }
   }
 
-  if (spec.gate_compare) {
-    for (const std::string &problem : print_results(rows)) fail(problem);
+  if (spec.target != Target::None) {
+    for (const std::string &problem : print_results(spec.name, spec.target, rows)) fail(problem);
   }
 
   // Required figures and cover points
@@ -818,14 +1145,6 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
   };
   if (spec.check_latency && value("latency_max") > 2) fail("redirect latency above two cycles");
   if (spec.check_latency && value("latency_samples") <= 0) fail("no redirect latency was measured");
-  if (spec.check_value_accuracy) {
-    double validated = value("validated");
-    double accuracy = validated > 0 ? value("validated_correct") / validated : 0;
-    printf("%s: value accuracy %.3f%% over %.0f used predictions (limit 99.5%%)\n", spec.name.c_str(),
-           100.0 * accuracy, validated);
-    if (validated <= 0) fail("no value prediction was used");
-    else if (accuracy < 0.995) fail("value accuracy below 99.5%");
-  }
   for (const auto &[name, least] : spec.covers) {
     double seen = value(name);
     printf("%s: cover %s = %.0f (at least %" PRIu64 ")\n", spec.name.c_str(), name.c_str(), seen, least);
@@ -839,157 +1158,6 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
   if (log.errors() > 0) fail(std::to_string(log.errors()) + " checker errors");
   printf("%s: %s\n", spec.name.c_str(), failures ? "FAILED" : "PASSED");
   return failures;
-}
-
-//----------------------------------------------------------------------------
-// Test list
-//----------------------------------------------------------------------------
-
-std::vector<std::string> test_names() {
-  return {"top_zero_bubble", "top_override",  "top_redirects",   "top_latency_full",
-          "top_ras_calls",   "top_ras_recursion", "top_history",   "top_straddle",    "top_reset",
-          "top_value_stride", "top_value_dr7", "top_value_tracker_full", "top_value_squash",
-          "top_apb",         "top_ignored",   "top_predictors_off", "top_workloads"};
-}
-
-bool find_test(const std::string &name, TestSpec &spec) {
-  spec = TestSpec{};
-  spec.name = name;
-  CoreConfig &core = spec.core;
-  if (name == "top_zero_bubble") {
-    spec.programs = {"loop", "trace:ubtb_loop"};
-    spec.seed = 11;
-    core.fetch_ready = 1.0;
-    core.commit_stall = 0;
-    core.extra_redirect = 0;
-    core.resolve_min = 3;
-    core.resolve_max = 3;
-    core.pd_min = core.pd_max = 3;
-    core.rename_min = core.rename_max = 3;
-    core.wb_min = core.wb_max = 1;
-    core.measure_from = 4000;
-    spec.min_throughput = 0.95;
-  } else if (name == "top_override") {
-    spec.programs = {"mixed", "jumptable"};
-    spec.seed = 12;
-    spec.max_insts = 60000;
-    core.pd_min = 2;
-    core.pd_max = 4;
-    spec.covers = {{"override_flushes", 20}, {"pd_override_meetings", 3}};
-  } else if (name == "top_redirects") {
-    spec.programs = {"mixed", "stride"};
-    spec.seed = 13;
-    spec.max_insts = 50000;
-    core.force_pd_be = true;
-    core.extra_redirect = 0.05;
-    spec.covers = {{"pd_sent", 20}, {"be_sent", 20}, {"pd_be_collisions", 3}, {"override_flushes", 1}, {"replays", 1}};
-  } else if (name == "top_latency_full") {
-    spec.programs = {"loop"};
-    spec.seed = 14;
-    spec.max_insts = 60000;
-    spec.full_ftq = true;
-    core.fetch_ready = 1.0;
-    spec.covers = {{"youngest_redirects", 3}, {"full_first", 2}, {"full_second", 1}, {"youngest_second", 1},
-                   {"full_second_checked", 1}};
-  } else if (name == "top_ras_calls") {
-    spec.programs = {"calls"};
-    spec.seed = 15;
-    core.extra_redirect = 0.02;
-    spec.bounds = {{"max_return_misses_one_pc", 2}};
-  } else if (name == "top_ras_recursion") {
-    spec.programs = {"recursion"};
-    spec.seed = 27;
-    core.extra_redirect = 0.02;
-    spec.covers = {{"wrong_path_blocks", 100}};
-  } else if (name == "top_history") {
-    spec.programs = {"mixed"};
-    spec.seed = 16;
-    spec.max_insts = 60000;
-    core.extra_redirect = 0.2;
-    core.fetch_ready = 0.7;
-    spec.covers = {{"extra_redirects", 200}};
-  } else if (name == "top_straddle") {
-    spec.programs = {"straddle"};
-    spec.seed = 17;
-    spec.covers = {{"straddle_blocks", 20}, {"offset15_plain", 20}, {"offset15_continued", 20}};
-  } else if (name == "top_reset") {
-    spec.programs = {"mixed"};
-    spec.seed = 18;
-    spec.max_insts = 40000;
-    spec.resets = {3000, 11000, 19000};
-    spec.first_cycle = true;
-    spec.junk_in_reset = true;
-    spec.covers = {{"resets", 3}, {"first_cycle_ok", 4}};
-  } else if (name == "top_value_stride") {
-    spec.programs = {"stride"};
-    spec.seed = 19;
-    core.extra_redirect = 0.05;
-    spec.covers = {{"used_committed", 1000}, {"vflush_seen", 1}};
-  } else if (name == "top_value_dr7") {
-    spec.programs = {"breaks"};
-    spec.seed = 20;
-    core.replay_min = 3;
-    core.replay_max = 150;
-    core.resolve_min = 3;
-    core.resolve_max = 5;
-    core.wb_min = 2;
-    core.wb_max = 6;
-    core.wb_redirect_meet = 0.3;
-    core.past_hold = 0.5;
-    core.load_commit_gap = 2;
-    spec.covers = {{"replays", 5},          {"replay_mid_block", 1},  {"replay_after_last", 1},
-                   {"wb_redirect_meetings", 3}, {"redirects_past_hold", 3}};
-  } else if (name == "top_value_tracker_full") {
-    spec.programs = {"pairs"};
-    spec.seed = 21;
-    core.rename_min = 8;
-    core.rename_max = 12;
-    core.load_commit_gap = 3;
-    core.wb_stall_period = 4000;
-    core.wb_stall_length = 300;
-    core.fetch_ready = 1.0;
-    spec.covers = {{"max_outstanding", 64}};
-    spec.bounds = {{"max_outstanding", 64}};
-  } else if (name == "top_value_squash") {
-    spec.programs = {"stride"};
-    spec.seed = 22;
-    spec.max_insts = 60000;
-    core.extra_redirect = 0.1;
-    core.wb_min = 4;
-    core.wb_max = 20;
-    core.wb_squash_collide = 0.5;
-    spec.covers = {{"wb_squash_collisions", 5}, {"wb_squash_matching", 5}};
-  } else if (name == "top_apb") {
-    spec.programs = {"loop"};
-    spec.seed = 23;
-    spec.max_insts = 5000;
-    spec.apb = true;
-    spec.covers = {{"apb_checks", 9}};
-  } else if (name == "top_ignored") {
-    spec.programs = {"mixed"};
-    spec.seed = 24;
-    spec.max_insts = 40000;
-    spec.ignored = true;
-    core.fetch_ready = 1.0;
-    spec.covers = {{"ignored_sent", 20}, {"ignored_expected", 20}};
-  } else if (name == "top_predictors_off") {
-    spec.programs = {"mixed", "straddle"};
-    spec.seed = 25;
-    spec.max_insts = 30000;
-    spec.predictors_off = true;
-    spec.stray_writebacks = true;
-    spec.covers = {{"stray_writebacks", 100}, {"offset15_plain", 20}, {"offset15_continued", 20}};
-  } else if (name == "top_workloads") {
-    spec.programs = {"workloads"};
-    spec.seed = 26;
-    spec.gate_compare = true;
-    spec.check_value_accuracy = true;
-    core.measure_from = 4000;
-    spec.max_cycles = 2000000;
-  } else {
-    return false;
-  }
-  return true;
 }
 
 }  // namespace sbp

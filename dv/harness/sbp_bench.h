@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -28,6 +29,23 @@ struct RegMap {
 
 RegMap register_map();
 
+using Stats = std::map<std::string, double>;
+
+// One run of one program
+struct PhaseResult {
+  Stats stats;
+  std::map<std::string, uint64_t> counters;
+  CoreStats core;
+  bool finished = false;
+};
+
+// A test's own check of one program, given the gated run and, when compared, the ungated one
+using Fail = std::function<void(const std::string &)>;
+using Check = std::function<void(const Trace &, const std::vector<PhaseResult> &, const Fail &)>;
+
+// A requirement measured over a whole program set
+enum class Target { None, ValueAccuracy, PowerReads, PowerMispredict };
+
 struct TestSpec {
   std::string name;
   std::vector<std::string> programs;  // synthetic program names or trace files
@@ -45,9 +63,18 @@ struct TestSpec {
   bool full_ftq = false;
   bool stray_writebacks = false;
   std::vector<std::string> counters_only;  // when set, compare only these counters
+  uint32_t ctrl_clear = 0;                 // CTRL bits cleared for the whole run
+  uint32_t ctrl_set = 0;                   // CTRL bits set for the whole run
+  uint64_t stall_at = 0;                   // cycle of the run at which fetch stalls
+  uint64_t stall_length = 0;
+  std::vector<uint64_t> sweeps;            // cycles of the run at which CMD.SWEEP is written
+  bool watch_first_sweep = false;          // poll STATUS through the sweep after reset
+  double apb_traffic = 0;                  // chance per free APB cycle of a random register access
+  Target target = Target::None;
+  std::vector<Check> checks;
 
   double min_throughput = 0;
-  bool check_latency = true;
+  bool check_latency = false;
   bool check_value_accuracy = false;
   std::map<std::string, uint64_t> covers;  // statistic name and the least count required
   std::map<std::string, double> bounds;    // statistic name and the largest value allowed
@@ -55,6 +82,27 @@ struct TestSpec {
 
 bool find_test(const std::string &name, TestSpec &spec);
 std::vector<std::string> test_names();
+
+// Figures of marked instructions after a warm-up, taken from the trace and the run
+struct BranchFigures {
+  uint64_t instances = 0;
+  uint64_t misses = 0;     // instances mispredicted at least once
+  uint64_t redirects = 0;  // mispredicted redirects, more than one when an instance is fetched again
+  uint64_t wrong_targets = 0;  // taken conditional instances sent to a wrong target
+  uint64_t minority = 0;  // outcomes against the branch's majority direction
+};
+BranchFigures branch_figures(const Trace &trace, const CoreStats &core, const std::string &role, uint32_t warmup);
+
+struct LoadFigures {
+  uint64_t committed = 0;
+  uint64_t used = 0;
+  uint64_t wrong = 0;
+  uint64_t wrong_late = 0;  // wrong more than the settle distance after a value break
+  double coverage() const { return committed ? static_cast<double>(used) / static_cast<double>(committed) : 0; }
+};
+LoadFigures load_figures(const Trace &trace, const CoreStats &core, uint64_t pc, uint32_t from, uint32_t to);
+
+double counter_of(const PhaseResult &result, const std::string &name);
 
 // Runs one test on a device; returns the number of failures
 int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir);

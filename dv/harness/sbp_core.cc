@@ -9,6 +9,9 @@ namespace sbp {
 Core::Core(const Trace &trace, const CoreConfig &config, uint64_t seed, Log &log,
            PortModel &model)
     : trace_(trace), config_(config), rng_(seed), log_(log), model_(model) {
+  stats_.misses_at.assign(trace.insts.size(), 0);
+  stats_.cond_target_misses_at.assign(trace.insts.size(), 0);
+  stats_.value_use.assign(trace.insts.size(), kValueUnused);
   reset();
 }
 
@@ -22,6 +25,7 @@ bool Core::chance(double p) {
 }
 
 void Core::reset() {
+  if (commit_pos_ > 0) stats_.reset_points.push_back(commit_pos_);
   blocks_.clear();
   loads_.clear();
   cursor_ = Cursor{};
@@ -427,11 +431,14 @@ void Core::commit(uint64_t cycle, PortsIn &in) {
       commit_pos_++;
       stats_.committed++;
       last_progress_ = cycle;
+      stats_.last_commit_cycle = cycle;
       if (load) {
         last_load_commit_ = cycle;
         load->committed = true;
         stats_.committed_loads++;
+        if (cycle >= config_.measure_from) stats_.window_loads++;
         if (load->hit) {
+          stats_.value_use[tpos] = load->predicted == inst.value ? kValueRight : kValueWrong;
           stats_.used_committed++;
           gate_valid_ = true;
           gate_key_ = {block.serial, tpos};
@@ -612,10 +619,26 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
       stats_.extra_redirects++;
     } else if (trace_.insts[be_tpos].kind == Kind::Cond) {
       stats_.mispredict_cond++;
+
+      // Predicted taken in the right direction, so the target was wrong
+      bool predicted_taken = block.fb.taken && block.fb.cfi_off == be.offset;
+      if (predicted_taken && trace_.insts[be_tpos].taken) {
+        stats_.cond_target_misses_at[be_tpos]++;
+      } else {
+        stats_.misses_at[be_tpos]++;
+      }
     } else {
       stats_.mispredict_other++;
       stats_.target_miss_by_pc[trace_.insts[be_tpos].pc]++;
+      stats_.misses_at[be_tpos]++;
     }
+
+    // Count the used instances of each load still waiting to commit
+    std::map<uint64_t, uint64_t> waiting;
+    for (const auto &[key, load] : loads_) {
+      if (load.hit && !load.committed) waiting[trace_.insts[key.second].pc]++;
+    }
+    for (const auto &[pc, count] : waiting) stats_.max_inflight_at_flush = std::max(stats_.max_inflight_at_flush, count);
     in.be_valid = true;
     in.be = be;
 
@@ -655,8 +678,15 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
 
 }
 
+bool Core::drained() const {
+  for (const Block &block : blocks_) {
+    if (!block.complete) return false;
+  }
+  return true;
+}
+
 void Core::decide(uint64_t cycle, PortsIn &in) {
-  in.fetch_ready = chance(config_.fetch_ready);
+  in.fetch_ready = chance(config_.fetch_ready) && !stall_fetch;
   sent_redirect_ = false;
   hold_wb_serial_ = 0;
 
@@ -747,9 +777,9 @@ bool Core::redirect_youngest(uint64_t cycle, PortsIn &in) {
   return true;
 }
 
-// Nothing is in flight in the first cycle after reset: the redirect must be
-// ignored, the rename request must miss and the writeback must be dropped.
-// A commit would be a protocol error, so none is sent.
+// Nothing is in flight in the first cycle after reset: the redirect and the
+// correction must be ignored, the rename request must miss and the writeback
+// must be dropped. A commit would be a protocol error, so none is sent.
 void Core::first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in) {
   if (!peek.fetch_valid || trace_.insts.empty()) return;
   in.fetch_ready = true;
@@ -763,6 +793,9 @@ void Core::first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &i
   in.be.rvc = inst.size == 2;
   in.be.taken = inst.taken;
   in.be.target = inst.next_pc();
+  in.pd_valid = true;
+  in.pd = PdRedirect{};
+  in.pd.ftq_idx = peek.fetch.ftq_idx;
   in.rename[0] = RenameReq{true, peek.fetch.ftq_idx, offset};
   last_req_[0] = in.rename[0];
   in.wb[0] = LoadWb{true, 0, 0x5a5a};
@@ -819,6 +852,21 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
           load.hit && !load.flushed) {
         load.flushed = true;
         load.replay_due = cycle + static_cast<uint64_t>(rand_range(config_.replay_min, config_.replay_max));
+      }
+    }
+  }
+
+  // While fetch is held, check a taken block's target against the block waiting on the port
+  if (stall_fetch && out.fetch_valid && !in.fetch_ready && cursor_.on_path && cursor_.prev >= 0 &&
+      cursor_.tpos < trace_.insts.size()) {
+    Block *prev = find(static_cast<uint64_t>(cursor_.prev));
+    if (prev && prev->needs_succ && !prev->succ_checked && !prev->resolved) {
+      if (out.fetch.start_pc == trace_.insts[cursor_.tpos].pc) {
+        prev->succ_checked = true;
+      } else {
+        prev->diverged = true;
+        prev->div_pos = prev->tpos0 + prev->count - 1;
+        prev->succ_checked = true;
       }
     }
   }

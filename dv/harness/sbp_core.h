@@ -73,7 +73,20 @@ struct CoreStats {
   uint64_t offset15_plain = 0;
   uint64_t offset15_continued = 0;
   std::map<uint64_t, uint64_t> target_miss_by_pc;
+
+  // Per trace line: mispredicted redirects sent at it (direction for a conditional
+  // branch, target for the others), taken conditional branches sent to a wrong
+  // target, and how its load used a value
+  std::vector<uint16_t> misses_at;
+  std::vector<uint16_t> cond_target_misses_at;
+  std::vector<uint8_t> value_use;  // 0 not used, 1 used and right, 2 used and wrong
+  std::vector<size_t> reset_points;  // commit positions at which a reset restarted the trace
+  uint64_t max_inflight_at_flush = 0;  // used instances of one load awaiting commit at a redirect
+  uint64_t window_loads = 0;
+  uint64_t last_commit_cycle = 0;
 };
+
+enum : uint8_t { kValueUnused = 0, kValueRight = 1, kValueWrong = 2 };
 
 class Core {
  public:
@@ -97,9 +110,12 @@ class Core {
 
   // First-cycle accesses after reset, aimed at the block now on the fetch port
   void first_cycle_accesses(uint64_t cycle, const PortsOut &peek, PortsIn &in);
+  // Nothing transferred is left to resolve, commit or validate
+  bool drained() const;
   bool hold_commits = false;
   bool no_redirects = false;
   bool quiet = false;
+  bool stall_fetch = false;
 
   // Backend redirect at the last instruction of the youngest block, on the path
   bool redirect_youngest(uint64_t cycle, PortsIn &in);

@@ -8,12 +8,24 @@ REF_DIR       := $(MODEL_DIR)/ref
 HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/*.cc $(MODEL_DIR)/*.h \
                    $(REF_DIR)/*.cc $(REF_DIR)/*.h) sw/sbp_regs.h
 HARNESS_CXX   := $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(HARNESS_DIR)/sbp_core.cc \
-                 $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_sim_main.cc $(wildcard $(REF_DIR)/*.cc)
-HARNESS_RUN   := +verilator+rand+reset+2 +verilator+seed+7
+                 $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_tests.cc $(HARNESS_DIR)/sbp_sim_main.cc \
+                 $(wildcard $(REF_DIR)/*.cc)
+HARNESS_RUN   := +verilator+rand+reset+2
+
+# Random initial state seed, 7 unless a test names its own
+HARNESS_STATE_SEED              := 7
+HARNESS_STATE_SEED_top_random_2 := 12
+HARNESS_STATE_SEED_top_random_3 := 13
+HARNESS_STATE_SEED_top_random_4 := 14
 
 HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top_ras_calls top_ras_recursion top_history \
                  top_straddle top_reset top_value_stride top_value_dr7 top_value_tracker_full \
-                 top_value_squash top_apb top_ignored top_predictors_off top_workloads
+                 top_value_squash top_apb top_ignored top_predictors_off \
+                 top_value_accuracy top_power_reads top_power_mispredict top_redirect_latency \
+                 top_bimodal_bias top_ittage_dispatch top_new_branch top_ras_edges top_rvc_edge \
+                 top_value_cross top_value_inflight top_value_cycle3 top_value_ring top_value_stride_cycle \
+                 top_value_cycle_cross top_value_two_per_cycle top_gating_loop_exit top_gating_ubtb_overflow \
+                 top_idle top_idle_forced top_sweep top_random_1 top_random_2 top_random_3 top_random_4
 
 TESTS += harness_selftest $(HARNESS_TESTS)
 
@@ -36,10 +48,11 @@ $(HARNESS_BUILD)/selftest: $(HARNESS_SRCS)
 	@mkdir -p $(HARNESS_BUILD)
 	g++ -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(REF_DIR) -I$(HARNESS_DIR) -Isw \
 	  $(wildcard $(MODEL_DIR)/*.cc $(REF_DIR)/*.cc) \
-	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_selftest.cc -o $@
+	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_tests.cc $(HARNESS_DIR)/sbp_selftest.cc -o $@
 
 test-harness_selftest: $(HARNESS_BUILD)/selftest
 	$(HARNESS_BUILD)/selftest
 
 $(addprefix test-,$(HARNESS_TESTS)): test-%: harness-sim
-	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN)
+	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) \
+	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED))

@@ -2,6 +2,7 @@
 
 #include "sbp_trace.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <fstream>
@@ -106,6 +107,9 @@ bool Trace::save(const std::string &path) const {
 
 void Trace::build_static() {
   code_.clear();
+  instance.assign(insts.size(), 0);
+  std::unordered_map<uint64_t, uint32_t> seen;
+  for (size_t i = 0; i < insts.size(); i++) instance[i] = seen[insts[i].pc]++;
   for (const Inst &inst : insts) {
     StaticInst &entry = code_[inst.pc];
     entry.size = inst.size;
@@ -194,7 +198,23 @@ class Emitter {
     put(size, Kind::Ret, true, link, false, 0);
   }
 
+  // Return through a link register that no call on the trace set
+  void ret_to(uint64_t target, int size = 2) { put(size, Kind::Ret, true, target, false, 0); }
+
+  // Remember the next instruction under a role, once per PC
+  void mark(const std::string &role) {
+    std::vector<uint64_t> &pcs = trace_.marks[role];
+    if (std::find(pcs.begin(), pcs.end(), pc) == pcs.end()) pcs.push_back(pc);
+  }
+
   size_t count() const { return trace_.insts.size(); }
+
+  // The next instruction is a load whose value pattern changes at this instance
+  void value_break() {
+    uint64_t seen = 0;
+    for (const Inst &inst : trace_.insts) seen += inst.pc == pc ? 1 : 0;
+    trace_.value_breaks[pc].push_back(seen);
+  }
 
  private:
   void put(int size, Kind kind, bool taken, uint64_t target, bool is_load, uint64_t value) {
@@ -453,10 +473,423 @@ void program_mixed(Emitter &e, std::mt19937_64 &rng) {
   }
 }
 
+
+// Branches in their own windows, each with a 15-of-16 bias
+void program_bias(Emitter &e, std::mt19937_64 &) {
+  const int branches = 24;
+  uint64_t head = kBoot + 0x1000;
+  e.jump(head, 4);
+  for (int i = 0; i < 1200; i++) {
+    for (int b = 0; b < branches; b++) {
+      uint64_t window = head + 0x40 * static_cast<uint64_t>(b);
+      uint64_t next = window + 0x40;
+      bool odd = (i + 5 * b) % 16 == 0;
+      bool taken = (b % 2 == 0) ? !odd : odd;
+      e.plain(4);
+      e.mark("branch");
+      e.cond(taken, next, 4);
+      if (!taken) {
+        e.plain(4);
+        e.jump(next, 4);
+      }
+    }
+    e.cond(i < 1199, head, 4);
+  }
+}
+
+// Dispatch through a table in a fixed order of six handlers, so that the path
+// history of the last dispatches names the next target
+void program_dispatch(Emitter &e, std::mt19937_64 &) {
+  static const int order[] = {0, 3, 1, 4, 2, 5, 3, 0, 4, 1, 5, 2};
+  uint64_t loop = kBoot + 0x200;
+  uint64_t handlers = kBoot + 0x2000;
+  e.jump(loop, 4);
+  for (int i = 0; i < 9000; i++) {
+    int which = order[i % 12];
+    e.load(static_cast<uint64_t>(which), 4);
+    e.plain(2);
+    e.mark("dispatch");
+    e.ind(handlers + 0x60 * static_cast<uint64_t>(which), 4);
+    e.plain(4);
+    e.load(0x100 + static_cast<uint64_t>(which), 4);
+    e.jump(loop, 4);
+  }
+}
+
+// One-window loop that reads its bank in every cycle. Its middle branch is
+// never taken for 3,000 iterations and then always taken.
+void program_hot_loop(Emitter &e, std::mt19937_64 &) {
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 9000; i++) {
+    e.load(static_cast<uint64_t>(i), 4);
+    bool taken = i >= 3000;
+    e.mark("branch");
+    e.cond(taken, loop + 10, 2);
+    if (!taken) e.plain(4);
+    e.plain(2);
+    e.cond(i < 8999, loop, 2);
+  }
+}
+
+// Return stack at both ends. At depth 0 a random branch skips a return whose
+// link no call set, so its wrong path pops an empty stack. At the bottom of
+// recursions 31 and 34 deep, a random branch calls a leaf, so its wrong path
+// pushes onto a full stack. Every return is marked.
+void program_ras_edges(Emitter &e, std::mt19937_64 &rng) {
+  uint64_t loop = kBoot + 0x100;
+  uint64_t func = kBoot + 0x800;
+  uint64_t leaf = kBoot + 0xc00;
+  std::function<void(int)> recurse = [&](int depth) {
+    e.plain(4);
+    e.cond(depth == 0, func + 20, 4);
+    if (depth > 0) {
+      e.call(func, [&] { recurse(depth - 1); }, 4);
+      e.plain(4);
+      e.jump(func + 32, 4);
+    } else {
+      bool call_leaf = rng() & 1;
+      e.cond(!call_leaf, func + 28, 4);
+      if (call_leaf) {
+        e.call(leaf, [&] {
+          e.plain(2);
+          e.mark("return");
+          e.ret(2);
+        }, 4);
+      }
+      e.plain(4);
+    }
+    e.mark("return");
+    e.ret(2);
+  };
+  e.jump(loop, 4);
+  for (int i = 0; i < 600; i++) {
+    e.plain(4);
+    bool skip = rng() % 4 != 0;
+    e.cond(skip, loop + 10, 4);
+    if (!skip) {
+      e.mark("return");
+      e.ret_to(loop + 10, 2);
+    }
+    e.plain(2);
+    int depth = (i % 3 == 0) ? 34 : 31;
+    e.call(func, [&] { recurse(depth); }, 4);
+    e.cond(i < 599, loop, 4);
+  }
+}
+
+// Compressed branches in the last halfword of a window and a 4-byte branch
+// that straddles, each with a fixed direction
+void program_rvc_edge(Emitter &e, std::mt19937_64 &) {
+  uint64_t head = kBoot + 0x400;
+  e.jump(head, 4);
+  for (int i = 0; i < 4000; i++) {
+    // head: 15 halfwords of plain code, then a taken compressed branch at offset 15
+    for (int k = 0; k < 7; k++) e.plain(4);
+    e.plain(2);
+    e.mark("branch");
+    e.cond(true, head + 0x40 + 2, 2);
+
+    // head + 0x42: a compressed branch that is never taken at offset 15 of its window
+    for (int k = 0; k < 7; k++) e.plain(4);
+    e.mark("branch");
+    e.cond(false, head, 2);
+
+    // head + 0x60: a 4-byte branch at offset 15 of the next window, always taken
+    for (int k = 0; k < 3; k++) e.plain(4);
+    e.jump(head + 0x80 + 30, 4);
+    e.mark("branch");
+    e.cond(true, head + 0xc0, 4);
+    e.plain(2);
+    e.cond(i < 3999, head, 2);
+  }
+}
+
+// A load that cycles through three values with no common stride
+void program_cycle3(Emitter &e, std::mt19937_64 &) {
+  static const int64_t values[] = {0x10, 0x2345, -300};
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 8000; i++) {
+    e.mark("load");
+    e.load(static_cast<uint64_t>(values[i % 3]), 4);
+    e.plain(2);
+    e.plain(4);
+    e.cond(i < 7999, loop, 2);
+  }
+}
+
+// Pointer chase around a ring of three nodes at unrelated addresses, the
+// longest repetition that the context component predicts with older instances in flight
+void program_ring(Emitter &e, std::mt19937_64 &) {
+  static const uint64_t nodes[] = {0x3fffc0a0, 0x3fff1238, 0x3fffe410};
+  static const int64_t data[] = {17, -4, 900};
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 8000; i++) {
+    e.mark("load");
+    e.load(nodes[(i + 1) % 3], 4);
+    e.mark("load");
+    e.load(static_cast<uint64_t>(data[(i + 1) % 3]), 4);
+    e.plain(2);
+    e.cond(i < 7999, loop, 2);
+  }
+}
+
+// A stride load that turns into a cycle of three values
+void program_stride_cycle(Emitter &e, std::mt19937_64 &) {
+  static const int64_t values[] = {0x700, -2, 0x51};
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 9000; i++) {
+    if (i == 3000) e.value_break();
+    e.mark("load");
+    uint64_t value = i < 3000 ? 0x4000 + 8 * static_cast<uint64_t>(i) : static_cast<uint64_t>(values[i % 3]);
+    e.load(value, 4);
+    e.plain(2);
+    e.plain(4);
+    e.cond(i < 8999, loop, 2);
+  }
+}
+
+// A three-value cycle that holds a wide value, then only narrow ones, then the wide one again
+void program_cycle_cross(Emitter &e, std::mt19937_64 &) {
+  static const int64_t wide_set[] = {5, 0x123456789a, 7};
+  static const int64_t narrow_set[] = {5, 9, 7};
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 9000; i++) {
+    bool wide = i < 3000 || i >= 6000;
+    if (i == 3000 || i == 6000) e.value_break();
+    e.mark("load");
+    e.load(static_cast<uint64_t>(wide ? wide_set[i % 3] : narrow_set[i % 3]), 4);
+    e.plain(2);
+    e.plain(4);
+    e.cond(i < 8999, loop, 2);
+  }
+}
+
+// Stride loads across +32767 and -32768 in both directions, one load per loop.
+// Each loop restarts its array on every pass, which breaks its stride.
+void program_stride_cross(Emitter &e, std::mt19937_64 &) {
+  struct Walk {
+    uint64_t loop;
+    int64_t first;
+    int64_t step;
+  };
+  static const Walk walks[] = {
+      {kBoot + 0x200, 32000, 8}, {kBoot + 0x240, 33600, -8}, {kBoot + 0x280, -32000, -8}, {kBoot + 0x2c0, -33600, 8}};
+  const int length = 200;
+  for (int pass = 0; pass < 10; pass++) {
+    for (const Walk &walk : walks) {
+      e.jump(walk.loop, 4);
+      for (int i = 0; i < length; i++) {
+        if (i == 0 && pass > 0) e.value_break();
+        e.mark("load");
+        e.load(static_cast<uint64_t>(walk.first + walk.step * i), 4);
+        e.plain(2);
+        e.cond(i < length - 1, walk.loop, 2);
+      }
+    }
+    e.jump(kBoot + 0x40, 4);
+  }
+}
+
+// One stride load per block, for many instances in flight
+void program_stride_one(Emitter &e, std::mt19937_64 &) {
+  uint64_t loop = kBoot + 0x200;
+  e.jump(loop, 4);
+  for (int i = 0; i < 12000; i++) {
+    e.mark("load");
+    e.load(0x7f0000 + 24 * static_cast<uint64_t>(i), 4);
+    e.plain(2);
+    e.plain(4);
+    e.cond(i < 11999, loop, 2);
+  }
+}
+
+// Two stride loads in every one-block iteration, long enough for 10,000 cycles
+void program_pairs_long(Emitter &e, std::mt19937_64 &) {
+  e.jump(kBoot + 0x200, 4);
+  for (int i = 0; i < 16000; i++) {
+    e.mark("load");
+    e.load(0x40000000ull + 8ull * static_cast<uint64_t>(i), 4);
+    e.mark("load");
+    e.load(static_cast<uint64_t>(static_cast<int64_t>(-16) * i), 4);
+    e.plain(2);
+    e.cond(i < 15999, kBoot + 0x200, 2);
+  }
+}
+
+// An inner loop of eight iterations whose exit only history can predict
+void program_loop_exit(Emitter &e, std::mt19937_64 &) {
+  uint64_t outer = kBoot + 0x200;
+  uint64_t inner = kBoot + 0x240;
+  e.jump(outer, 4);
+  for (int i = 0; i < 3000; i++) {
+    e.plain(4);
+    e.load(static_cast<uint64_t>(i), 4);
+    e.jump(inner, 4);
+    for (int k = 0; k < 8; k++) {
+      e.plain(4);
+      e.plain(2);
+      e.mark("branch");
+      e.cond(k < 7, inner, 2);
+    }
+    e.plain(4);
+    e.cond(i < 2999, outer, 4);
+  }
+}
+
+// 160 blocks in a ring, more than the micro-BTB holds, with branches whose
+// direction follows a short period
+void program_block_ring(Emitter &e, std::mt19937_64 &) {
+  const int blocks = 160;
+  uint64_t base = kBoot + 0x4000;
+  e.jump(base, 4);
+  for (int i = 0; i < 250; i++) {
+    for (int b = 0; b < blocks; b++) {
+      uint64_t window = base + 0x40 * static_cast<uint64_t>(b);
+      uint64_t next = b + 1 < blocks ? window + 0x40 : base;
+      bool taken;
+      switch (b % 4) {
+        case 0: taken = true; break;
+        case 1: taken = (i & 1) != 0; break;
+        case 2: taken = i % 3 != 0; break;
+        default: taken = false; break;
+      }
+      e.load(static_cast<uint64_t>(b), 4);
+      e.mark("branch");
+      e.cond(taken, next, 4);
+      if (!taken) {
+        e.plain(2);
+        e.jump(next, 4);
+      }
+    }
+  }
+}
+
+// Random code: four layers of four functions made of straight code, loads,
+// forward branches, one inner loop and direct and indirect calls into the next layer
+void program_random(Emitter &e, std::mt19937_64 &rng) {
+  enum class Op { Plain, Load, Skip, Loop, Call, ICall };
+  struct Step {
+    Op op = Op::Plain;
+    int size = 4;
+    uint64_t pc = 0;
+    int arg = 0;        // skip length, loop start or callee
+    int bias = 0;       // branch behaviour, trip count or load pattern
+    int64_t state = 0;  // load value
+  };
+  struct Function {
+    uint64_t entry = 0;
+    uint64_t ret_pc = 0;
+    std::vector<Step> steps;
+  };
+  const int layers = 4;
+  const int width = 4;
+  const uint64_t budget = 100000;
+  std::vector<Function> functions(layers * width);
+  for (int f = 0; f < layers * width; f++) {
+    Function &fn = functions[static_cast<size_t>(f)];
+    bool leaf = f / width == layers - 1;
+    fn.entry = kBoot + 0x1000 + 0x400 * static_cast<uint64_t>(f) + 2 * (rng() % 16);
+    uint64_t pc = fn.entry;
+    int length = 4 + static_cast<int>(rng() % 24);
+    bool has_loop = false;
+    for (int i = 0; i < length; i++) {
+      Step step;
+      step.pc = pc;
+      step.size = (rng() % 3 == 0) ? 2 : 4;
+      int pick = static_cast<int>(rng() % 16);
+      if (pick >= 5 && pick < 9) {
+        step.op = Op::Load;
+        step.bias = static_cast<int>(rng() % 4);
+        step.state = static_cast<int64_t>(rng() % 40000) - 20000;
+      } else if (pick >= 9 && pick < 11 && i + 2 < length) {
+        step.op = Op::Skip;
+        step.arg = 1 + static_cast<int>(rng() % 2);
+        step.bias = static_cast<int>(rng() % 4);
+      } else if (pick == 11 && i > 1 && !has_loop) {
+        step.op = Op::Loop;
+        step.arg = static_cast<int>(rng() % static_cast<uint64_t>(i));
+        step.bias = 2 + static_cast<int>(rng() % 6);
+        has_loop = true;
+      } else if (pick >= 12 && pick < 15 && !leaf) {
+        step.op = pick == 14 ? Op::ICall : Op::Call;
+        step.arg = (f / width + 1) * width + static_cast<int>(rng() % width);
+      }
+      fn.steps.push_back(step);
+      pc += static_cast<uint64_t>(step.size);
+    }
+    fn.ret_pc = pc;
+  }
+
+  uint64_t calls = 0;
+  std::function<void(int)> run = [&](int f) {
+    Function &fn = functions[static_cast<size_t>(f)];
+    int trips = 0;
+    for (size_t i = 0; i < fn.steps.size(); i++) {
+      Step &step = fn.steps[i];
+      e.pc = step.pc;
+      switch (step.op) {
+        case Op::Plain:
+          e.plain(step.size);
+          break;
+        case Op::Load: {
+          uint64_t value = static_cast<uint64_t>(step.state);
+          if (step.bias == 0) step.state += 8;
+          if (step.bias == 1) step.state = step.state == 11 ? -7 : 11;
+          if (step.bias == 2) value = rng();
+          e.load(value, step.size);
+          break;
+        }
+        case Op::Skip: {
+          bool taken = step.bias == 0 || (step.bias == 2 && (calls & 1)) || (step.bias == 3 && (rng() & 1));
+          size_t to = i + 1 + static_cast<size_t>(step.arg);
+          e.cond(taken, to < fn.steps.size() ? fn.steps[to].pc : fn.ret_pc, step.size);
+          if (taken) i = to - 1;
+          break;
+        }
+        case Op::Loop: {
+          bool taken = ++trips < step.bias && e.count() < budget;
+          if (!taken) trips = 0;
+          e.cond(taken, fn.steps[static_cast<size_t>(step.arg)].pc, step.size);
+          if (taken) i = static_cast<size_t>(step.arg) - 1;
+          break;
+        }
+        case Op::Call:
+        case Op::ICall: {
+          int callee = step.op == Op::ICall ? (f / width + 1) * width + static_cast<int>(rng() % width) : step.arg;
+          e.call(functions[static_cast<size_t>(callee)].entry, [&] { run(callee); }, step.size,
+                 step.op == Op::ICall);
+          break;
+        }
+      }
+    }
+    e.pc = fn.ret_pc;
+    e.ret(2);
+  };
+
+  uint64_t main_loop = kBoot + 0x100;
+  e.jump(main_loop, 4);
+  while (e.count() < 60000) {
+    e.pc = main_loop;
+    e.plain(4);
+    int first = static_cast<int>(rng() % width);
+    e.call(functions[static_cast<size_t>(first)].entry, [&] { run(first); }, 4, true);
+    calls++;
+    e.jump(main_loop, 4);
+  }
+}
+
 }  // namespace
 
 std::vector<std::string> synthetic_programs() {
-  return {"loop", "calls", "recursion", "jumptable", "stride", "straddle", "mixed", "pairs", "breaks"};
+  return {"loop",      "calls",       "recursion",    "jumptable",    "stride",       "straddle",
+          "mixed",     "pairs",       "breaks",       "bias",         "dispatch",     "hot_loop",
+          "ras_edges", "rvc_edge",    "cycle3",       "ring",         "stride_cycle", "cycle_cross",
+          "stride_cross", "stride_one", "pairs_long", "loop_exit",    "block_ring",   "random"};
 }
 
 bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
@@ -466,11 +899,28 @@ bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
       {"stride", program_stride},       {"straddle", program_straddle},
       {"mixed", program_mixed},         {"pairs", program_pairs},
       {"breaks", program_breaks},
+      {"bias", program_bias},
+      {"dispatch", program_dispatch},
+      {"hot_loop", program_hot_loop},
+      {"ras_edges", program_ras_edges},
+      {"rvc_edge", program_rvc_edge},
+      {"cycle3", program_cycle3},
+      {"ring", program_ring},
+      {"stride_cycle", program_stride_cycle},
+      {"cycle_cross", program_cycle_cross},
+      {"stride_cross", program_stride_cross},
+      {"stride_one", program_stride_one},
+      {"pairs_long", program_pairs_long},
+      {"loop_exit", program_loop_exit},
+      {"block_ring", program_block_ring},
+      {"random", program_random},
   };
   auto found = table.find(program);
   if (found == table.end()) return false;
   trace.name = program;
   trace.insts.clear();
+  trace.marks.clear();
+  trace.value_breaks.clear();
   std::mt19937_64 rng(seed);
   Emitter e(trace);
   e.pc = kBoot;

@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -38,6 +39,13 @@ class Trace {
  public:
   std::string name;
   std::vector<Inst> insts;
+
+  // Instructions a test looks at, by role ("load", "branch", ...)
+  std::map<std::string, std::vector<uint64_t>> marks;
+  // Instances of a marked load at which its value pattern changes
+  std::map<uint64_t, std::vector<uint64_t>> value_breaks;
+  // Dynamic instance number of every line, counted per PC from 0
+  std::vector<uint32_t> instance;
 
   bool load(const std::string &path, std::string &error);
   bool save(const std::string &path) const;

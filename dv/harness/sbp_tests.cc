@@ -1,0 +1,528 @@
+// Top-level test list
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <random>
+
+#include "sbp_bench.h"
+#include "sbp_regs.h"
+
+namespace sbp {
+
+namespace {
+
+// A wrong value is forgiven this many instances after a change of the load's
+// pattern: 48 blocks in the FTQ and 16 operations in the training queue can
+// still carry instances predicted before the change was trained
+constexpr uint32_t kSettle = 64;
+
+// Instances before a check starts: enough for the confidence rule to reach 7
+// (43 correct trainings on average) with every in-flight instance counted
+constexpr uint32_t kValueWarmup = 500;
+
+}  // namespace
+
+BranchFigures branch_figures(const Trace &trace, const CoreStats &core, const std::string &role, uint32_t warmup) {
+  BranchFigures figures;
+  auto found = trace.marks.find(role);
+  if (found == trace.marks.end()) return figures;
+  std::map<uint64_t, std::pair<uint64_t, uint64_t>> outcomes;  // taken and total per PC
+  for (const Inst &inst : trace.insts) {
+    auto &entry = outcomes[inst.pc];
+    entry.first += inst.taken ? 1 : 0;
+    entry.second++;
+  }
+  for (size_t pos = 0; pos < trace.insts.size() && pos < core.misses_at.size(); pos++) {
+    const Inst &inst = trace.insts[pos];
+    if (std::find(found->second.begin(), found->second.end(), inst.pc) == found->second.end()) continue;
+    if (trace.instance[pos] < warmup) continue;
+    figures.instances++;
+    figures.misses += core.misses_at[pos] > 0 ? 1 : 0;
+    figures.redirects += core.misses_at[pos];
+    figures.wrong_targets += core.cond_target_misses_at[pos] > 0 ? 1 : 0;
+    bool mostly_taken = 2 * outcomes[inst.pc].first > outcomes[inst.pc].second;
+    figures.minority += inst.taken != mostly_taken ? 1 : 0;
+  }
+  return figures;
+}
+
+LoadFigures load_figures(const Trace &trace, const CoreStats &core, uint64_t pc, uint32_t from, uint32_t to) {
+  LoadFigures figures;
+  std::vector<uint64_t> breaks;
+  auto found = trace.value_breaks.find(pc);
+  if (found != trace.value_breaks.end()) breaks = found->second;
+  for (size_t pos = 0; pos < trace.insts.size() && pos < core.value_use.size(); pos++) {
+    if (trace.insts[pos].pc != pc) continue;
+    uint32_t instance = trace.instance[pos];
+    if (instance < from || instance >= to) continue;
+    figures.committed++;
+    if (core.value_use[pos] == kValueUnused) continue;
+    figures.used++;
+    if (core.value_use[pos] != kValueWrong) continue;
+    figures.wrong++;
+    bool settling = false;
+    for (uint64_t at : breaks) settling = settling || (instance >= at && instance < at + kSettle);
+    if (!settling) figures.wrong_late++;
+  }
+  return figures;
+}
+
+namespace {
+
+// Returns of the committed path against the return stack of the specification
+struct ReturnFigures {
+  uint64_t predictable = 0;
+  uint64_t predictable_misses = 0;
+  uint64_t other = 0;
+  uint64_t other_misses = 0;
+  uint64_t empty_pops = 0;
+  uint64_t full_pushes = 0;
+};
+
+ReturnFigures return_figures(const Trace &trace, const CoreStats &core) {
+  ReturnFigures figures;
+  uint64_t stack[32] = {};
+  int top = 0;
+  int depth = 0;
+  size_t next_reset = 0;
+  for (size_t pos = 0; pos < trace.insts.size() && pos < core.misses_at.size(); pos++) {
+    if (next_reset < core.reset_points.size() && core.reset_points[next_reset] == pos) {
+      next_reset++;
+      top = 0;
+      depth = 0;
+    }
+    const Inst &inst = trace.insts[pos];
+    if (inst.kind == Kind::Ret) {
+      bool known = depth > 0 && stack[top] == inst.target;
+      (known ? figures.predictable : figures.other)++;
+      (known ? figures.predictable_misses : figures.other_misses) += core.misses_at[pos];
+      if (depth > 0) {
+        top = (top + 31) % 32;
+        depth--;
+      } else {
+        figures.empty_pops++;
+      }
+    } else if (inst.kind == Kind::Call || inst.kind == Kind::ICall) {
+      if (depth == 32) figures.full_pushes++;
+      top = (top + 1) % 32;
+      stack[top] = inst.pc + static_cast<uint64_t>(inst.size);
+      depth = std::min(depth + 1, 32);
+    }
+  }
+  return figures;
+}
+
+std::string percent(double part, double whole) {
+  char text[32];
+  snprintf(text, sizeof(text), "%.2f%%", whole > 0 ? 100.0 * part / whole : 0.0);
+  return text;
+}
+
+// Coverage and late wrong values of every marked load over instance ranges
+Check value_check(std::vector<std::pair<uint32_t, uint32_t>> ranges, double least_coverage) {
+  return [ranges, least_coverage](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    auto found = trace.marks.find("load");
+    if (found == trace.marks.end()) {
+      fail("no marked load");
+      return;
+    }
+    printf("  TRAIN_DROP %.0f, UPDATE_DROP %.0f\n", counter_of(runs[0], "train_drop"), counter_of(runs[0], "update_drop"));
+    for (uint64_t pc : found->second) {
+      LoadFigures whole = load_figures(trace, runs[0].core, pc, 0, ~0u);
+      printf("  load %s: %" PRIu64 " committed, %" PRIu64 " used, %" PRIu64 " wrong, %" PRIu64
+             " wrong outside a change\n",
+             hex(pc).c_str(), whole.committed, whole.used, whole.wrong, whole.wrong_late);
+      if (whole.wrong_late > 0) fail("load " + hex(pc) + " used a wrong value away from any change of its pattern");
+      for (const auto &[from, to] : ranges) {
+        LoadFigures part = load_figures(trace, runs[0].core, pc, from, to);
+        printf("  load %s instances %u to %u: coverage %s of %" PRIu64 " (at least %.0f%%)\n", hex(pc).c_str(), from,
+               to, percent(static_cast<double>(part.used), static_cast<double>(part.committed)).c_str(),
+               part.committed, 100 * least_coverage);
+        if (part.committed == 0 || part.coverage() < least_coverage) {
+          fail("load " + hex(pc) + " coverage below the floor in instances " + std::to_string(from) + " to " +
+               std::to_string(to));
+        }
+      }
+    }
+  };
+}
+
+// Conditional mispredictions gated against ungated, by the 1% limit
+Check gating_check() {
+  return [](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    if (runs.size() != 2) {
+      fail("the gating comparison needs a gated and an ungated run");
+      return;
+    }
+    double on = runs[0].stats.at("mispredict_cond");
+    double off = runs[1].stats.at("mispredict_cond");
+    double inst_on = runs[0].stats.at("committed");
+    double inst_off = runs[1].stats.at("committed");
+    double rate_on = inst_on > 0 ? on / inst_on : 0;
+    double rate_off = inst_off > 0 ? off / inst_off : 0;
+    printf("  conditional mispredictions: %.0f gated, %.0f ungated, per 1000 instructions %.3f and %.3f "
+           "(limit 1%% higher)\n",
+           on, off, 1000 * rate_on, 1000 * rate_off);
+    BranchFigures marked_on = branch_figures(trace, runs[0].core, "branch", 0);
+    BranchFigures marked_off = branch_figures(trace, runs[1].core, "branch", 0);
+    printf("  of which at the marked branches: %" PRIu64 " gated and %" PRIu64 " ungated instances with a wrong "
+           "direction, %" PRIu64 " and %" PRIu64 " with a wrong target\n",
+           marked_on.misses, marked_off.misses, marked_on.wrong_targets, marked_off.wrong_targets);
+    if (rate_on > rate_off * 1.01) fail("gating raises conditional mispredictions by more than 1%");
+    printf("  SRAM reads: %.0f gated, %.0f ungated (reported only)\n", counter_of(runs[0], "sram_rd_total"),
+           counter_of(runs[1], "sram_rd_total"));
+  };
+}
+
+// A random but fixed core for one seed
+void random_core(uint64_t seed, TestSpec &spec) {
+  std::mt19937_64 rng(seed * 0x2545f4914f6cdd1dull);
+  auto pick = [&rng](double low, double high) {
+    return low + (high - low) * static_cast<double>(rng() % 10001) / 10000.0;
+  };
+  CoreConfig &core = spec.core;
+  core.fetch_ready = pick(0.5, 1.0);
+  core.commit_stall = pick(0.0, 0.3);
+  core.extra_redirect = pick(0.005, 0.05);
+  core.pd_min = 3;
+  core.pd_max = 3 + static_cast<int>(rng() % 4);
+  core.resolve_max = 6 + static_cast<int>(rng() % 20);
+  core.rename_max = 2 + static_cast<int>(rng() % 8);
+  core.wb_max = 1 + static_cast<int>(rng() % 24);
+  core.replay_max = 1 + static_cast<int>(rng() % 30);
+  core.force_pd_be = rng() & 1;
+  core.wb_squash_collide = pick(0.0, 0.2);
+  core.rename_repeat = pick(0.0, 0.1);
+  spec.resets = {15000 + rng() % 20000, 45000 + rng() % 20000};
+}
+
+}  // namespace
+
+std::vector<std::string> test_names() {
+  return {"top_zero_bubble",      "top_override",          "top_redirects",        "top_latency_full",
+          "top_ras_calls",        "top_ras_recursion",     "top_history",          "top_straddle",
+          "top_reset",            "top_value_stride",      "top_value_dr7",        "top_value_tracker_full",
+          "top_value_squash",     "top_apb",               "top_ignored",          "top_predictors_off",
+          "top_value_accuracy",   "top_power_reads",       "top_power_mispredict", "top_redirect_latency",
+          "top_bimodal_bias",     "top_ittage_dispatch",   "top_new_branch",       "top_ras_edges",
+          "top_rvc_edge",         "top_value_cross",       "top_value_inflight",   "top_value_cycle3",
+          "top_value_ring",       "top_value_stride_cycle", "top_value_cycle_cross", "top_value_two_per_cycle",
+          "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
+          "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4"};
+}
+
+bool find_test(const std::string &name, TestSpec &spec) {
+  spec = TestSpec{};
+  spec.name = name;
+  CoreConfig &core = spec.core;
+  if (name == "top_zero_bubble") {
+    spec.programs = {"loop", "trace:ubtb_loop"};
+    spec.seed = 11;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0;
+    core.extra_redirect = 0;
+    core.resolve_min = 3;
+    core.resolve_max = 3;
+    core.pd_min = core.pd_max = 3;
+    core.rename_min = core.rename_max = 3;
+    core.wb_min = core.wb_max = 1;
+    core.measure_from = 4000;
+    spec.min_throughput = 0.95;
+  } else if (name == "top_override") {
+    spec.programs = {"mixed", "jumptable"};
+    spec.seed = 12;
+    spec.max_insts = 60000;
+    core.pd_min = 2;
+    core.pd_max = 4;
+    spec.covers = {{"override_flushes", 20}, {"pd_override_meetings", 3}};
+  } else if (name == "top_redirects") {
+    spec.programs = {"mixed", "stride"};
+    spec.seed = 13;
+    spec.max_insts = 50000;
+    core.force_pd_be = true;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"pd_sent", 20}, {"be_sent", 20}, {"pd_be_collisions", 3}, {"override_flushes", 1}, {"replays", 1}};
+  } else if (name == "top_latency_full") {
+    spec.programs = {"loop"};
+    spec.seed = 14;
+    spec.max_insts = 60000;
+    spec.full_ftq = true;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"youngest_redirects", 3}, {"full_first", 2}, {"full_second", 1}, {"youngest_second", 1},
+                   {"full_second_checked", 1}};
+  } else if (name == "top_ras_calls") {
+    spec.programs = {"calls"};
+    spec.seed = 15;
+    core.extra_redirect = 0.02;
+    spec.bounds = {{"max_return_misses_one_pc", 2}};
+  } else if (name == "top_ras_recursion") {
+    spec.programs = {"recursion"};
+    spec.seed = 27;
+    core.extra_redirect = 0.02;
+    spec.covers = {{"wrong_path_blocks", 100}};
+  } else if (name == "top_history") {
+    spec.programs = {"mixed"};
+    spec.seed = 16;
+    spec.max_insts = 60000;
+    core.extra_redirect = 0.2;
+    core.fetch_ready = 0.7;
+    spec.covers = {{"extra_redirects", 200}};
+  } else if (name == "top_straddle") {
+    spec.programs = {"straddle"};
+    spec.seed = 17;
+    spec.covers = {{"straddle_blocks", 20}, {"offset15_plain", 20}, {"offset15_continued", 20}};
+  } else if (name == "top_reset") {
+    spec.programs = {"mixed"};
+    spec.seed = 18;
+    spec.max_insts = 40000;
+    spec.resets = {3000, 11000, 19000};
+    spec.first_cycle = true;
+    spec.junk_in_reset = true;
+    spec.covers = {{"resets", 3}, {"first_cycle_ok", 4}};
+  } else if (name == "top_value_stride") {
+    spec.programs = {"stride"};
+    spec.seed = 19;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"used_committed", 1000}, {"vflush_seen", 1}};
+  } else if (name == "top_value_dr7") {
+    spec.programs = {"breaks"};
+    spec.seed = 20;
+    core.replay_min = 3;
+    core.replay_max = 150;
+    core.resolve_min = 3;
+    core.resolve_max = 5;
+    core.wb_min = 2;
+    core.wb_max = 6;
+    core.wb_redirect_meet = 0.3;
+    core.past_hold = 0.5;
+    core.load_commit_gap = 2;
+    spec.covers = {{"replays", 5},          {"replay_mid_block", 1},  {"replay_after_last", 1},
+                   {"wb_redirect_meetings", 3}, {"redirects_past_hold", 3}};
+  } else if (name == "top_value_tracker_full") {
+    spec.programs = {"pairs"};
+    spec.seed = 21;
+    core.rename_min = 8;
+    core.rename_max = 12;
+    core.load_commit_gap = 3;
+    core.wb_stall_period = 4000;
+    core.wb_stall_length = 300;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"max_outstanding", 64}};
+    spec.bounds = {{"max_outstanding", 64}};
+  } else if (name == "top_value_squash") {
+    spec.programs = {"stride"};
+    spec.seed = 22;
+    spec.max_insts = 60000;
+    core.extra_redirect = 0.1;
+    core.wb_min = 4;
+    core.wb_max = 20;
+    core.wb_squash_collide = 0.5;
+    spec.covers = {{"wb_squash_collisions", 5}, {"wb_squash_matching", 5}};
+  } else if (name == "top_apb") {
+    spec.programs = {"loop"};
+    spec.seed = 23;
+    spec.max_insts = 5000;
+    spec.apb = true;
+    spec.covers = {{"apb_checks", 9}};
+  } else if (name == "top_ignored") {
+    spec.programs = {"mixed"};
+    spec.seed = 24;
+    spec.max_insts = 40000;
+    spec.ignored = true;
+    core.fetch_ready = 1.0;
+    spec.covers = {{"ignored_sent", 20}, {"ignored_expected", 20}};
+  } else if (name == "top_predictors_off") {
+    spec.programs = {"mixed", "straddle"};
+    spec.seed = 25;
+    spec.max_insts = 30000;
+    spec.predictors_off = true;
+    spec.stray_writebacks = true;
+    spec.covers = {{"stray_writebacks", 100}, {"offset15_plain", 20}, {"offset15_continued", 20}};
+  } else if (name == "top_value_accuracy") {
+    spec.programs = {"workloads"};
+    spec.seed = 26;
+    spec.target = Target::ValueAccuracy;
+    spec.max_cycles = 2000000;
+  } else if (name == "top_power_reads" || name == "top_power_mispredict") {
+    spec.programs = {"workloads"};
+    spec.seed = 26;
+    spec.gate_compare = true;
+    spec.target = name == "top_power_reads" ? Target::PowerReads : Target::PowerMispredict;
+    spec.max_cycles = 2000000;
+  } else if (name == "top_redirect_latency") {
+    spec.programs = {"mixed", "jumptable"};
+    spec.seed = 28;
+    spec.max_insts = 60000;
+    core.fetch_ready = 1.0;
+    core.extra_redirect = 0.05;
+    spec.check_latency = true;
+    spec.covers = {{"latency_samples", 1000}};
+  } else if (name == "top_bimodal_bias") {
+    // With the tagged tables off, a 2-bit counter mispredicts exactly the
+    // minority outcome of a 15-of-16 branch once it has saturated
+    spec.programs = {"bias"};
+    spec.seed = 31;
+    spec.ctrl_clear = SBP_CTRL_TAGE_EN | SBP_CTRL_GATE_EN;
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      BranchFigures figures = branch_figures(trace, runs[0].core, "branch", 64);
+      double drops = counter_of(runs[0], "update_drop");
+      printf("  biased branches after 64 instances each: %" PRIu64 " instances, %" PRIu64
+             " with a wrong direction, %" PRIu64 " minority outcomes, %.0f dropped updates; %" PRIu64
+             " taken instances sent to a wrong target (reported only)\n",
+             figures.instances, figures.misses, figures.minority, drops, figures.wrong_targets);
+      if (figures.instances == 0) fail("no biased branch ran");
+      if (static_cast<double>(figures.misses) > static_cast<double>(figures.minority) + drops) {
+        fail("biased branches mispredicted more often than their minority outcomes");
+      }
+    });
+  } else if (name == "top_ittage_dispatch") {
+    // Every target follows from the last two dispatches, so after the warm-up
+    // only an alias in index and tag can mispredict. A last-target predictor
+    // would miss every dispatch.
+    spec.programs = {"dispatch"};
+    spec.seed = 32;
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      BranchFigures figures = branch_figures(trace, runs[0].core, "dispatch", 300);
+      printf("  dispatches after 300: %" PRIu64 ", mispredicted %" PRIu64 " (%s, limit 2%%)\n", figures.instances,
+             figures.misses, percent(static_cast<double>(figures.misses), static_cast<double>(figures.instances)).c_str());
+      if (figures.instances == 0) fail("no dispatch ran");
+      if (figures.misses * 50 > figures.instances) fail("indirect dispatch mispredicted in more than 2% after the warm-up");
+    });
+  } else if (name == "top_new_branch") {
+    spec.programs = {"hot_loop"};
+    spec.seed = 33;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0;
+    core.extra_redirect = 0;
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      BranchFigures early = branch_figures(trace, runs[0].core, "branch", 3000);
+      BranchFigures late = branch_figures(trace, runs[0].core, "branch", 3000 + kSettle);
+      printf("  new branch: %" PRIu64 " mispredicted instances from its first taken one, %" PRIu64
+             " after %u more (limit 0), %.0f dropped updates\n",
+             early.misses + early.wrong_targets, late.misses + late.wrong_targets, kSettle,
+             counter_of(runs[0], "update_drop"));
+      if (late.instances == 0) fail("the new branch did not run");
+      if (late.misses + late.wrong_targets > 0) fail("the new branch is still mispredicted while the hot loop runs");
+    });
+  } else if (name == "top_ras_edges") {
+    spec.programs = {"ras_edges"};
+    spec.seed = 34;
+    core.extra_redirect = 0.02;
+    spec.covers = {{"wrong_path_blocks", 100}};
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      ReturnFigures figures = return_figures(trace, runs[0].core);
+      printf("  returns the stack holds: %" PRIu64 ", mispredicted %" PRIu64 " (limit 0); others %" PRIu64
+             ", mispredicted %" PRIu64 "; pops of an empty stack %" PRIu64 ", pushes onto a full one %" PRIu64 "\n",
+             figures.predictable, figures.predictable_misses, figures.other, figures.other_misses, figures.empty_pops,
+             figures.full_pushes);
+      if (figures.predictable_misses > 0) fail("a return that the stack holds was mispredicted");
+      if (figures.empty_pops < 100 || figures.full_pushes < 100) fail("too few pops of an empty or pushes onto a full stack");
+      BranchFigures edges = branch_figures(trace, runs[0].core, "return", 0);
+      if (edges.instances == 0) fail("no marked return ran");
+    });
+  } else if (name == "top_rvc_edge") {
+    spec.programs = {"rvc_edge"};
+    spec.seed = 35;
+    spec.covers = {{"straddle_blocks", 20}};
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      BranchFigures figures = branch_figures(trace, runs[0].core, "branch", 64);
+      printf("  branches at the window end after 64 instances: %" PRIu64 " instances, %" PRIu64
+             " with a wrong direction, %" PRIu64 " with a wrong target (limit 0 each)\n", figures.instances,
+             figures.misses, figures.wrong_targets);
+      if (figures.instances == 0) fail("no marked branch ran");
+      if (figures.misses + figures.wrong_targets > 0) fail("a branch with a fixed direction at the window end was mispredicted");
+    });
+  } else if (name == "top_value_cross") {
+    spec.programs = {"stride_cross"};
+    spec.seed = 40;
+    core.extra_redirect = 0.02;
+    spec.checks.push_back(value_check({{400, 2000}}, 0.5));
+  } else if (name == "top_value_inflight") {
+    spec.programs = {"stride_one"};
+    spec.seed = 43;
+    core.fetch_ready = 1.0;
+    core.extra_redirect = 0.05;
+    core.wb_min = 4;
+    core.wb_max = 20;
+    spec.covers = {{"max_inflight_at_flush", 3}};
+    spec.checks.push_back(value_check({{kValueWarmup, 12000}}, 0.5));
+  } else if (name == "top_value_cycle3") {
+    spec.programs = {"cycle3"};
+    spec.seed = 41;
+    core.extra_redirect = 0.02;
+    spec.checks.push_back(value_check({{kValueWarmup, 8000}}, 0.5));
+  } else if (name == "top_value_ring") {
+    spec.programs = {"ring"};
+    spec.seed = 42;
+    core.extra_redirect = 0.02;
+    spec.checks.push_back(value_check({{kValueWarmup, 8000}}, 0.5));
+  } else if (name == "top_value_stride_cycle") {
+    spec.programs = {"stride_cycle"};
+    spec.seed = 44;
+    core.extra_redirect = 0.02;
+    spec.checks.push_back(value_check({{kValueWarmup, 3000}, {3000 + kValueWarmup, 9000}}, 0.5));
+  } else if (name == "top_value_cycle_cross") {
+    spec.programs = {"cycle_cross"};
+    spec.seed = 45;
+    core.extra_redirect = 0.02;
+    spec.checks.push_back(
+        value_check({{kValueWarmup, 3000}, {3000 + kValueWarmup, 6000}, {6000 + kValueWarmup, 9000}}, 0.5));
+  } else if (name == "top_value_two_per_cycle") {
+    spec.programs = {"pairs_long"};
+    spec.seed = 46;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0;
+    core.extra_redirect = 0;
+    core.resolve_min = core.resolve_max = 3;
+    core.pd_min = core.pd_max = 3;
+    core.rename_min = core.rename_max = 2;
+    core.wb_min = core.wb_max = 1;
+    core.measure_from = 2000;
+    spec.covers = {{"window_commit_cycles", 10000}};
+    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      double rate = runs[0].stats.at("window_load_rate");
+      double drops = counter_of(runs[0], "train_drop");
+      printf("  %.3f committed loads per cycle over %.0f cycles (at least 1.9), TRAIN_DROP %.0f (limit 0)\n", rate,
+             runs[0].stats.at("window_commit_cycles"), drops);
+      if (rate < 1.9) fail("fewer than 1.9 committed loads per cycle, so two loads a cycle were not sustained");
+      if (drops != 0) fail("value trainings were dropped");
+    });
+  } else if (name == "top_gating_loop_exit") {
+    spec.programs = {"loop_exit"};
+    spec.seed = 47;
+    spec.gate_compare = true;
+    spec.checks.push_back(gating_check());
+  } else if (name == "top_gating_ubtb_overflow") {
+    spec.programs = {"block_ring"};
+    spec.seed = 48;
+    spec.gate_compare = true;
+    spec.checks.push_back(gating_check());
+  } else if (name == "top_idle" || name == "top_idle_forced") {
+    spec.programs = {"mixed"};
+    spec.seed = 49;
+    spec.max_insts = 60000;
+    spec.stall_at = 15000;
+    spec.stall_length = 1000;
+    if (name == "top_idle_forced") spec.ctrl_set = SBP_CTRL_CLK_FORCE;
+  } else if (name == "top_sweep") {
+    spec.programs = {"stride", "mixed"};
+    spec.seed = 50;
+    spec.max_insts = 50000;
+    spec.watch_first_sweep = true;
+    spec.sweeps = {9000, 21000};
+  } else if (name.rfind("top_random_", 0) == 0 && name.size() == 12 && name[11] >= '1' && name[11] <= '4') {
+    spec.programs = {"random"};
+    spec.seed = 60 + static_cast<uint64_t>(name[11] - '0');
+    random_core(spec.seed, spec);
+    spec.first_cycle = true;
+    spec.junk_in_reset = true;
+    spec.apb_traffic = 0.05;
+    spec.covers = {{"cycles", 50000}, {"resets", 2}, {"apb_random", 200}, {"wrong_path_blocks", 100}};
+  } else {
+    return false;
+  }
+  return true;
+}
+
+}  // namespace sbp
