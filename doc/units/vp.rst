@@ -54,6 +54,9 @@ Ports
    * - ``perf_train_drop_o``
      - out
      - One lost training.
+   * - ``busy_o``
+     - out
+     - Asserted while the predictor holds work that needs its clock (see Clock requests).
 
 Index and layout
 ----------------
@@ -263,6 +266,21 @@ Performance outputs
 
 ``perf_sram_rd_o`` is 3 for every row read (a lookup or a fetch) of the last cycle, and up to 6. ``perf_train_drop_o`` pulses once for every dropped queue operation and for every commit stage lane offered during a sweep. Losses above one a cycle wait in a backlog of up to 255, so the pulses can trail the losses. Operations emptied from the queue when a sweep starts are not counted.
 
+Clock requests
+--------------
+
+``busy_o`` is asserted from registered state only. It is set in every cycle in which any of the following holds:
+
+* a block is in S2, S3, S4 or S5;
+* a registered commit lane, retire or confidence reset is still to be applied;
+* a commit stage lane is valid or the training queue is not empty;
+* a fetched row is being installed, or a sweep runs or starts after a lost drop mark or discarded trainings;
+* releases are held after a sweep;
+* seven or more buffer slots are valid and dirty, so that a slot is cleaned in the next cycle;
+* ``perf_sram_rd_o`` is not zero or lost trainings wait in the drop backlog.
+
+Inputs that arrive in the current cycle (a lookup, a commit lane, a retire, a redirect, a verdict or ``sweep_req_i``) are not included. The clock enable must also be set in every cycle with one of them, because each of them changes state at the next edge. With the ports idle ``busy_o`` falls once the queue has drained, and it stays low until the next input.
+
 Storage
 -------
 
@@ -328,12 +346,14 @@ Verification
    * - cut
      - A loop over two windows. Redirects name a first-window block while it is in S4 at offset 5, below its load at offset 12, while S3 holds a second-window block whose loads lie below offset 5. No load past a redirect may be released, and at least one such redirect must meet an eligible steady load past its offset.
 
+After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
+
 Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82% and cross 65%, and the context scenario releases every value with older instances in flight.
 
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` before placement at -41.9 ps on 32 endpoints. The path runs from the queue head pointer through the head entry read, the buffer set match, the row and pattern table reads and the training into a buffer row. The commit ports meet timing, because they end in registers.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan.
 * A drop with no free drop mark sweeps the whole table.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters or the exact cycle of each landing with a model.

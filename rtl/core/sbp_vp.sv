@@ -26,7 +26,8 @@ module sbp_vp
     input  logic                               sweep_req_i,
     output logic                               sweep_busy_o,
     output logic         [                2:0] perf_sram_rd_o,
-    output logic                               perf_train_drop_o
+    output logic                               perf_train_drop_o,
+    output logic                               busy_o
 );
 
   typedef struct packed {
@@ -62,6 +63,9 @@ module sbp_vp
   logic        stale_d;
   logic        enable_q;
   logic        overflow_q;
+  logic        store_busy;
+  logic        record_busy;
+  logic        queue_busy;
 
   // S1: decide whether the block reads the tables
   logic        s1_look;
@@ -160,7 +164,8 @@ module sbp_vp
       .pt_write_entry_o(land_pt_entry),
       .sweep_start_i   (sweep_start),
       .sweep_busy_o    (sweep_busy),
-      .perf_sram_rd_o  (perf_sram_rd_o)
+      .perf_sram_rd_o  (perf_sram_rd_o),
+      .busy_o          (store_busy)
   );
 
   // S3: match the ways inside the final block range
@@ -262,7 +267,8 @@ module sbp_vp
       .query_tag_i      (s3_tag_q),
       .query_off_i      (s3_way_off),
       .query_count_o    (record_count),
-      .query_uncounted_o(record_uncounted)
+      .query_uncounted_o(record_uncounted),
+      .busy_o           (record_busy)
   );
 
   logic                         accepting;
@@ -326,7 +332,8 @@ module sbp_vp
       .query_tag_i    (s3_tag_q),
       .query_off_i    (s3_way_off),
       .query_count_o  (queue_count),
-      .query_blocked_o(queue_blocked)
+      .query_blocked_o(queue_blocked),
+      .busy_o         (queue_busy)
   );
 
   // S3: sample each pick with its count
@@ -516,6 +523,11 @@ module sbp_vp
 
   assign perf_train_drop_o = drop_backlog_q != '0 || drop_count != '0 || discarded != '0;
   assign sweep_busy_o = sweep_busy;
+
+  // Ask for the clock while any stage, queue, sweep or counter still has work
+  assign busy_o = store_busy || record_busy || queue_busy || s2_valid_q || s3_valid_q ||
+      s4_valid_q || s5_valid_q || reset_valid_q != '0 || overflow_q || hold_q ||
+      (stale_q && cfg_i.en_vp) || drop_backlog_q != '0;
 
   // Exclusive allocation: one way per load
   for (genvar w = 0; w < VpWays; w++) begin : g_exclusive

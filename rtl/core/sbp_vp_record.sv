@@ -24,7 +24,8 @@ module sbp_vp_record
     input  vp_tag_t                        query_tag_i,
     input  offset_t      [     VpWays-1:0] query_off_i,
     output vp_count_t    [     VpWays-1:0] query_count_o,
-    output logic         [     VpWays-1:0] query_uncounted_o
+    output logic         [     VpWays-1:0] query_uncounted_o,
+    output logic                           busy_o
 );
 
   vp_record_t   [   FtqDepth-1:0] rec_q;
@@ -162,6 +163,8 @@ module sbp_vp_record
       rec_q <= rec_d;
     end
   end
+
+  assign busy_o = commit_valid_q != '0 || retire_valid_q;
 
   `SBP_ASSERT_NEVER(
       WriteOverLive_A,

@@ -28,7 +28,8 @@ module sbp_vp_store
     output vp_pt_entry_t [VpLandings-1:0] pt_write_entry_o,
     input  logic                          sweep_start_i,
     output logic                          sweep_busy_o,
-    output logic         [           2:0] perf_sram_rd_o
+    output logic         [           2:0] perf_sram_rd_o,
+    output logic                          busy_o
 );
 
 
@@ -473,6 +474,15 @@ module sbp_vp_store
   // Register the read count to keep the commit port out of the counter adders
   assign perf_sram_rd_d = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
   assign perf_sram_rd_o = perf_sram_rd_q;
+
+  // Report pending fills, cleanings, sweeps and read counts
+  // A buffer with at most one slot that is invalid or clean cleans a slot in the next idle cycle.
+  logic [VpWbbSlots-1:0] held;
+
+  assign held = wbb_valid_q & wbb_dirty_q;
+  assign busy_o = sweep_busy_q || fill_wait_q || perf_sram_rd_q != '0 || $countones(
+      held
+  ) > VpWbbSlots - 2;
 
   // A lookup that skipped the macro must find its set in the buffer
 `ifdef SBP_ASSERT_ON

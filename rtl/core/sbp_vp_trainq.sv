@@ -26,7 +26,8 @@ module sbp_vp_trainq
     input  vp_tag_t                        query_tag_i,
     input  offset_t     [      VpWays-1:0] query_off_i,
     output vp_count_t   [      VpWays-1:0] query_count_o,
-    output logic        [      VpWays-1:0] query_blocked_o
+    output logic        [      VpWays-1:0] query_blocked_o,
+    output logic                           busy_o
 );
 
   typedef struct packed {
@@ -49,6 +50,10 @@ module sbp_vp_trainq
   logic       [  VpTrainPtrWidth:0] level_d;
   drop_mark_t [    VpDropMarks-1:0] marks_q;
   drop_mark_t [    VpDropMarks-1:0] marks_d;
+  vp_train_t                        head_entry_q;
+  vp_train_t                        head_entry_d;
+  vp_train_t                        second_entry_q;
+  vp_train_t                        second_entry_d;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the load's identity is compared, not its value.
@@ -169,20 +174,28 @@ module sbp_vp_trainq
   end
 
   // Move the pointers
+  logic [1:0] advance;
+
   always_comb begin
-    live_d  = live_q;
-    head_d  = head_q;
-    tail_d  = tail_q + VpTrainPtrWidth'(taken);
-    level_d = level_q + taken;
+    advance = 2'd0;
     if (pop_i != '0 && level_q != '0) begin
-      live_d[head_q] = 1'b0;
-      head_d = head_q + 1'b1;
-      level_d = level_d - 1'b1;
+      advance = 2'd1;
     end
     if (pop_i == 2'd2 && level_q > (VpTrainPtrWidth + 1)'(1)) begin
+      advance = 2'd2;
+    end
+  end
+
+  always_comb begin
+    live_d  = live_q;
+    head_d  = head_q + VpTrainPtrWidth'(advance);
+    tail_d  = tail_q + VpTrainPtrWidth'(taken);
+    level_d = level_q + taken - (VpTrainPtrWidth + 1)'(advance);
+    if (advance != 2'd0) begin
+      live_d[head_q] = 1'b0;
+    end
+    if (advance == 2'd2) begin
       live_d[head_q+1'b1] = 1'b0;
-      head_d = head_q + VpTrainPtrWidth'(2);
-      level_d = level_d - 1'b1;
     end
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       if (accept[k]) begin
@@ -203,6 +216,29 @@ module sbp_vp_trainq
         queue_q[write_slot[k]] <= entry[k];
       end
     end
+  end
+
+  // Register the next head and second entries
+  // The four slots from the head are read with this cycle's writes before the late pop arrives,
+  // so the pop only picks among them. This keeps the queue read off the landing path.
+  vp_train_t [3:0] ahead;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      ahead[j] = queue_q[head_q+VpTrainPtrWidth'(j)];
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        if (accept[k] && write_slot[k] == head_q + VpTrainPtrWidth'(j)) begin
+          ahead[j] = entry[k];
+        end
+      end
+    end
+    head_entry_d   = ahead[advance];
+    second_entry_d = ahead[advance+1'b1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_entry_q   <= head_entry_d;
+    second_entry_q <= second_entry_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,11 +293,15 @@ module sbp_vp_trainq
   end
 
   assign head_valid_o = level_q != '0;
-  assign head_o = queue_q[head_q];
+  assign head_o = head_entry_q;
   assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
-  assign second_o = queue_q[head_q+1'b1];
+  assign second_o = second_entry_q;
   assign drop_count_o = drops;
   assign overflow_o = overflow;
+  assign busy_o = level_q != '0 || stage_valid_q != '0;
+
+  `SBP_ASSERT(HeadCopy_A, head_valid_o |-> head_entry_q == queue_q[head_q])
+  `SBP_ASSERT(SecondCopy_A, second_valid_o |-> second_entry_q == queue_q[head_q+1'b1])
 
   `SBP_ASSERT(LevelBound_A, level_q <= (VpTrainPtrWidth + 1)'(VpTrainDepth))
   `SBP_ASSERT(LiveMatchesLevel_A, $countones(live_q) == int'(level_q))

@@ -122,6 +122,7 @@ module tb_sbp_vp;
   logic                               sweep_busy;
   logic         [                2:0] sram_rd;
   logic                               train_drop;
+  logic                               vp_busy;
   rename_req_t  [    RenameLanes-1:0] rename_req;
   rename_rsp_t  [    RenameLanes-1:0] rename_rsp;
   load_wb_t     [ WritebackPorts-1:0] load_wb;
@@ -154,7 +155,8 @@ module tb_sbp_vp;
       .sweep_req_i      (sweep_req),
       .sweep_busy_o     (sweep_busy),
       .perf_sram_rd_o   (sram_rd),
-      .perf_train_drop_o(train_drop)
+      .perf_train_drop_o(train_drop),
+      .busy_o           (vp_busy)
   );
 
   sbp_vpv u_vpv (
@@ -788,6 +790,42 @@ module tb_sbp_vp;
   endtask
 
   // Check outputs and update the tracker model
+  task automatic drain_check();
+    int idle;
+    lookup = '0;
+    ctrl = '0;
+    s3_block = '0;
+    commit = '0;
+    redirect_valid = 1'b0;
+    retire_valid = 1'b0;
+    rename_req = '0;
+    load_wb = '0;
+    sweep_req = 1'b0;
+    idle = 0;
+    while (vp_busy && idle < VpRows + 64) begin
+      @(negedge clk);
+      idle++;
+    end
+    if (vp_busy) begin
+      errors++;
+      $display("ERROR: busy still set %0d idle cycles after the last block", idle);
+      return;
+    end
+    $display("tb_sbp_vp: %s: busy fell %0d idle cycles after the last block", scenario, idle);
+    if (u_vp.u_trainq.level_q != '0 || sweep_busy || sram_rd != '0 || train_drop) begin
+      errors++;
+      $display("ERROR: busy low while the queue, a sweep or a counter still has work");
+    end
+    repeat (8) begin
+      @(negedge clk);
+      if (vp_busy) begin
+        errors++;
+        $display("ERROR: busy rose again with idle ports");
+        return;
+      end
+    end
+  endtask
+
   task automatic check_cycle();
     int head;
     bit squash_t  [VpTrackerDepth];
@@ -1126,6 +1164,9 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: cycle watchdog hit with %0d blocks in flight", ftq.size());
     end
+
+    // Drain with idle ports: the busy flag must fall, and stay low with nothing left to do
+    drain_check();
     coverage = n_committed_loads > 0 ? 100 * n_released_committed / n_committed_loads : 0;
     $display("tb_sbp_vp: %s: %0d cycles, %0d blocks, %0d redirects (%0d replays)", scenario, cycle,
              n_blocks, n_redirects, n_replays);
