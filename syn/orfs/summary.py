@@ -165,7 +165,9 @@ def main():
         for entry in classes:
             if "slack" not in entry:
                 say(f"class {entry['name']}: {entry['note']}")
-                failures.append(f"class {entry['name']} could not be timed")
+                # A unit synthesized alone has no reset synchronizer to start from
+                if not (top != "sbp_top" and "u_reset_sync" in entry["note"]):
+                    failures.append(f"class {entry['name']} could not be timed")
                 continue
             if entry["slack"] is None:
                 say(f"class {entry['name']}: no path")
