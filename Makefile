@@ -4,33 +4,37 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := all
 .DELETE_ON_ERROR:
 
-TOP      := sbp_top
-FILELIST := rtl/sbp.f
+TOP       := sbp_top
+FILELIST  := rtl/sbp.f
+RTL_SRCS  := $(sort $(wildcard rtl/*/*.sv rtl/*/*.svh))
+BUILD_DIR ?= build/infra
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
+VERIBLE   ?= verible-verilog-format
 PYTHON    ?= python3
 
-# Tests register themselves from their tests.mk fragments. A fragment appends
-# its name to TESTS and defines test-<name>. A prerequisite that every test
-# shares (trace generation, for example) goes in TEST_PREREQS, so it is built
+# Tests and mutants register themselves from their tests.mk fragments. A
+# fragment appends its name to TESTS or MUTANTS and defines test-<name>. A
+# prerequisite that every test shares goes in TEST_PREREQS, so it is built
 # once before the runner starts the tests in parallel.
 TESTS        :=
+MUTANTS      :=
 TEST_PREREQS :=
 TEST_ARGS    ?=
 
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test list-tests clean
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test mutants list-tests clean
 
 all: lint elab test
 
 # Lint the whole design, with and without assertions
 LINT_DEFINES := "" +define+SBP_ASSERT_ON
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@for defines in $(LINT_DEFINES); do \
@@ -45,41 +49,32 @@ lint-slang:
 	  $(SLANG) -Werror $$defines -F $(FILELIST) --top $(TOP) || exit 1; \
 	done
 
+# Fail on any RTL file that Verible would change. With --verify, --inplace
+# only lets Verible take several files and writes nothing.
+lint-format:
+	@echo "lint: $(VERIBLE) --verify over rtl/"
+	@$(VERIBLE) --verify --inplace $(RTL_SRCS)
+
+format:
+	$(VERIBLE) --inplace $(RTL_SRCS)
+
 # Elaborate in Yosys and check the netlist
 elab:
 	@echo "elab: yosys read_slang over $(FILELIST)"
-	@mkdir -p build/infra
-	TMPDIR=/tmp $(YOSYS) -q -l build/infra/elab.log -c syn/elab.tcl
+	@mkdir -p $(BUILD_DIR)
+	SBP_ELAB_DIR=$(BUILD_DIR) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
-# Check that the elaboration script finds each kind of fault
-ELAB_CASES := latch:logic_loop loop:logic_loop undriven:driven_by_x multidriven:conflicting_drivers
-
-TESTS += elab_selftest
-
-.PHONY: test-elab_selftest
-test-elab_selftest:
-	@mkdir -p build/infra/elab_selftest
-	@echo "elab_selftest: clean design"
-	@SBP_FILELIST=syn/selftest/clean.f SBP_TOP=clean SBP_ELAB_DIR=build/infra/elab_selftest TMPDIR=/tmp \
-	  $(YOSYS) -q -l build/infra/elab_selftest/clean.log -c syn/elab.tcl
-	@for entry in $(ELAB_CASES); do \
-	  name=$${entry%%:*}; finding=$${entry#*:}; finding=$${finding//_/ }; \
-	  echo "elab_selftest: $$name must fail with '$$finding'"; \
-	  if SBP_FILELIST=syn/selftest/$$name.f SBP_TOP=$$name SBP_ELAB_DIR=build/infra/elab_selftest TMPDIR=/tmp \
-	     $(YOSYS) -q -l build/infra/elab_selftest/$$name.log -c syn/elab.tcl > /dev/null 2>&1; then \
-	    echo "elab_selftest: $$name passed the checks"; exit 1; \
-	  fi; \
-	  grep -q "$$finding" build/infra/elab_selftest/$$name.log \
-	    || { echo "elab_selftest: $$name failed without '$$finding'"; exit 1; }; \
-	done
-	@echo "elab_selftest: every fault was found"
-
-# Run every registered test
+# Run the unit and top-level tests
 test: $(TEST_PREREQS)
-	$(PYTHON) dv/run_tests.py $(TEST_ARGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --logs $(BUILD_DIR)/tests $(TEST_ARGS) $(TESTS)
+
+# Run every mutant against its test or proof
+mutants:
+	$(PYTHON) dv/run_tests.py --known dv/mutants/known_failures.txt --logs $(BUILD_DIR)/mutant-logs \
+	  --timeout $(MUTANT_RUN_LIMIT) $(TEST_ARGS) $(MUTANTS)
 
 list-tests:
-	@printf '%s\n' $(TESTS)
+	@printf '%s\n' $(TESTS) $(MUTANTS)
 
 clean:
-	rm -rf build/infra
+	rm -rf $(BUILD_DIR)

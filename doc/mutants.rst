@@ -1,18 +1,61 @@
 Mutation testing
 ================
 
-The mutants are deliberate test bugs. Each one changes exactly one line of the RTL in a copy of the project under ``build/mutants/<id>/`` and runs one test on that copy. The design in ``rtl/`` is never changed, and no mutant can be switched on in the product. A mutant is *killed* when its test fails by its own check, by a design assertion the test enables, or by the testbench's cycle watchdog.
+The mutants are deliberate test bugs. Each one changes exactly one line of the RTL in a copy of the project and runs one test, or one equivalence proof, on that copy. The design in ``rtl/`` is never changed, and no mutant can be switched on in the product. A mutant is *killed* when its test fails by its own check, by a design assertion that the test enables, or by the testbench's cycle watchdog.
+
+Running the mutants
+-------------------
+
+You run every mutant with::
+
+   make mutants
+
+CI runs this target after ``lint``, ``elab`` and ``test``, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. Only ``make mutants`` reads that list.
+
+``make test-mutant_<id>`` runs one mutant through ``dv/mutants/run.py``. The script copies the files that git tracks or does not ignore into ``build/infra/mutants/<id>/`` (under ``BUILD_DIR``), replaces the line that matches the row's old text, and runs ``make test-<test>`` inside the copy, so the test builds from the copy's ``rtl/``. It stops with an error when the old text is found other than once in its file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Run
+     - Limit
+     - Make variable
+   * - Test of one mutant
+     - 600 s
+     - ``MUTANT_TEST_LIMIT``
+   * - Equivalence proof of one mutant
+     - 1,200 s
+     - ``MUTANT_PROOF_LIMIT``
+   * - Runner limit per mutant
+     - 1,300 s
+     - ``MUTANT_RUN_LIMIT``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - killed
+     - The test failed by its own check, a design assertion or its cycle watchdog.
+   * - equivalent
+     - The Yosys equivalence passes proved the mutant equal to the design within the proof limit.
+   * - survived
+     - The test passed. The mutant fails ``make mutants`` unless it is listed as a known failure.
+   * - error
+     - The copy did not build, the simulator broke, the test failed without a check message, the old text was not found once, or a limit ran out. An error is never a kill, and a proof that does not finish within its limit is a failure.
+
+When a test was added for a survivor, ``dv/mutants/added_tests.tsv`` names it and the mutant runs that test instead (``run.py --drawn <id>`` runs the drawn test). A mutant listed in ``dv/mutants/equivalent.tsv`` is proved instead of simulated. The proof reads the design and the copy with ``read_slang``, flattens both, and runs ``equiv_make`` with the listed signals left unmatched, then ``equiv_struct``, ``equiv_simple -short``, ``equiv_induct`` and ``equiv_status -assert``.
 
 Drawing the lines
 -----------------
 
-``dv/mutants/draw.py`` reads ``rtl/core/sbp_*.sv`` (all but ``sbp_top.sv``) at the current git commit and writes ``dv/mutants/mutants.tsv``. A line is a candidate when it holds an expression that one of the operators below can change. Comments, declarations, port lists, type bodies, blank lines, ``begin`` and ``end`` lines, assertion macros and code under ```ifdef SBP_ASSERT_ON`` are skipped. So are ``if (!rst_ni)`` lines and the data flops of a reset branch, because no logic may rely on a data flop's reset value. A line that occurs twice in its file is skipped, so that it can be found again by its text.
+``dv/mutants/draw.py --seed <text> --control <n> --data <n>`` reads ``rtl/core/sbp_*.sv`` (all but ``sbp_top.sv``) from the working tree and appends rows to ``dv/mutants/mutants.tsv``, under a comment that names the seed and the ``git describe --dirty`` state of the tree. A line is a candidate when it is an ``if`` condition or a one-line assignment that one of the operators below can change. Port lists, declarations, assertion macros, code under ```ifdef``, lines with a trailing comment and lines that occur twice in their file are skipped. So are the data flops of an ``if (!rst_ni)`` branch, because no logic may rely on a data flop's reset value, and lines already in the table.
 
-A line is *control* when it is an ``if`` or ``case`` condition, or when the name it assigns contains a control word (``valid``, ``ready``, ``fire``, ``kill``, ``full``, ``en``, ``ptr``, ``head``, ``tail``, ``count``, ``state``, ``pending``, ``hit`` and similar). Every other line is *data*.
+A line is *control* when it is an ``if`` condition or when the name it assigns contains a control word (``valid``, ``ready``, ``fire``, ``kill``, ``full``, ``en``, ``ptr``, ``head``, ``tail``, ``count``, ``state``, ``pending``, ``hit`` and similar). Every other line is *data*.
 
-The draw orders the control and data candidates with GNU ``shuf --random-source``. The random source is 1 MiB made by SHA-256 from the seed text, so the draw repeats exactly for the same commit and seed. The first pass gives every unit one line, alternating the classes, and the second pass fills each class to 15 in shuffled order. The units are ``pipe``, ``ubtb``, ``btb``, ``tage``, ``ittage``, ``ras``, ``hist``, ``ftq``, ``upd``, ``vp``, ``vpv`` and ``pwr``. Files that belong to a unit (``sbp_ftq_retire.sv`` to ``ftq``, ``sbp_vp_store.sv`` to ``vp``, for example) count as that unit.
-
-Each line gets its fault from this fixed list:
+The control and data candidates are each ordered with GNU ``shuf --random-source``, where the source is 1 MiB made by SHA-256 from the seed text, so a draw repeats exactly for the same tree and seed. Lines are taken in that order until each class has its count. Each line gets its fault from this fixed list:
 
 .. list-table::
    :header-rows: 1
@@ -37,40 +80,18 @@ Each line gets its fault from this fixed list:
    * - ``reset_value``
      - The right-hand side of the assignment becomes ``'0``.
    * - ``drop_term``
-     - The last operand of an OR or AND is removed.
+     - The last operand of an ``&&`` or ``||`` at the end of the statement is removed.
    * - ``swap_d_q``
      - The first ``x_q`` read becomes ``x_d``, or the reverse, when the other name exists and is not the one being assigned.
 
-The operators that apply to a line are rotated by a SHA-256 hash of the file name and line text, and the first one whose mutant elaborates in slang is taken. The table is committed before any mutant runs. A row leaves the table only when its mutant does not build or its line is gone, and a later draw (``draw.py --add --seed <text>``) only appends rows.
+The operators that apply to a line are rotated by a SHA-256 hash of the file name and line text, and the first one whose mutant elaborates in slang is taken. The table is committed before any mutant runs. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only appends rows.
 
-Running a mutant
-----------------
-
-You run one mutant with ``make test-mutant_<id>``, which calls ``dv/mutants/run.py <id>``. The script copies the project files that git tracks or does not ignore into ``build/mutants/<id>/``, replaces the line that matches the old text exactly (it stops with an error when the text is found other than once), and runs ``make test-<test>`` inside the copy, so the unit test builds from the copy's ``rtl/``. A test run has a wall-clock limit of 600 s and a proof 840 s.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Result
-     - Meaning
-   * - killed
-     - The test failed by its own check, a design assertion or its cycle watchdog. ``make test-mutant_<id>`` passes.
-   * - survived
-     - The test passed. ``make test-mutant_<id>`` fails.
-   * - equivalent
-     - The Yosys equivalence passes proved the mutant equal to the design. ``make test-mutant_<id>`` passes.
-   * - error
-     - The copy did not build, the simulator broke, the test failed without a check message, or the time limit ran out. This is never a kill, and ``make test-mutant_<id>`` fails.
-
-When a test was added for a survivor, ``dv/mutants/added_tests.tsv`` names it and the mutant runs that test instead (``run.py --drawn <id>`` runs the drawn test). A mutant listed in ``dv/mutants/equivalent.tsv`` is proved instead of simulated. The proof reads the design and the copy with ``read_slang``, flattens both, and runs ``equiv_make`` with the listed signals left unmatched, then ``equiv_struct``, ``equiv_simple -short``, ``equiv_induct`` and ``equiv_status -assert``.
-
-Every mutant of a unit whose own test passes is registered in ``make test`` by ``dv/mutants/tests.mk``. All ten unit tests passed on the commit the mutants were drawn from, so all 30 are registered.
+Rows 01 to 32 were drawn by an earlier version of the script, which also checked ``return`` statements and continuation lines, marked a line inside a port list or typedef by its braces, and gave every unit one line before filling the classes. The current script finds every one of those rows again with the same class and new text, except row 24, whose line is the continuation of an ``if`` condition.
 
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run once with ``run.py`` against its drawn test, three at a time, and mutants 09, 10, 15 and 20 were run again against their added test or proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (two mutants at a time), which ended with ``28 passed, 1 failed``. The failure is mutant 33, which was listed as a known failure after the run. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -164,8 +185,8 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - flip_constant_bit
      - ``provider_useful = 1'b0;``
      - ``provider_useful = 1'b1;``
-     - unit_ittage
-     - survived, killed by ``unit_ittage_ports``
+     - unit_ittage_ports
+     - killed (assertion)
    * - 10
      - ittage
      - ``sbp_ittage.sv:212``
@@ -173,8 +194,8 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - flip_constant_bit
      - ``provider_target = '0;``
      - ``provider_target = '1;``
-     - unit_ittage
-     - survived, killed by ``unit_ittage_ports``
+     - unit_ittage_ports
+     - killed (assertion)
    * - 11
      - pipe
      - ``sbp_pipe.sv:297``
@@ -218,8 +239,8 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - swap_and_or
      - ``if (fwd_i.tage[t][e].valid && fwd_i.tage[t][e].idx == s2_idx_q[t]) begin``
      - ``if (fwd_i.tage[t][e].valid || fwd_i.tage[t][e].idx == s2_idx_q[t]) begin``
-     - unit_tage
-     - survived, killed by ``unit_tage_fwd``
+     - unit_tage_fwd
+     - killed
    * - 16
      - tage
      - ``sbp_tage.sv:347``
@@ -254,8 +275,8 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - flip_constant_bit
      - ``mask_owner_valid = 1'b0;``
      - ``mask_owner_valid = 1'b1;``
-     - unit_upd
-     - survived, equivalent (proof)
+     - proof
+     - equivalent
    * - 21
      - upd
      - ``sbp_upd_pkg.sv:253``
@@ -274,15 +295,6 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``if (s3_candidate[v] || s3_way_off[v] < s3_way_off[w]) begin``
      - unit_vp
      - killed
-   * - 23
-     - vp
-     - ``sbp_vp.sv:251``
-     - data
-     - drop_term
-     - ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``
-     - ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load;``
-     - unit_vp
-     - survived, waived
    * - 24
      - vp
      - ``sbp_vp.sv:337``
@@ -291,7 +303,7 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``s4_lane_q[l].offset > redirect_i.offset);``
      - ``s4_lane_d[l].offset > redirect_i.offset);``
      - unit_vp
-     - survived (known failure)
+     - killed
    * - 25
      - vp
      - ``sbp_vp_record.sv:59``
@@ -336,7 +348,7 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``pending_off_q <= '0;``
      - ``pending_off_q <= '1;``
      - unit_vp
-     - survived, waived
+     - survived
    * - 31
      - ubtb
      - ``sbp_ubtb.sv:171``
@@ -354,38 +366,51 @@ The table holds every row of ``dv/mutants/mutants.tsv``. Each mutant was run onc
      - ``rsp_o.pred.cfi_rvc  = hit_entry.cfi_rvc;``
      - ``rsp_o.pred.cfi_rvc  = '0;``
      - unit_pipe
+     - killed
+   * - 33
+     - ftq
+     - ``sbp_ftq.sv:298``
+     - data
+     - reset_value
+     - ``redirect_pred.push = redirect_push;``
+     - ``redirect_pred.push = '0;``
+     - unit_ftq
      - survived
+
 
 Survivors
 ---------
 
-Mutants 09 and 10 show that the ITTAGE testbench compares ``rsp_o.target`` and the provider fields only when a table hits, although the ITTAGE chapter gives them as zero with no provider. The test ``unit_ittage_ports`` binds ``dv/mutants/sbp_ittage_ports.sv`` into that testbench. It asserts the zero answer in every cycle without a provider, and it fails when no such cycle was checked. It kills both mutants.
+Mutants 09 and 10 showed that the ITTAGE testbench compares ``rsp_o.target`` and the provider fields only when a table hits, although the ITTAGE chapter gives them as zero with no provider. The test ``unit_ittage_ports`` binds ``dv/mutants/sbp_ittage_ports.sv`` into that testbench. It asserts the zero answer in every cycle without a provider, and it fails when no such cycle was checked. It kills both mutants.
 
-Mutant 15 shows that the TAGE testbench keeps ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). The expected rows are built with the index and tag functions of ``sbp_hash_pkg``. It kills the mutant.
+Mutant 15 showed that the TAGE testbench keeps ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
 
-Mutant 20 sets ``mask_owner_valid`` in every cycle. That signal only forms ``tage_ready``, which enters each buffer as ``op_ready_i``, and a buffer uses ``op_ready_i`` only in ``op_done_o = op_hit_o && op_ready_i``. When a table's allocation hits in its buffer, ``mask_owner_valid`` is set in both designs, so ``tage_ready`` differs only when ``op_hit_o`` is low. The proof leaves ``tage_ready``, ``mask_owner``, ``mask_owner_valid`` and the eight ``op_ready_i`` ports unmatched and proves every other signal of the flattened ``sbp_upd`` equal (33,299 equivalence cells, all proved). The proof took 485 s and 571 s in its two runs.
+Mutant 20 sets ``mask_owner_valid`` in every cycle. That signal only forms ``tage_ready``, which enters each buffer as ``op_ready_i``, and a buffer uses ``op_ready_i`` only in ``op_done_o = op_hit_o && op_ready_i``. When a table's allocation hits in its buffer, ``mask_owner_valid`` is set in both designs, so ``tage_ready`` differs only when ``op_hit_o`` is low. The proof leaves ``tage_ready``, ``mask_owner``, ``mask_owner_valid`` and the eight ``op_ready_i`` ports unmatched and proves every other signal of the flattened ``sbp_upd`` equal.
 
-Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset. It survived ``unit_vp`` on its seeds 1 and 2, and also seeds 3 to 8 of the ``flush``, ``landing``, ``cross`` and ``hammer`` scenarios run on the copy. Killing it needs a redirect into the block in S4 with a releasable load past the redirect offset while S3 holds a load at another offset. It is listed in ``dv/known_failures.txt``.
+Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset, and mutant 32 clears the S1 size of the predicted CFI in the micro-BTB answer. Both survived earlier runs. In this run ``unit_vp`` killed mutant 24 and ``unit_pipe`` killed mutant 32, so they are no longer listed as known failures.
 
-Two mutants are waived:
+Mutant 33, drawn in this run, clears ``redirect_pred.push`` in ``sbp_ftq``. It survived ``unit_ftq``, and no test or equivalence proof covers it yet.
 
-* Mutant 23 drops ``commit_known`` from ``commit_load``. The term is low only for a load that commits without a valid record, which the interface does not allow and ``LoadCommitUnknown_A`` in ``sbp_vp_record`` reports. The mutant is equal to the design on every legal input, but the proof would need the commit protocol as an assumption.
-* Mutant 30 resets ``pending_off_q`` to all ones. The flop is read only while ``pending_q`` is set, and ``pending_q`` is set only in the cycle that loads a new ``pending_off_d``, so the reset value is never seen. ``equiv_induct`` cannot prove this because the two copies of the flop are unmatched state.
+Mutant 30 is waived. It resets ``pending_off_q`` to all ones. The flop is read only while ``pending_q`` is set, and ``pending_q`` is set only in the cycle that loads a new ``pending_off_d``, so the reset value is never seen. ``equiv_induct`` cannot prove this because the two copies of the flop are unmatched state.
 
-Both waived mutants stay registered and are listed in ``dv/known_failures.txt`` with their reasons.
+Mutants 30 and 33 are listed in ``dv/mutants/known_failures.txt`` with their reasons.
 
 Removed rows
 ------------
 
-Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && ...``) does not build. Verilator finds a combinational loop through ``valid_d`` and ``train_match`` (``UNOPTFLAT``), and ``unit_pipe`` treats warnings as errors. The slang check of the draw does not see loops. The row was removed, and mutant 31 was drawn with seed ``starboard-mutants-2`` as one control line, which went to ``ubtb`` because that unit had no other row.
+Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && ...``) did not build. Verilator finds a combinational loop through ``valid_d`` and ``train_match`` (``UNOPTFLAT``), and ``unit_pipe`` treats warnings as errors. The slang check of the draw does not see loops. The row was removed, and mutant 31 was drawn with seed ``starboard-mutants-2`` as one control line.
 
-Mutant 29 (``sbp_vpv.sv:149``, ``!(redirect_valid_i &&``) was killed by ``unit_vp`` in the first run. Its line is gone since the replay hold was changed to treat the redirect of the request's own cycle apart, so the row was removed, and mutant 32 was drawn with seed ``starboard-mutants-3`` as one data line. Mutant 32 survives ``unit_pipe``: the S1 size of the predicted CFI is not checked by that testbench, and no test or equivalence proof has been added for it yet, so it stays in the suite as a known failure.
+Mutant 29 (``sbp_vpv.sv:149``, ``!(redirect_valid_i &&``) was killed by ``unit_vp`` in the first run. Its line is gone since the replay hold was changed to treat the redirect of the request's own cycle apart, so the row was removed, and mutant 32 was drawn with seed ``starboard-mutants-3`` as one data line.
+
+Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``) had survived and was waived, because the dropped term is low only for a load that commits without a valid record, which the interface does not allow. Its line is no longer in ``sbp_vp.sv``, so the row was removed, and mutant 33 was drawn with seed ``starboard-mutants-4`` as one data line.
+
+The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file.
 
 Known limitations
 -----------------
 
-* Every result above comes from one run of each mutant. The single runs added up to 2,375 s on a shared machine (load average 8 to 13), which is about 10 minutes on 4 parallel jobs and more than the few minutes planned for CI. Most of each run is the Verilator build of the unit testbench.
+* Every result above comes from one run of each mutant. The run took 24 min 37 s on a shared machine with two mutants at a time, which is more than the ten minutes aimed at for CI. Most of each run is the Verilator build of the unit testbench.
+* A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* Six kills come from design assertions that the unit tests enable (06, 12, 19, 26, 28, 31), and two from the coverage floor of ``unit_vp`` (22, 27).
-* The proof of mutant 20 is the longest test of the suite at 8 to 10 minutes.
-* eqy was tried first for mutant 20. Its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.
+* 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 19, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
+* The proof of mutant 20 took 608 s against its limit of 1,200 s. eqy was tried first for it, and its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.

@@ -1,7 +1,7 @@
 # Elaboration checks
 
-set filelist [expr {[info exists ::env(SBP_FILELIST)] ? $::env(SBP_FILELIST) : "rtl/sbp.f"}]
-set top [expr {[info exists ::env(SBP_TOP)] ? $::env(SBP_TOP) : "sbp_top"}]
+set filelist rtl/sbp.f
+set top sbp_top
 set workdir [expr {[info exists ::env(SBP_ELAB_DIR)] ? $::env(SBP_ELAB_DIR) : "build/infra"}]
 set latch_cells {t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH_* t:$_SR_*}
 

@@ -1,27 +1,29 @@
-# Mutant tests
+# Mutants and the tests added for them
 
-MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_TABLE       := dv/mutants/mutants.tsv
+MUTANT_BUILD        = $(BUILD_DIR)/mutants
+MUTANT_TEST_LIMIT  := 600
+MUTANT_PROOF_LIMIT := 1200
+MUTANT_RUN_LIMIT   := 1300
 
-# Units whose own tests pass, so their mutants run in CI
-MUTANT_UNITS := btb ftq hist ittage pipe pwr ras tage ubtb upd vp vpv
-
-MUTANT_IDS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") {print $$1}' $(MUTANT_TABLE))
+MUTANT_IDS := $(shell awk -F'\t' '/^[0-9]/ {print $$1}' $(MUTANT_TABLE))
 
 ifeq ($(strip $(MUTANT_IDS)),)
 $(error no mutants read from $(MUTANT_TABLE))
 endif
 
 # Pass only when the mutant is killed or proved equivalent
-TESTS += $(addprefix mutant_,$(MUTANT_IDS))
+MUTANTS += $(addprefix mutant_,$(MUTANT_IDS))
 
 .PHONY: $(addprefix test-mutant_,$(MUTANT_IDS))
 $(addprefix test-mutant_,$(MUTANT_IDS)): test-mutant_%:
-	$(PYTHON) dv/mutants/run.py $*
+	$(PYTHON) dv/mutants/run.py --work $(MUTANT_BUILD) --test-limit $(MUTANT_TEST_LIMIT) \
+	  --proof-limit $(MUTANT_PROOF_LIMIT) $*
 
 # ITTAGE testbench with the idle answer checks bound in
 ITT_PORTS_DIR  := build/mutants/unit_ittage_ports
 ITT_PORTS_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
-                  rtl/core/sbp_ittage.sv dv/mutants/sbp_ittage_ports.sv dv/unit/ittage/tb_sbp_ittage.sv
+                  rtl/core/sbp_bank_port.sv rtl/core/sbp_ittage.sv dv/mutants/sbp_ittage_ports.sv dv/unit/ittage/tb_sbp_ittage.sv
 
 TESTS += unit_ittage_ports
 
@@ -48,7 +50,7 @@ test-unit_ittage_ports:
 # TAGE lookups over buffered rows
 TAGE_FWD_DIR  := build/mutants/unit_tage_fwd
 TAGE_FWD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
-                 rtl/core/sbp_tage.sv dv/mutants/tb_sbp_tage_fwd.sv
+                 rtl/core/sbp_bank_port.sv rtl/core/sbp_tage.sv dv/mutants/tb_sbp_tage_fwd.sv
 
 TESTS += unit_tage_fwd
 

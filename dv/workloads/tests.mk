@@ -9,8 +9,8 @@ WORKLOAD_QEMU    ?= qemu-riscv64
 WORKLOAD_OBJDUMP ?= riscv64-unknown-elf-objdump
 WORKLOAD_JOBS    ?= 3
 
-WORKLOADS := pointer_chase jump_table recursion strided_sum hash_probe counter_loop \
-  narrow_wide window_straddle ubtb_loop many_functions
+# Every program in the source folder is built and traced
+WORKLOADS := $(sort $(basename $(notdir $(wildcard $(WORKLOAD_SRC)/*.c $(WORKLOAD_SRC)/*.S))))
 
 WORKLOAD_OPT_hash_probe     := -Os
 WORKLOAD_OPT_many_functions := -Os
@@ -22,10 +22,10 @@ WORKLOAD_OPT    := -O2
 WORKLOAD_ELFS := $(WORKLOADS:%=$(WORKLOAD_BUILD)/%.elf)
 TRACES        := $(WORKLOADS:%=$(TRACE_DIR)/%.trace)
 
-TESTS        += traces_selfcheck
+TESTS        += traces_purpose
 TEST_PREREQS += traces
 
-.PHONY: traces workload-traces workload-tools test-traces_selfcheck
+.PHONY: traces workload-traces workload-tools test-traces_purpose
 .SECONDARY: $(WORKLOAD_ELFS)
 
 # Build every program and convert its run, a few at a time
@@ -53,9 +53,8 @@ $(WORKLOAD_BUILD)/%.elf: $(WORKLOAD_SRC)/%.S $(WORKLOAD_DIR)/crt0.S $(WORKLOAD_D
 
 $(TRACE_DIR)/%.trace: $(WORKLOAD_BUILD)/%.elf $(WORKLOAD_DIR)/qemu_to_trace.py | workload-tools
 	@mkdir -p $(@D)
-	$(PYTHON) $(WORKLOAD_DIR)/qemu_to_trace.py --qemu $(WORKLOAD_QEMU) $< $@
+	$(PYTHON) $(WORKLOAD_DIR)/qemu_to_trace.py --qemu $(WORKLOAD_QEMU) --objdump $(WORKLOAD_OBJDUMP) $< $@
 
-# Check every trace against its program
-test-traces_selfcheck: traces
-	$(PYTHON) $(WORKLOAD_DIR)/check_traces.py --elf-dir $(WORKLOAD_BUILD) --trace-dir $(TRACE_DIR) \
-	  --objdump $(WORKLOAD_OBJDUMP) --qemu $(WORKLOAD_QEMU) $(WORKLOADS)
+# Check that every trace holds what the top-level tests use it for
+test-traces_purpose: traces
+	$(PYTHON) $(WORKLOAD_DIR)/check_traces.py $(TRACES)

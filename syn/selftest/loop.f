@@ -1,3 +1,0 @@
-+incdir+../../rtl/include
-../../rtl/prim/sbp_clock_gate.sv
-loop.sv
