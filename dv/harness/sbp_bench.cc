@@ -628,7 +628,7 @@ PhaseResult Phase::run() {
       break;
     }
     if (dut_.failed()) {
-      log_.error(cycle_, "the simulation stopped on an assertion");
+      log_.error(cycle_, "the run stopped on a design assertion or a reference model mismatch");
       break;
     }
     if ((cycle_ - start) % 50000 == 0) {
