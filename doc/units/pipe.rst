@@ -150,7 +150,7 @@ A block in S3 *goes* when S3 is valid and not killed by a redirect. These output
    * - ``ras_s3_pop_o``
      - The block ends with a taken return.
    * - ``ubtb_train_o``
-     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction and the BTB hints (0 on a BTB miss). ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
+     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction and the BTB hints. On a BTB miss the hints are 0 when the block hit the micro-BTB in S1 and all ones when it missed. ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
    * - ``vp_s3_block_o``
      - FTQ index, start PC, final ``end_off`` and ``taken`` of the block.
 
@@ -335,6 +335,6 @@ Verification status
      - No micro-BTB miss of the loop window skips its direction tables
    * - ``many_windows``
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
-     - Every miss in a window seen at S3 reads only the tables its kinds need, 0.148 of the ungated reads
+     - Every miss in a window seen at S3 reads only the tables its kinds need, and every table when the BTB holds no entry for the window (0.330 of the ungated reads with seeds 1 and 2)
 
 The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. The value stages (S4, S5 and their kills) are not checked by this testbench.

@@ -44,14 +44,14 @@ A write to ``CTRL`` applies to lookups in S1 from the cycle after the write comp
 Kind hints
 ~~~~~~~~~~
 
-The BTB hints of a window describe the CFIs in its two slots and whether a committed load was seen in it (see the BTB chapter). A micro-BTB training carries the S3 BTB hints, or 0 when the BTB missed. A micro-BTB entry keeps the hints of its block as follows:
+The BTB hints of a window describe the CFIs in its two slots and whether a committed load was seen in it (see the BTB chapter). A micro-BTB training carries the S3 BTB hints, or 0 when the BTB missed and the block hit the micro-BTB. A micro-BTB entry keeps the hints of its block as follows:
 
 * An allocation writes the training's hints.
 * A rewrite of a matching entry ORs the training's hints into the entry's hints. A hint bit of an entry is therefore cleared only when the entry is allocated again or invalidated.
 
 A rewrite in the same cycle as a lookup of the entry takes effect for the lookups of the next cycle.
 
-The window hint array is written for every block that goes from S3 and read the BTB, with the BTB hints on a hit and 0 on a miss, together with PC bits ``[18:15]`` of the window (see the micro-BTB chapter). A micro-BTB miss whose PC bits ``[18:15]`` differ from the stored ones takes all ones, so a window never reads with the hints of another window 32 KiB away. A window whose hints are 0 because its BTB entry did not yet exist reads too little once, because the next lookup of the window after the BTB allocation writes the new hints.
+The window hint array is written for every block that goes from S3 and read the BTB, with the BTB hints on a hit, together with PC bits ``[18:15]`` of the window (see the micro-BTB chapter). On a BTB miss it is written with 0 when the block hit the micro-BTB and with all ones when it missed. A micro-BTB miss whose PC bits ``[18:15]`` differ from the stored ones takes all ones, so a window never reads with the hints of another window 32 KiB away. A window whose BTB entry does not yet exist therefore reads every table on its next micro-BTB miss. With hints of 0 instead, that lookup skipped the direction tables of a branch whose BTB entry had just been allocated, and in ``make test-top_gating_loop_exit`` this alone raised the conditional mispredictions from 260 to 356 (see `Verification`_). A window that holds neither a CFI nor a load never gets a BTB entry, so it reads every table on each micro-BTB miss.
 
 A block whose ``has_cond`` is clear reads neither the bimodal table nor a tagged table. Its conditional slots then take the weak not-taken counter, as described in the TAGE chapter.
 
@@ -135,84 +135,84 @@ The figures below are from the harness of ``make test-top_power_reads`` and ``ma
      - Conditional mispredictions ungated
      - Rise
    * - ``counter_loop``
-     - 1,505.0
+     - 1,426.5
      - 4,447.8
-     - 0.338
-     - 88
+     - 0.321
+     - 74
      - 79
-     - 11.39%
+     - −6.33%
    * - ``hash_probe``
-     - 2,318.0
+     - 3,051.8
      - 9,458.0
-     - 0.245
-     - 5,005
+     - 0.323
+     - 4,927
      - 4,924
-     - 1.65%
+     - 0.06%
    * - ``jump_table``
-     - 529.8
+     - 608.7
      - 3,055.1
-     - 0.173
-     - 33
+     - 0.199
+     - 32
      - 31
-     - 6.45%
+     - 3.23%
    * - ``many_functions``
-     - 5,021.1
+     - 5,406.0
      - 20,932.9
-     - 0.240
+     - 0.258
+     - 381
      - 389
-     - 389
-     - 0.00%
+     - −2.06%
    * - ``narrow_wide``
-     - 2,454.2
+     - 2,528.3
      - 6,182.2
-     - 0.397
-     - 175
+     - 0.409
      - 170
-     - 2.94%
+     - 170
+     - 0.00%
    * - ``pointer_chase``
-     - 4,044.2
+     - 8,493.4
      - 17,756.9
-     - 0.228
-     - 12,560
+     - 0.478
+     - 12,535
      - 12,528
-     - 0.26%
+     - 0.06%
    * - ``recursion``
-     - 701.3
-     - 4,163.6
-     - 0.168
-     - 164
+     - 722.5
+     - 4,163.8
+     - 0.174
+     - 162
      - 128
-     - 28.12%
+     - 26.56%
    * - ``strided_sum``
-     - 1,620.8
+     - 1,503.1
      - 6,905.1
-     - 0.235
-     - 69
+     - 0.218
+     - 68
      - 63
-     - 9.52%
+     - 7.94%
    * - ``ubtb_loop``
-     - 1,007.4
+     - 1,017.0
      - 4,242.4
-     - 0.237
+     - 0.240
      - 50
      - 58
      - −13.79%
    * - ``window_straddle``
-     - 251.1
+     - 725.6
      - 3,179.3
-     - 0.079
+     - 0.228
      - 37
      - 53
      - −30.19%
    * - Whole set
-     - 1,789.9
+     - 2,451.5
      - 7,426.6
-     - 0.241
-     - 18,570
+     - 0.330
+     - 18,436
      - 18,423
-     - 0.80%
+     - 0.07%
 
-The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count.
+The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count.
 
 Causes of the misprediction rise
 --------------------------------
@@ -284,29 +284,72 @@ Clock gating
      - A lookup that fires, a block in S2 or S3, a bank request of the update engine, a sweep in progress, or a sweep request
    * - ``UPD``
      - ``sbp_upd``
-     - A retire record, a bank request of the update engine, a sweep in progress, or a sweep request
+     - A retire record, a bank request of the update engine, ``busy_o`` of ``sbp_upd``, a sweep in progress, or a sweep request
    * - ``VP``
      - ``sbp_vp``
-     - A lookup that fires, a block in S2 to S5, a commit lane, a redirect, a retire, a load writeback, a sweep in progress, or a sweep request
+     - A lookup that fires, a block in S2 to S5, a commit lane, a redirect, a retire, a load writeback, ``busy_o`` of ``sbp_vp``, a sweep in progress, or a sweep request
    * - ``VPV``
      - ``sbp_vpv``
      - A value release, a rename request, a load writeback, a redirect, a retire, a commit lane, a pending value flush, or a value flush request on the port
 
-A sweep in progress is any bit of ``STATUS[4:0]``. Each group has a hold count, reset to 0. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or a hold count above 0. At the end of a cycle with work the count is loaded with the group's hold, 4 for ``PIPE`` and ``TABLE``, 32 for ``UPD`` and ``VP`` and 8 for ``VPV``, and at the end of any other cycle it decreases by 1 unless it is 0. A group is therefore enabled for exactly its hold of cycles after its last work. The count runs the same way while ``CLK_FORCE`` is set. The short holds let registered outputs that pulse for one cycle after the work (the tracker's rename answer and its writeback verdicts, for example) fall back to 0. The long holds cover work that the ports of the unit do not show: in the update engine a queued record that retires without a bank access, and an operation that completes in the write-back buffer, and in the value predictor the training queue and its write-back buffer. The hold lengths rest on the drain times seen in simulation, not on a proven bound, so the assertions below check in every test that a group stops only with its queues empty. ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+A sweep in progress is any bit of ``STATUS[4:0]``. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or work of the group in the cycle before. The flop that keeps the work of the cycle before is reset to 0 and runs the same way while ``CLK_FORCE`` is set. A group is therefore enabled for exactly one cycle after its last work.
 
-While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop once the blocks in S2 to S5 have drained and the holds have run out. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. Those accesses are not counted by the SRAM read counters, which count lookup chip enables only.
+That one cycle is needed because a group's registered answers are set by the clock edge at the end of a cycle with work and must fall back to 0 at the end of the next cycle. The tracker's rename answer is the example you meet first: a rename request in cycle *t* gives the hit in *t+1*, and the hit must be cleared at the end of *t+1*, or the next rename port sees a hit on a lane that made no request. The tracker's writeback verdicts and ``VP_CORRECT`` increments, the snoop flags of the table macros and a write-back buffer row that waits for the data of a read granted in the cycle before behave the same way.
+
+The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while it holds a queued record, a valid lane, a far-target write or a usefulness ageing pass, and every write-back buffer row that reads, waits or writes back serves one of these. The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+
+While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. Those accesses are not counted by the SRAM read counters, which count lookup chip enables only.
 
 Setting ``CTRL.CLK_FORCE`` enables every group in every cycle. ``STATUS[20:16]`` gives the enables of the capture cycle, and the counters ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each enable was low (see the register chapter).
 
-``sbp_top`` asserts that a group whose enable is low has no work: ``PIPE`` no block in S1 that fires and none in S2 to S5 and no redirect, ``TABLE`` no lookup, block in S2 or S3, bank request or sweep, ``UPD`` no record, bank request, queued record or busy lane, ``VP`` no lookup, commit or block in S4 or S5 and an empty training queue, ``VPV`` no release, writeback, rename or flush request. The update engine and training queue checks read the occupancy inside ``sbp_upd`` and ``sbp_vp``, because their ports do not carry it.
+``sbp_top`` asserts that a group whose enable is low has no work: ``PIPE`` no block in S1 that fires and none in S2 to S5 and no redirect, ``TABLE`` no lookup, block in S2 or S3, bank request or sweep, ``UPD`` no record, bank request or ``busy_o``, ``VP`` no lookup, commit, block in S4 or S5 or ``busy_o``, ``VPV`` no release, writeback, rename or flush request. It also asserts that a rename hit on a lane follows a request on that lane in the cycle before.
 
 A run of ``make test-top_workloads`` on an earlier state of the other units gave the same counters and cycle counts with ``CLK_FORCE`` set from reset as with clock gating, apart from ``STATUS[20:16]``.
 
 Verification
 ------------
 
-``make test-unit_pwr`` runs two testbenches on seeds 1 to 3. The register testbench checks every register, counter and clock enable of ``sbp_pwr`` against its own model in every cycle, including 1,000 stalled cycles in which every group stops, the holds after a record and a writeback, and ``CLK_FORCE``. The filter testbench drives random lookups, macro writes, write-back buffer fills, installs and evictions, and sweeps into ``sbp_pwr_filter``. In every cycle it checks ``present`` against the three rules above and that no table that would hit is skipped.
+``make test-unit_pwr`` runs two testbenches on seeds 1 to 3. The register testbench checks every register, counter and clock enable of ``sbp_pwr`` against its own model in every cycle, including 1,000 stalled cycles in which every group stops, the one-cycle tail after a record, a rename and a writeback, the ``busy_o`` inputs, and ``CLK_FORCE``. The filter testbench drives random lookups, macro writes, write-back buffer fills, installs and evictions, and sweeps into ``sbp_pwr_filter``. In every cycle it checks ``present`` against the three rules above and that no table that would hit is skipped.
 
 ``make test-unit_pipe`` checks the read enables of every lookup against the enable table with a presence answer that the testbench drives, and covers the kept entry hints (``hint_keep``) and the tagged window hints (``hint_alias``) (see the pipeline chapter).
 
-``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both fail: 301 against 260 and 615 against 554 conditional mispredictions (limit 1% higher). Their cause is not settled. Three variants were run on copies of the design. Reading the bimodal and tagged tables by the filter alone, without the kind hints, gave 360 and 541. Adding bank slots that a gated lookup keeps for the update engine as if it had read changed neither figure. Reading every direction table on every lookup, with only the target, ITTAGE and value reads gated, gave 301 on the loop test. With every direction table read, the loop test still mispredicts 301 times, so its 41 extra mispredictions do not come from skipped direction-table reads. The spread of the variants suggests that a count of about 260 moves by more than 1% whenever the cycles of the run change.
+``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both fail, and their ungated run is not a like-for-like reference. The testbench writes ``CTRL`` only when the wanted value differs from the reset value, and it holds commits until that write completes. The gated run keeps the reset value and writes nothing, so only the ungated run starts with the write and its hold, and the two runs differ in their cycles from the start.
+
+The following was measured on copies of the design and the testbench, with seed 7 and the reference model not run. Forcing a table class on means reading it on every lookup whatever the hints say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Variant
+     - ``loop_exit`` gated / ungated
+     - ``block_ring`` gated / ungated
+   * - Design before the window hint change, testbench as it is
+     - 301 / 260
+     - 615 / 554
+   * - As above with ``CLK_FORCE`` set in both runs
+     - 301 / 260
+     - 615 / 554
+   * - As above, ``tgt``, ``ittage``, ``vp`` or the presence filter forced on (each alone)
+     - 301 / 260
+     - 632, 615, 615, 615 / 554
+   * - As above, every class forced on
+     - 301 / 260
+     - 538 / 554
+   * - Design before the change, ``CTRL`` written in both runs
+     - 356 / 260
+     - 615 / 554
+   * - As above, every class forced on
+     - 260 / 260
+     - 554 / 554
+   * - As above, only ``bim`` and the tagged tables (by the filter) forced on
+     - 260 / 260
+     - 573 / 554
+   * - Design with the window hint change, ``CTRL`` written in both runs
+     - 260 / 260
+     - 577 / 554
+   * - Design with the window hint change, testbench as it is
+     - 360 / 260
+     - 590 / 554
+
+With ``CTRL`` written in both runs and every class forced on, the gated run matches the ungated one in every cycle, so the comparison is then exact. Clock gating changes no figure. The rise on ``loop_exit`` came from lookups that read no direction table, and the window hint change (see `Kind hints`_) removes it. On ``block_ring`` 319 lookups still skipped the direction tables of a window whose BTB entry held a conditional before the change, and forcing ``tgt`` as well as the direction tables on is needed to reach 554. The remaining 4% on ``block_ring`` has not been traced further. With the testbench as it is, the one-write difference moves ``loop_exit`` by 55 to 100 mispredictions, so the two tests cannot pass or fail on gating alone until both runs write ``CTRL``.

@@ -47,6 +47,9 @@ Ports
    * - ``ubtb_mask_set_o``
      - out
      - Tagged tables that received an allocation for a block start PC.
+   * - ``busy_o``
+     - out
+     - The engine holds work that needs its clock: a queued record, a valid lane, a far-target write, or a usefulness ageing pass. Every buffer row that reads, waits for its data or writes back serves a valid lane or the ageing pass.
    * - ``perf_drop_o``
      - out
      - Pulse: a record was dropped because the queue was full.

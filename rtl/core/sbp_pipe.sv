@@ -464,16 +464,19 @@ module sbp_pipe
   // stale or aliased one.
   assign ubtb_drop = redirect_valid_i && redirect_i.src == SRC_PREDECODE;
 
-  // Micro-BTB training. A window whose BTB was read and missed gets empty
-  // hints, because its first committed branch or load allocates a BTB entry
-  // and the next lookup of the window writes the hints again.
+  // Micro-BTB training
+  // A window whose BTB was read and missed on a micro-BTB miss is written with
+  // every hint set, so its next lookup reads every table until a BTB entry
+  // exists. With empty hints that lookup skipped the direction tables of a
+  // branch that had just been allocated. A micro-BTB hit trains its entry,
+  // and a BTB miss then adds no hint to it.
   assign ubtb_train_o = '{
           valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
           start_pc: redirect_valid_i ? redirect_i.start_pc : s3_q.start_pc,
           hit: s3_q.ubtb_hit,
           entry: s3_q.ubtb_entry,
           pred: s3_pred,
-          hints: btb_rsp_i.hit ? btb_rsp_i.hints : '0,
+          hints: btb_rsp_i.hit ? btb_rsp_i.hints : (s3_q.ubtb_hit ? '0 : '1),
           hint_valid: s3_go && s3_q.en.btb,
           drop: ubtb_drop
       };

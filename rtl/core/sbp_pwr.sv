@@ -43,12 +43,12 @@ module sbp_pwr
   cfg_t                             ctrl_q;
   logic                             clock_force_q;
   clock_en_t                        group_work;
-  hold_t                            hold_q        [NumClockGroups];
+  clock_en_t                        tail_q;
   clock_en_t                        clock_en;
   logic                             sweep_req_q;
-  counter_t                         counter_q     [   NumCounters];
-  counter_t                         counter_d     [   NumCounters];
-  increment_t                       increment     [   NumCounters];
+  counter_t                         counter_q     [NumCounters];
+  counter_t                         counter_d     [NumCounters];
+  increment_t                       increment     [NumCounters];
   logic       [    NumCounters-1:0] counter_en;
   logic       [    NumCounters-1:0] counter_clk;
   logic                             clear_all;
@@ -202,27 +202,27 @@ module sbp_pwr
         work_i.redirect || work_i.retire;
     group_work[GROUP_TABLE] = work_i.lookup || work_i.front_stages || work_i.bank_req ||
         work_i.sweep;
-    group_work[GROUP_UPD] = work_i.record || work_i.bank_req || work_i.sweep;
+    group_work[GROUP_UPD] = work_i.record || work_i.bank_req || work_i.sweep || work_i.upd_busy;
     group_work[GROUP_VP] = work_i.lookup || work_i.front_stages || work_i.value_stages ||
-        work_i.commit || work_i.redirect || work_i.retire || work_i.writeback || work_i.sweep;
+        work_i.commit || work_i.redirect || work_i.retire || work_i.writeback || work_i.sweep ||
+        work_i.vp_busy;
     group_work[GROUP_VPV] = work_i.release_valid || work_i.rename || work_i.writeback ||
         work_i.redirect || work_i.retire || work_i.commit || work_i.vflush;
   end
 
-  // Keep each group clocked for its hold after the last work
-  for (genvar g = 0; g < NumClockGroups; g++) begin : g_hold
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_q[g] <= '0;
-      end else if (group_work[g]) begin
-        hold_q[g] <= HoldCycles[g];
-      end else if (hold_q[g] != '0) begin
-        hold_q[g] <= hold_q[g] - 1'b1;
-      end
+  // Clock each group one cycle past its work
+  // A registered answer (a rename hit, a writeback verdict, a buffer row that
+  // waits for its read data) is set at the end of a cycle with work and must be
+  // cleared at the end of the next one, so that cycle keeps the clock.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else begin
+      tail_q <= group_work;
     end
-
-    assign clock_en[g] = clock_force_q || group_work[g] || hold_q[g] != '0;
   end
+
+  assign clock_en   = {NumClockGroups{clock_force_q}} | group_work | tail_q;
 
   assign clock_en_o = clock_en;
 
@@ -342,8 +342,8 @@ module sbp_pwr
   `SBP_ASSERT(ClockForce_A, clock_force_q |-> &clock_en_o)
   for (genvar g = 0; g < NumClockGroups; g++) begin : g_clock_check
     `SBP_ASSERT(WorkClocked_A, group_work[g] |-> clock_en_o[g])
-    `SBP_ASSERT(QuietStopped_A,
-                !clock_force_q && !group_work[g] && hold_q[g] == '0 |-> !clock_en_o[g])
+    `SBP_ASSERT(TailClocked_A, group_work[g] |=> clock_en_o[g])
+    `SBP_ASSERT(QuietStopped_A, !clock_force_q && !group_work[g] && !tail_q[g] |-> !clock_en_o[g])
   end
   `SBP_COVER(PipeGated_C, !clock_en_o[GROUP_PIPE])
   `SBP_COVER(UpdGated_C, !clock_en_o[GROUP_UPD])

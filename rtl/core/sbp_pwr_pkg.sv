@@ -96,15 +96,6 @@ package sbp_pwr_pkg;
 
   localparam int unsigned NumClockGroups = 5;
 
-  // Cycles a group stays clocked after its last work. The short tails let
-  // registered pulse outputs fall back to 0, and the long ones cover the queue
-  // drain of the update engine and the value training queue.
-  localparam int unsigned HoldWidth = 6;
-
-  typedef logic [HoldWidth-1:0] hold_t;
-
-  localparam hold_t HoldCycles[NumClockGroups] = '{4, 4, 32, 32, 8};
-
   // Activity that gives a clock group work
   typedef struct packed {
     logic stall;
@@ -121,6 +112,8 @@ package sbp_pwr_pkg;
     logic rename;
     logic writeback;
     logic vflush;
+    logic upd_busy;
+    logic vp_busy;
   } pwr_work_t;
 
   typedef logic [NumClockGroups-1:0] clock_en_t;

@@ -136,6 +136,8 @@ module sbp_top
   logic                                                clk_upd;
   logic                                                clk_vp;
   logic                                                clk_vpv;
+  logic                                                upd_busy;
+  logic                                                vp_busy;
 
   // Release reset synchronously
   sbp_reset_sync u_reset_sync (
@@ -171,6 +173,8 @@ module sbp_top
     pwr_work.record       = upd_valid;
     pwr_work.sweep        = sweep_req || (|sweep_busy);
     pwr_work.vflush       = vflush_pending || vflush_valid_o;
+    pwr_work.upd_busy     = upd_busy;
+    pwr_work.vp_busy      = vp_busy;
     for (int l = 0; l < CommitLanes; l++) begin
       pwr_work.commit = pwr_work.commit || commit_i[l].valid;
     end
@@ -472,6 +476,7 @@ module sbp_top
       .itt_bank_rdata_i (itt_bank_rdata),
       .fwd_o            (upd_fwd),
       .ubtb_mask_set_o  (ubtb_mask_set),
+      .busy_o           (upd_busy),
       .perf_drop_o      (perf.update_drop),
       .perf_discard_o   (perf.update_discard)
   );
@@ -494,7 +499,8 @@ module sbp_top
       .sweep_req_i      (sweep_req),
       .sweep_busy_o     (sweep_busy.vp),
       .perf_sram_rd_o   (perf.sram_rd_vp),
-      .perf_train_drop_o(perf.train_drop)
+      .perf_train_drop_o(perf.train_drop),
+      .busy_o           (vp_busy)
   );
 
   sbp_vpv u_vpv (
@@ -531,18 +537,23 @@ module sbp_top
       TableStoppedBusy_A,
       !clock_en[GROUP_TABLE] && (lookup.valid || ctrl.s2_valid || ctrl.s3_valid || pwr_work.bank_req || (|sweep_busy)),
       clk_i, rst_n)
-  `SBP_ASSERT_NEVER(
-      UpdStoppedBusy_A,
-      !clock_en[GROUP_UPD] && (upd_valid || pwr_work.bank_req || u_upd.count_q != '0 || u_upd.lane_valid_q != '0),
-      clk_i, rst_n)
+  `SBP_ASSERT_NEVER(UpdStoppedBusy_A,
+                    !clock_en[GROUP_UPD] && (upd_valid || pwr_work.bank_req || upd_busy), clk_i,
+                    rst_n)
   `SBP_ASSERT_NEVER(
       VpStoppedBusy_A,
-      !clock_en[GROUP_VP] && (lookup.valid || pwr_work.commit || ctrl.s4_valid || ctrl.s5_valid || u_vp.u_trainq.level_q != '0),
+      !clock_en[GROUP_VP] && (lookup.valid || pwr_work.commit || ctrl.s4_valid || ctrl.s5_valid || vp_busy),
       clk_i, rst_n)
   `SBP_ASSERT_NEVER(
       VpvStoppedBusy_A,
       !clock_en[GROUP_VPV] && (pwr_work.release_valid || pwr_work.writeback || pwr_work.rename || vflush_valid_o),
       clk_i, rst_n)
+
+  // A rename hit answers a request of the cycle before
+  for (genvar l = 0; l < RenameLanes; l++) begin : g_rename_check
+    `SBP_ASSERT(RenameHitRequested_A, rename_rsp_o[l].hit |-> $past(rename_req_i[l].valid), clk_i,
+                rst_n)
+  end
 
   `SBP_ASSERT_KNOWN(FetchValidKnown_A, fetch_valid_o, clk_i, rst_n)
   `SBP_ASSERT_KNOWN(VflushValidKnown_A, vflush_valid_o, clk_i, rst_n)

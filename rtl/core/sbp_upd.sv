@@ -30,6 +30,7 @@ module sbp_upd
     input  itt_bank_rsp_t  [ IttTables-1:0]                itt_bank_rdata_i,
     output upd_fwd_t                                       fwd_o,
     output ubtb_mask_set_t                                 ubtb_mask_set_o,
+    output logic                                           busy_o,
     output logic                                           perf_drop_o,
     output logic                                           perf_discard_o
 );
@@ -529,6 +530,7 @@ module sbp_upd
 
   btb_result_t                btb_result;
   logic        [TgtBanks-1:0] tgt_room;
+  logic        [TgtBanks-1:0] tgt_pending;
 
   for (genvar s = 0; s < TgtBanks; s++) begin : g_tgt
     tgt_write_t [TgtFifoDepth-1:0] fifo_q;
@@ -539,6 +541,7 @@ module sbp_upd
     logic                          pop;
 
     assign tgt_room[s] = count_tgt_q != (TgtPtrWidth + 1)'(TgtFifoDepth);
+    assign tgt_pending[s] = count_tgt_q != '0;
     assign push = lane_done[LaneBtb] && btb_result.tgt_valid[s];
     assign pop = tgt_bank_req_o[s].valid && tgt_bank_gnt_i[s];
 
@@ -784,6 +787,11 @@ module sbp_upd
       fail_count_q <= fail_count_q + AgeCountWidth'($countones(tage_failed));
     end
   end
+
+  // Ask for the clock while any work is held
+  // Every buffer row that reads, waits for its data or evicts serves the
+  // operation of a valid lane or the ageing sweep, so the lanes cover them.
+  assign busy_o = (count_q != '0) || (|lane_valid_q) || (|tgt_pending) || (|age_active_q);
 
   //--------------------------------------------------------------------------
   // ITTAGE lanes

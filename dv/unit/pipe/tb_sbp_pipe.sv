@@ -40,6 +40,7 @@ module tb_sbp_pipe;
     ftq_idx_t    idx;
     lookup_en_t  en;
     block_pred_t pred;
+    logic        ubtb_hit;
   } stage_t;
 
   typedef struct packed {
@@ -556,17 +557,26 @@ module tb_sbp_pipe;
           fail($sformatf("miss hints %b, expected %b", ubtb_rsp.hints, expected_hints));
         end
 
-        // A miss in a window that has reached S3 reads exactly what it holds.
-        // Wrong-path windows never seen in S3 keep all hints set.
+        // A miss in a window that has reached S3 reads exactly what it holds,
+        // and one whose BTB missed reads every table. Wrong-path windows never
+        // seen in S3 keep all hints set.
         desc = window_desc(lookup.pc);
         if (measuring && cfg.gate_en && exec_count.exists(window_of(lookup.pc))) begin
           lookup_en_t kind_en;
           kind_lookups++;
           kind_en = '0;
           kind_en.btb = 1'b1;
-          kind_en.bim = hints_of(desc).has_cond;
-          kind_en.tage = hints_of(desc).has_cond ? tage_present : '0;
-          kind_en.vp = desc.has_load;
+          if (btb_holds(desc)) begin
+            kind_en.bim  = hints_of(desc).has_cond;
+            kind_en.tage = hints_of(desc).has_cond ? tage_present : '0;
+            kind_en.vp   = desc.has_load;
+          end else begin
+            kind_en.tgt    = 1'b1;
+            kind_en.bim    = 1'b1;
+            kind_en.tage   = tage_present;
+            kind_en.ittage = 1'b1;
+            kind_en.vp     = 1'b1;
+          end
           if (lookup.en != kind_en) miss_rule_errors++;
         end
       end
@@ -660,7 +670,7 @@ module tb_sbp_pipe;
       exec_count[window_of(s3_m.pc)] = count_of(s3_m.pc) + 1;
       arch_pc = actual.next;
       if (s3_m.en.btb) begin
-        hint_model[s3_m.pc[WindowLsb+:10]] = btb_rsp.hit ? btb_rsp.hints : '0;
+        hint_model[s3_m.pc[WindowLsb+:10]] = btb_rsp.hit ? btb_rsp.hints : (s3_m.ubtb_hit ? '0 : '1);
         hint_tag_model[s3_m.pc[WindowLsb+:10]] = s3_m.pc[15+:4];
       end
     end
@@ -714,7 +724,8 @@ module tb_sbp_pipe;
         pc: lookup.pc,
         idx: lookup.ftq_idx,
         en: lookup.en,
-        pred: ftq_alloc.pred
+        pred: ftq_alloc.pred,
+        ubtb_hit: ubtb_rsp.hit
     };
     s3_m = s3_next;
     s2_m = s2_next;

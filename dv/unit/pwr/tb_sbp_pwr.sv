@@ -16,7 +16,6 @@ module tb_sbp_pwr;
   localparam logic [31:0] VersionReset = 32'h0001_0000;
   localparam logic [31:0] CtrlReset = 32'h0000_013f;
   localparam logic [31:0] CtrlMask = 32'h0000_033f;
-  localparam int Holds[5] = '{4, 4, 32, 32, 8};
 
   localparam int HalfPeriod = 5;
   localparam int CycleLimit = 200000;
@@ -75,7 +74,7 @@ module tb_sbp_pwr;
   logic [31:0] model_hi_latch;
   int model_hi_idx;
   logic model_hi_valid;
-  int model_hold[5];
+  logic [4:0] model_tail;
   int gated_cycles[5];
 
   int errors = 0;
@@ -144,9 +143,9 @@ module tb_sbp_pwr;
     logic [4:0] busy;
     busy[0] = !work.stall || work.front_stages || work.value_stages || work.redirect || work.retire;
     busy[1] = work.lookup || work.front_stages || work.bank_req || work.sweep;
-    busy[2] = work.record || work.bank_req || work.sweep;
+    busy[2] = work.record || work.bank_req || work.sweep || work.upd_busy;
     busy[3] = work.lookup || work.front_stages || work.value_stages || work.commit ||
-        work.redirect || work.retire || work.writeback || work.sweep;
+        work.redirect || work.retire || work.writeback || work.sweep || work.vp_busy;
     busy[4] = work.release_valid || work.rename || work.writeback || work.redirect ||
         work.retire || work.commit || work.vflush;
     return busy;
@@ -155,7 +154,7 @@ module tb_sbp_pwr;
   function automatic logic [4:0] model_clock_en();
     logic [4:0] en;
     en = model_work();
-    for (int g = 0; g < 5; g++) en[g] = en[g] || model_hold[g] != 0 || model_ctrl[9];
+    for (int g = 0; g < 5; g++) en[g] = en[g] || model_tail[g] || model_ctrl[9];
     return en;
   endfunction
 
@@ -214,7 +213,7 @@ module tb_sbp_pwr;
     model_hi_latch = '0;
     model_hi_idx = 0;
     model_hi_valid = 1'b0;
-    foreach (model_hold[g]) model_hold[g] = 0;
+    model_tail = '0;
   endfunction
 
   // Check the outputs just pulses_before a rising edge, then advance the model over it
@@ -297,11 +296,8 @@ module tb_sbp_pwr;
       model_hi_valid = 1'b0;
     end
 
-    // Hold counters after the last visible activity
-    for (int g = 0; g < 5; g++) begin
-      if (model_work() [g]) model_hold[g] = Holds[g];
-      else if (model_hold[g] != 0) model_hold[g]--;
-    end
+    // Remember the work of this cycle for the one-cycle tail
+    model_tail = model_work();
 
     model_captured = apb_req.psel && !expected_ready;
   endtask
@@ -497,7 +493,7 @@ module tb_sbp_pwr;
     idle_inputs();
   endtask
 
-  // Quiet stall, holds after the last record and writeback, and the force bit
+  // Quiet stall, tails after records, busy flags and writebacks, and the force bit
   task automatic test_clock_groups();
     logic [31:0] rdata;
     logic error;
@@ -521,16 +517,46 @@ module tb_sbp_pwr;
       end
     end
 
-    // A record keeps the update group clocked for the hold
+    // Clock the update group for a record and one cycle after it
     work.record = 1'b1;
     tick();
     work.record = 1'b0;
-    repeat (Holds[2]) begin
-      expect_equal("update clock in the hold", 64'(clock_en[2]), 64'd1);
+    #1;
+    expect_equal("update clock in the tail", 64'(clock_en[2]), 64'd1);
+    tick();
+    #1;
+    expect_equal("update clock after the tail", 64'(clock_en[2]), 64'd0);
+
+    // Clock the update and value groups while they report busy
+    work.upd_busy = 1'b1;
+    work.vp_busy  = 1'b1;
+    repeat (50) begin
+      #1;
+      expect_equal("update clock while busy", 64'(clock_en[2]), 64'd1);
+      expect_equal("value clock while busy", 64'(clock_en[3]), 64'd1);
       tick();
     end
-    idle(2);
-    expect_equal("update clock after the hold", 64'(clock_en[2]), 64'd0);
+    work.upd_busy = 1'b0;
+    tick();
+    work.vp_busy = 1'b0;
+    #1;
+    expect_equal("update clock after busy", 64'(clock_en[2]), 64'd0);
+    expect_equal("value clock in the tail", 64'(clock_en[3]), 64'd1);
+    tick();
+    #1;
+    expect_equal("value clock after the tail", 64'(clock_en[3]), 64'd0);
+
+    // Wake the tracker at once on a rename and keep it for the answer
+    work.rename = 1'b1;
+    #1;
+    expect_equal("tracker clock on a rename", 64'(clock_en[4]), 64'd1);
+    tick();
+    work.rename = 1'b0;
+    #1;
+    expect_equal("tracker clock for the rename answer", 64'(clock_en[4]), 64'd1);
+    tick();
+    #1;
+    expect_equal("tracker clock after the answer", 64'(clock_en[4]), 64'd0);
 
     // A writeback keeps the value group clocked and wakes the tracker at once
     work.writeback = 1'b1;
@@ -538,8 +564,8 @@ module tb_sbp_pwr;
     expect_equal("tracker clock on a writeback", 64'(clock_en[4]), 64'd1);
     tick();
     work.writeback = 1'b0;
-    idle(Holds[3] + 2);
-    expect_equal("value clock after the hold", 64'(clock_en[3]), 64'd0);
+    idle(2);
+    expect_equal("value clock after the tail", 64'(clock_en[3]), 64'd0);
 
     // Force every clock on
     expect_write(RegCtrl, CtrlReset | 32'h200, 4'hf, 1'b0);
