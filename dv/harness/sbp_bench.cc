@@ -233,7 +233,9 @@ void Phase::configure() {
   if (spec_.predictors_off) ctrl &= ~regs_.ctrl_predictors;
   if (!gate_on_) ctrl &= ~regs_.ctrl_gate;
   ctrl_now_ = ctrl;
-  if (ctrl == regs_.ctrl_reset) return;
+
+  // Write CTRL even when it keeps its reset value, so that runs compared with
+  // each other (gating on and off) see the same stimulus cycle for cycle
   core_.hold_commits = true;
   apb_.write(regs_.ctrl, ctrl, [this](uint32_t, bool error) {
     if (error) log_.error(cycle_, "CTRL write answered with PSLVERR");

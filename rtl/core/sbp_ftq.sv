@@ -58,15 +58,13 @@ module sbp_ftq
 
   localparam count_t AllocLimit = count_t'(FtqAllocLimit);
 
-  // Fetch range and push of the current prediction
+  // Fetch range of the current prediction
   typedef struct packed {
-    offset_t    end_off;
-    logic       straddle;
-    logic       taken;
-    offset_t    cfi_off;
-    cfi_kind_e  cfi_kind;
-    logic       cfi_rvc;
-    hist_push_t push;
+    offset_t   end_off;
+    logic      straddle;
+    logic      taken;
+    offset_t   cfi_off;
+    cfi_kind_e cfi_kind;
   } entry_pred_t;
 
   // Slots and return-stack pointers seen at S3
@@ -294,8 +292,6 @@ module sbp_ftq
     redirect_pred.taken = req_q.taken;
     redirect_pred.cfi_off = req_q.offset;
     redirect_pred.cfi_kind = req_q.kind;
-    redirect_pred.cfi_rvc = req_q.rvc;
-    redirect_pred.push = redirect_push;
   end
 
   // Classify a backend redirect against the stored prediction
@@ -576,9 +572,7 @@ module sbp_ftq
           straddle: alloc_i.pred.straddle,
           taken: alloc_i.pred.taken,
           cfi_off: alloc_i.pred.cfi_off,
-          cfi_kind: alloc_i.pred.cfi_kind,
-          cfi_rvc: alloc_i.pred.cfi_rvc,
-          push: alloc_i.pred.push
+          cfi_kind: alloc_i.pred.cfi_kind
       };
       target_q[tail_q] <= alloc_i.pred.target[VaWidth-1:1];
     end else if (redirect) begin
@@ -590,9 +584,7 @@ module sbp_ftq
           straddle: s3_write_i.pred.straddle,
           taken: s3_write_i.pred.taken,
           cfi_off: s3_write_i.pred.cfi_off,
-          cfi_kind: s3_write_i.pred.cfi_kind,
-          cfi_rvc: s3_write_i.pred.cfi_rvc,
-          push: s3_write_i.pred.push
+          cfi_kind: s3_write_i.pred.cfi_kind
       };
       target_q[s3_idx] <= s3_write_i.pred.target[VaWidth-1:1];
     end
