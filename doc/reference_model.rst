@@ -26,7 +26,7 @@ The model is split into one class per design unit, so that each class can be rea
      - ``sbp_ftq``: entries, fetch port and bypass, registered redirects and their corrected push, commit accumulation, retire, update records.
    * - ``RefPwr``
      - ``ref_pwr``
-     - ``sbp_pwr``: APB4 transfers, ``CTRL``, ``STATUS``, ``CMD``, the 28 counters, the high-word latch and the clock-group enables with their hold counts.
+     - ``sbp_pwr``: APB4 transfers, ``CTRL``, ``STATUS``, ``CMD``, the 28 counters, the high-word latch and the clock-group enables, each held for one cycle after the last work of its group.
    * - ``RefUbtb``, ``RefHist``, ``RefRas``
      - ``ref_ubtb``, ``ref_hist``, ``ref_ras``
      - Micro-BTB and window hints, global and path history with the folds, return stack.
@@ -118,6 +118,8 @@ Where a chapter leaves a detail open, the model takes the reading below.
      - The stack level at the checkpoint's committed pointer, as ``redirect_top_o`` gives it, because the FTQ ignores its valid bit.
    * - Fields of an invalid slot in the S3 slot predictions
      - All zero.
+   * - "The set of the block in S1 (when it looks up), S2 or S3" that pins a value buffer slot
+     - A block in S2 or S3 pins its set only when it looked up in S1, because a block that did not look up reads no row.
 
 Limits
 ------

@@ -267,7 +267,12 @@ PipeOut RefPipe::evaluate(const PipeIn &in) const {
     train.hit = s3_.ubtb_hit;
     train.entry = s3_.ubtb_entry;
     train.pred = fin;
-    train.hints = in.btb_rsp.hit ? in.btb_rsp.hints : Hints{};
+    // A window that missed both BTBs reads every table until its BTB entry exists
+    if (in.btb_rsp.hit) {
+      train.hints = in.btb_rsp.hints;
+    } else if (!s3_.ubtb_hit) {
+      train.hints = unpack_hints(0xF);
+    }
     train.hint_valid = s3_.en.btb;
   }
   if (redirect && in.redirect.src == RedirectSrc::Predecode) {

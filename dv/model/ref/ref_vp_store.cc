@@ -247,8 +247,8 @@ bool RefVp::pinned(unsigned slot, const VpIn &in) const {
   const BufferSlot &entry = buffer_[slot];
   if (!entry.valid) return false;
   if (lookup_active(in) && entry.set == vp_set_of(in.lookup.pc)) return true;
-  if (s2_.valid && entry.set == s2_.set) return true;
-  return s3_.valid && entry.set == s3_.set;
+  if (s2_.valid && s2_.looked_up && entry.set == s2_.set) return true;
+  return s3_.valid && s3_.looked_up && entry.set == s3_.set;
 }
 
 // Offer the commit stage, then the registered confidence resets
@@ -354,8 +354,7 @@ RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
   for (unsigned slot = 0; slot < VpWbbSlots; slot++) {
     const BufferSlot &entry = buffer_[slot];
     const bool installing = plan.install && slot == fetch_.slot;
-    const bool landing = plan.landings > 0 && slot == plan.land_slot;
-    reusable[slot] = !installing && !landing && (!entry.valid || (!entry.dirty && !pinned(slot, in)));
+    reusable[slot] = !installing && (!entry.valid || (!entry.dirty && !pinned(slot, in)));
     if (reusable[slot]) reusable_count++;
   }
 
