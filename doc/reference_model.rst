@@ -114,8 +114,6 @@ Where a chapter leaves a detail open, the model takes the reading below.
      - Reading
    * - "A retire" in the work of the ``VP`` and ``VPV`` clock groups
      - An FTQ retire or a return-stack retire, as the ``PIPE`` row defines it.
-   * - Target of a predecode return correction when the checkpoint's stack is empty or ``RAS_EN`` is clear
-     - The stack level at the checkpoint's committed pointer, as ``redirect_top_o`` gives it, because the FTQ ignores its valid bit.
    * - Fields of an invalid slot in the S3 slot predictions
      - All zero.
    * - "The set of the block in S1 (when it looks up), S2 or S3" that pins a value buffer slot
@@ -124,6 +122,7 @@ Where a chapter leaves a detail open, the model takes the reading below.
 Limits
 ------
 
-* Values that the design takes from flops without reset are not modelled. A predecode correction of a return whose checkpoint holds an empty return stack sends fetch to the stack level at the committed pointer. When that level has not been written since reset, the design fetches from whatever its flops hold, and the model (which starts its arrays at zero) reports a mismatch on the start address.
+* Values that the design takes from flops without reset are not modelled. The model starts its table and stack arrays at zero, and the design must never let such a value reach a port.
+* The simulated design starts from random flop state, and an asynchronous reset acts in simulation only on an edge of the synchronized reset net. When that net starts low at power-on, flops behind a clock gate that stays closed during reset (the performance counters) keep their random value until their first enabled clock, and the model reports the difference on the first counter read.
 * ``prdata`` is not compared while ``pready`` is low.
 * The update records, bank requests and table rows of the design are not compared, because they are not visible at the ports. A lost or wrong update shows only when it changes a later prediction or a counter.

@@ -127,8 +127,8 @@ FtqRedirectOut RefFtq::redirect(const FtqIn &in) const {
       r.kind = pd.kind;
       r.rvc = pd.rvc;
       r.taken = true;
-      // A return takes the stack top of the checkpoint, valid or not
-      r.target = pd.kind == Kind::Ret ? in.ras_redirect_top : pd.target;
+      // A return takes the stack top of the checkpoint when the stack holds one
+      r.target = pd.kind == Kind::Ret && in.ras_redirect_top_valid ? in.ras_redirect_top : pd.target;
       r.push = corrected_push(slots, r.offset, r.kind, r.taken, true);
     } else {
       r.offset = 15;
