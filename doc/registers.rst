@@ -237,7 +237,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 12
      - 0x160
      - ``SRAM_RD_VP``
-     - Chip enables of value-table macros for lookups (0 to 7).
+     - Chip enables of value-table macros for lookups and for the training's row fetches (0 to 6, three macros a row).
    * - 13
      - 0x168
      - ``SRAM_RD_TOTAL``
@@ -299,7 +299,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
      - ``GATED_VPV``
      - 1 when the ``VPV`` clock group is not enabled.
 
-The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event. Counters 23 to 27 follow the clock enables that ``STATUS[20:16]`` shows, and the SRAM read counters count only chip enables for lookups, not the accesses of the update engine, the value training or the sweeps.
+The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event. Counters 23 to 27 follow the clock enables that ``STATUS[20:16]`` shows, and the SRAM read counters count the chip enables of lookups and of the value training's row fetches, not the accesses of the update engine or of the sweeps.
 
 Reading 64-bit values
 ~~~~~~~~~~~~~~~~~~~~~

@@ -119,7 +119,7 @@ Choice of scheme
 
 The cause analysis below shows that the tagged-table mask accounted for 37 of the 500 gated mispredictions in the gating classes, and the kind hints of micro-BTB entries for 428. The mask candidates (fill the mask after a misprediction, keep the mask with the window hints, never gate the last provider and alternate) act only on the 37, so none of them can bring the rise under 1% alone. The filter removes the mask cases without a prediction change, and the OR of the entry hints removes most hint cases.
 
-The number of filter tag bits was chosen by measurement with ``make test-top_workloads`` (seed 26) on an earlier state of the other units. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
+The number of filter tag bits was chosen by measurement over the workload set (seed 26) on an earlier state of the other units, with the workload test that ``top_power_reads`` and ``top_power_mispredict`` later replaced. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
 
 The figures below are from the harness of ``make test-top_power_reads`` and ``make test-top_power_mispredict`` (seed 26), which run the same gated and ungated phases, with the reference model not run.
 
@@ -217,7 +217,7 @@ The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at 
 Causes of the misprediction rise
 --------------------------------
 
-The earlier scheme gated the tagged tables by a per-block mask kept in the micro-BTB and trimmed every 4,096 lookups. It met the read limit (0.347 of the ungated reads over the workload set) but raised conditional mispredictions by 1.50% (limit 1%). Every conditional misprediction of ``make test-top_workloads`` was classified in a gated and an ungated run. A copy of the design read every tagged table behind each lookup without using the result, so the direction that the ungated lookup would have given was known for each block. A misprediction was then put in the first class of the table below that fits.
+The earlier scheme gated the tagged tables by a per-block mask kept in the micro-BTB and trimmed every 4,096 lookups. It met the read limit (0.347 of the ungated reads over the workload set) but raised conditional mispredictions by 1.50% (limit 1%). Every conditional misprediction of the workload set (the test then called ``top_workloads``) was classified in a gated and an ungated run. A copy of the design read every tagged table behind each lookup without using the result, so the direction that the ungated lookup would have given was known for each block. A misprediction was then put in the first class of the table below that fits.
 
 .. list-table::
    :header-rows: 1
@@ -298,13 +298,13 @@ That one cycle is needed because a group's registered answers are set by the clo
 
 The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while it holds a queued record, a valid lane, a far-target write or a usefulness ageing pass, and every write-back buffer row that reads, waits or writes back serves one of these. The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
 
-While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. Those accesses are not counted by the SRAM read counters, which count lookup chip enables only.
+While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's accesses are not counted by the SRAM read counters. The value training's row fetches are counted in ``SRAM_RD_VP`` (see the register chapter).
 
 Setting ``CTRL.CLK_FORCE`` enables every group in every cycle. ``STATUS[20:16]`` gives the enables of the capture cycle, and the counters ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each enable was low (see the register chapter).
 
 ``sbp_top`` asserts that a group whose enable is low has no work: ``PIPE`` no block in S1 that fires and none in S2 to S5 and no redirect, ``TABLE`` no lookup, block in S2 or S3, bank request or sweep, ``UPD`` no record, bank request or ``busy_o``, ``VP`` no lookup, commit, block in S4 or S5 or ``busy_o``, ``VPV`` no release, writeback, rename or flush request. It also asserts that a rename hit on a lane follows a request on that lane in the cycle before.
 
-A run of ``make test-top_workloads`` on an earlier state of the other units gave the same counters and cycle counts with ``CLK_FORCE`` set from reset as with clock gating, apart from ``STATUS[20:16]``.
+A run of the workload set on an earlier state of the other units gave the same counters and cycle counts with ``CLK_FORCE`` set from reset as with clock gating, apart from ``STATUS[20:16]``.
 
 Verification
 ------------
