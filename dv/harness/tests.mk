@@ -27,9 +27,15 @@ HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top
                  top_value_cycle_cross top_value_two_per_cycle top_gating_loop_exit top_gating_ubtb_overflow \
                  top_idle top_idle_forced top_sweep top_random_1 top_random_2 top_random_3 top_random_4
 
-TESTS += harness_selftest $(HARNESS_TESTS)
+# The tests that measure a stated target judge the design alone, so that a
+# met target keeps failing CI on its own when it regresses. Each runs again in
+# lockstep with the reference model as its own test, named with a _ref suffix.
+TARGET_TESTS := top_zero_bubble top_redirect_latency top_value_accuracy top_power_reads top_power_mispredict
+REF_TWINS    := top_zero_bubble_ref top_redirect_latency_ref top_power_reads_ref
 
-.PHONY: harness-sim test-harness_selftest $(addprefix test-,$(HARNESS_TESTS))
+TESTS += harness_selftest $(HARNESS_TESTS) $(REF_TWINS)
+
+.PHONY: harness-sim test-harness_selftest $(addprefix test-,$(HARNESS_TESTS) $(REF_TWINS))
 
 # Build the simulator once; parallel test runs wait on the lock
 harness-sim:
@@ -54,5 +60,9 @@ test-harness_selftest: $(HARNESS_BUILD)/selftest
 	$(HARNESS_BUILD)/selftest
 
 $(addprefix test-,$(HARNESS_TESTS)): test-%: harness-sim
+	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) \
+	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED)) $(if $(filter $*,$(TARGET_TESTS)),+no_ref)
+
+$(addprefix test-,$(REF_TWINS)): test-%_ref: harness-sim
 	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) \
 	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED))
