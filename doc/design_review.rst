@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
+The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
 
 .. list-table::
    :header-rows: 1
@@ -17,8 +17,8 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - A one-block loop commits one load a cycle, and each training is a read-modify-write of the single-port row that the lookup reads every cycle. The training queue fills and value training stalls.
      - high
      - A write-back buffer of hot value entries in flops merges trainings, forwards to lookups and writes back on eviction. A drop that still happens is counted and leaves an uncounted mark.
-     - ``unit_vp`` (counter scenario: no drop allowed, coverage at least 80%), ``top_workloads`` (``TRAIN_DROP`` read over APB)
-     - passes in the unit. Sustained two loads a cycle still drops trainings.
+     - ``unit_vp`` (counter and dual scenarios: no drop allowed), ``top_value_two_per_cycle`` (``TRAIN_DROP`` read over APB after 10,000 cycles of two loads a cycle)
+     - passes in the unit. Two trainings land in one cycle only when they hit different ways of one set, so ``top_value_two_per_cycle``, whose two wide loads share the single wide way of their set, still drops trainings (listed)
    * - DR-2
      - A lookup samples the last value while an older instance's training lands in the next cycle, so the count and the value come from two instants. A skipped or gated lookup is never counted.
      - high
@@ -46,9 +46,9 @@ The plan was reviewed before design by reviewers who had no part in it, and read
    * - DR-6
      - Value predictions and table state depend on the exact cycle an update lands, and a model fed with the design's write events hides a mutant that drops updates early.
      - high
-     - The update engine's bank arbitration is specified cycle by cycle in the update engine document, so a model can compute it without taking anything from the design.
-     - ``unit_upd`` (independent model of the table contents from the records), mutants in the update engine
-     - open: the top-level model does not yet compute table state
+     - The update engine's bank arbitration is specified cycle by cycle in the update engine document. The reference model computes it from the harness inputs alone and is compared with the design at every port in every cycle.
+     - ``unit_upd``, every top-level test in lockstep with the reference model (see the reference model chapter)
+     - fixed. The update engine's drops and discards match the model in every test that reaches its counter read. Tests that still stop on a model mismatch are listed with the known issues
    * - DR-7
      - A replay redirect after the load commits cuts the block below its last instruction, so the block never retires, or the block retires first and the replay is ignored.
      - high
@@ -64,14 +64,14 @@ The plan was reviewed before design by reviewers who had no part in it, and read
    * - DR-9
      - Loop code with a conditional and a load in most blocks reads every tagged table, at least 67% of the ungated reads.
      - high
-     - The micro-BTB holds a per-block mask of the tagged tables that hit, and only those are read.
-     - ``top_workloads`` (read ratio and misprediction rise per program and over the set)
-     - open: the set reads 0.347 of its ungated reads, but conditional mispredictions rise by 1.50% (limit 1%)
+     - A presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit, and micro-BTB entries keep their kind hints for their whole life (see the power chapter). The earlier per-block mask raised conditional mispredictions by 1.50%.
+     - ``top_power_reads``, ``top_power_mispredict`` (over the workload set, each figure printed per program)
+     - fixed (0.330 of the ungated reads, mispredictions 0.07% higher)
    * - DR-10
      - A one-window loop leaves 0.05 free bank cycles for updates that need 1.9, so almost every record drops.
      - high
      - A write-back buffer of hot rows per table with forwarding to lookups, and updates that prediction-time metadata proves silent are skipped.
-     - ``unit_upd`` (hot-bank stream and a row that lookups read every cycle), ``top_workloads`` (dropped updates per 1,000 blocks)
+     - ``unit_upd`` (hot-bank stream and a row that lookups read every cycle), ``top_zero_bubble`` and ``top_power_mispredict`` (dropped updates per 1,000 blocks)
      - passes in the unit. At the top level a few drops remain when every buffered row of a lane is dirty on a bank that the loop reads every cycle (8.3 per 1,000 blocks on ``counter_loop``).
    * - DR-11
      - The value arithmetic of the plan needs about 4.1 ns in one stage.
@@ -95,8 +95,8 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - A loop exit that only one tagged table predicts loses that table's mask bit on the first iteration that misses it, so gating mispredicts one exit in eight.
      - high
      - A mask bit is cleared only at the end of an epoch of 4,096 lookups in which its table never hit, and the update engine sets the bit of every table it allocates in for the block.
-     - ``unit_pipe`` (``loop_exit``, ``mask_fill``)
-     - fixed in the unit, the misprediction rise is still open at the top level
+     - ``unit_pipe`` (``loop_exit``), ``top_gating_loop_exit``
+     - fixed: the mask is gone, and the presence filter never skips a table that holds the tag (260 conditional mispredictions gated and ungated)
    * - DR-15
      - Predictions that rename never asks for (a third load renamed in one cycle, or a partial-tag alias at an offset that holds no load) stay in the tracker until it is full, and value prediction stops without an error.
      - high
@@ -107,5 +107,35 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - Code beyond 64 blocks misses the micro-BTB, and a miss read every table, so gating read about 94% of the ungated macros.
      - high
      - On a micro-BTB miss the chip enables come from a 1,024 x 4-bit array of window kind hints, reset to all ones and written from the BTB answer in S3.
-     - ``unit_pipe`` (``many_windows``), ``top_workloads`` (``many_functions``)
-     - fixed in the unit. ``many_functions`` still reads 0.571 of its ungated reads (limit 0.5)
+     - ``unit_pipe`` (``many_windows``), ``top_gating_ubtb_overflow``, ``top_power_reads``
+     - reads fixed (``many_functions`` reads 0.24 of its ungated reads). ``top_gating_ubtb_overflow`` still has 4.15% more conditional mispredictions gated than ungated (listed)
+   * - DR-17
+     - A loop window and a straight-line window 32 KiB away share a window hint entry. Every S3 of the straight-line window writes 0, so the loop window, missing the micro-BTB, reads no direction table and predicts its conditional weakly not taken.
+     - medium
+     - Each window hint entry keeps a 4-bit tag of ``pc[18:15]`` and answers all ones on a mismatch. A BTB miss writes all ones.
+     - ``unit_pipe`` (``hint_alias``)
+     - fixed
+   * - DR-18
+     - The scheme called the block idle with no macro read while fetch stalls, but queued updates and the usefulness ageing sweep still read and write TAGE rows during a stall.
+     - medium
+     - Idle means no lookup read. Update and training accesses for pending work continue, keep their groups clocked and are not counted as lookup reads.
+     - ``unit_pwr`` (1,000 stalled cycles), ``top_idle``, ``top_idle_forced``
+     - fixed
+   * - DR-19
+     - The update engine and value predictor groups were kept clocked for a fixed 32 cycles after their last visible work, which their internal queues could outlast.
+     - low
+     - Both units export ``busy_o`` from their own state, and every group is clocked while it has work or had it in the cycle before. ``sbp_top`` asserts that a stopped group has no work.
+     - ``unit_vp`` (busy drains after every scenario), ``unit_pwr``, the stop assertions in every top-level test
+     - fixed
+   * - DR-20
+     - The filter is exact only if the update engine's install pulse comes in the cycle in which the buffered row changes. One cycle later, a lookup in S1 of that cycle skips a table whose buffered row it would hit in S2.
+     - check
+     - An assertion in ``sbp_pwr_filter`` checks that a skipped table has no matching buffered row in S2.
+     - ``unit_pwr`` (filter testbench, which fails when the install rule is removed), every top-level test
+     - fixed
+   * - DR-21
+     - The filter adds a set read and a compare after the index hash, in series with the macro chip enables on the S1 path.
+     - check
+     - No change. The S1 path class of the synthesis report includes the filter.
+     - ``make synth`` (path class ``s1``)
+     - see the synthesis chapter

@@ -12,10 +12,10 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
   | sbp_ftq  48 entries, checkpoints, retire   |--> fetch port    | sbp_pwr     |
   +--------------------------------------------+                  | registers,  |
       ^ S1 alloc, S3 write   | redirect  | retire record          | counters    |
-      |                      v           v                        +-------------+
-  +------------------------------+   +---------+   +-----------+        | enables
-  | sbp_pipe  S1 -> S2 -> S3     |   | sbp_upd |   | sbp_ubtb  |        v
-  | next PC, boot address        |<->| queue,  |   | sbp_hist  |   all units
+      |                      v           v                        | filter      |
+  +------------------------------+   +---------+   +-----------+ +-------------+
+  | sbp_pipe  S1 -> S2 -> S3     |   | sbp_upd |   | sbp_ubtb  |   | chip and clock
+  | next PC, boot address        |<->| queue,  |   | sbp_hist  |   v enables, all units
   +------------------------------+   | buffers |   +-----------+
       | S1 index, chip enables       +---------+
       v                                  | read-modify-write
@@ -26,8 +26,9 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
       v                                                |            |
   +------------------------+  S5 release   +-----------------------------+
   | sbp_vp  value tables,  |-------------->| sbp_vpv  64-entry tracker   |--> value flush
-  | stride, confidence     |<-- commit     +-----------------------------+
-  +------------------------+    training
+  | stride, context,       |<-- commit     +-----------------------------+
+  | chooser, confidence    |    training
+  +------------------------+
 ```
 
 ## Features
@@ -40,63 +41,71 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - Speculative global and path history in circular buffers with 16 folded registers that advance by up to two bits a cycle and are recomputed in one cycle on a redirect.
 - 48-entry FTQ with in-order retire, exactly once per entry.
 - Commit-time update engine with a 16-entry queue, per-table write-back buffers and counted drops.
-- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags, exclusive allocation, stride prediction with in-flight counts, probabilistic confidence, and a 64-entry validation tracker.
-- APB4 registers with per-component enables, a gating enable, a table re-sweep command and 64-bit performance counters. SRAM chip enables are gated by kind hints and a per-block tagged-table mask.
+- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, two trainings can land in one cycle, and a 64-entry tracker validates the released values.
+- APB4 registers with per-component enables, a gating enable, a clock-force bit, a table re-sweep command and 64-bit performance counters.
+- Read gating: SRAM chip enables follow the kind hints of the micro-BTB entry or of a tagged window hint array, and a presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit.
+- Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before.
 
 ## Running
 
-The design and tests need Verilator 5.052, slang, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs everything that CI runs. On an 8-core machine it took 23 minutes and ended with `58 passed, 0 failed`, with five tests listed as known failures in `dv/known_failures.txt` (most of the time goes to the mutant builds and one equivalence proof).
+The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test` and `make mutants`, and ends with one `N passed, N failed` line over all of them. CI_RESULT_HERE
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang over `rtl/sbp.f` |
+| `make lint` | Verilator `-Wall` and slang over `rtl/sbp.f`, with and without assertions, and a check that Verible would change no RTL file |
+| `make format` | Formats the RTL in place with Verible |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Builds the workload traces, then runs every unit and top-level test and prints `N passed, N failed` |
+| `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (see `doc/mutants.rst`) |
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
+
+Every top-level test runs in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port in every cycle (see `doc/reference_model.rst`). Pass `+no_ref` to the simulator to run the design alone.
 
 Spike is not served by any package registry reachable here. The commit logs come from QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`) instead, as described in `doc/workloads.rst`.
 
 ## Measured results
 
-Each figure names the make target that measured it. The top-level figures come from one run of each target with its fixed seed (`+verilator+seed+7`); "whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
+Each figure names the make target that measured it. The figures come from one run of each test on the design of this commit, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
-| Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.986 (synthetic loop), 0.979 (`ubtb_loop`) | `make test-top_zero_bubble` |
-| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every sample of every test, including a full FTQ | `make test-top_latency_full` and every top-level test |
-| SRAM read enables per 1,000 committed instructions, gating on over off | at most 50% | 34.7% over the whole set; 11.9% to 46.0% per program except `many_functions` at 57.1% | `make test-top_workloads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | 1.50% over the whole set (18,835 against 18,557), **not met** | `make test-top_workloads` |
-| Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.1% (729,856 against 1,618,688 bits) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.884% of 104,132 used predictions | `make test-top_workloads` |
-| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.89 | `make test-top_workloads` |
+| Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
+| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,965 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
+| SRAM read enables per 1,000 committed instructions, gating on over off | at most 50% | 33.3% over the whole set (2,471.5 against 7,426.6); 17.4% to 47.8% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | 0.98% over the whole set (18,603 against 18,423) | `make test-top_power_mispredict` |
+| Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.4% (740,352 against 1,629,184 bits, pattern table included) | `make test-vp_storage` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.864% of 53,683 validated predictions | `make test-top_value_accuracy` |
+| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.80 | `make test-top_power_reads` |
 
-Value coverage (used predictions per committed load) per program, from `make test-top_workloads` with gating on:
+Value coverage (used predictions per committed load) per program, from `make test-top_value_accuracy` with gating on:
 
 | Program | Coverage | Accuracy |
 | --- | --- | --- |
-| counter_loop | 96.3% | 99.94% |
-| strided_sum | 65.7% | 99.94% |
-| narrow_wide | 54.9% | 99.74% |
-| window_straddle | 93.8% | 100% |
-| jump_table | 5.2% | 99.87% |
-| hash_probe, many_functions, recursion | under 0.5% | 100% |
+| counter_loop | 96.2% | 99.93% |
+| window_straddle | 93.6% | 100% |
+| strided_sum | 65.8% | 99.95% |
+| narrow_wide | 54.0% | 99.70% |
+| jump_table | 9.4% | 99.85% |
+| hash_probe, many_functions, recursion | under 0.6% | 93.9% to 100% |
 | pointer_chase, ubtb_loop | 0% | no prediction used |
 
-Only the stride component predicts values, so loads whose values repeat in a cycle (`ubtb_loop`) or follow pointers (`pointer_chase`) get no prediction.
+`pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (`make synth`, commit 9239645, details in `doc/synthesis.rst`): 649,161 standard cells and 46 macros, 133,165 um2 with macros. After synthesis the S1 loop, the redirect cycle, the S3 override and the three value stages meet 3,000 ps (worst of these 552 ps of slack), but the whole netlist did not: the synchronized reset was used as data in S1 (-25,956 ps) and a value-store read count reached the counters combinationally from the commit port (-1,430 ps). Both were fixed in the RTL afterwards (S1 now uses a registered copy of the synchronizer, and the read count is registered), and the design has not been synthesized again. A third path, from the commit port through the value predictor's in-flight record and training queue (74 cells, -1,144 ps with the 600 ps input delay), is still open. Placement, routing and `make pnr` were not run.
+SYNTH_HERE
 
 ## Known issues
 
-- Gating raises conditional mispredictions by 1.50% over the workload set, above the 1% limit, and `many_functions` reads 57.1% of its ungated SRAM reads, above 50%. Two designs of the tagged-table mask were measured (a fill of every table bit after each misprediction, and the current epoch mask with bits set on allocation); the better one is kept. Small loops show large relative rises (`counter_loop` 190 against 78 mispredictions). `make test-top_workloads` fails on this and is listed in `dv/known_failures.txt`.
-- The value predictor's context component, its pattern table and the chooser are not built. Their fields are laid out in the entry and written as zero, so only stride predictions are released.
-- The value predictor lands one training a cycle. Two loads a cycle sustained drops trainings (counted in `TRAIN_DROP`), and the `pairs` program of `top_value_tracker_full` is spaced to stay below that rate.
-- The reference model checks the ports exactly but does not yet model the predictors, so predictions are not compared bit-exactly. Update and training arbitration (design-review finding DR-6) is specified in the unit documents but not computed by the top-level model.
-- Mutant 24 (value predictor, redirect into a block in S4 with a load past the redirect offset) and mutant 32 (micro-BTB S1 CFI size) survive their tests and are listed as known failures. Mutants 23 and 30 are waived with their reasons in `doc/mutants.rst`. The equivalence proof of mutant 20 uses Yosys's equivalence passes because eqy did not finish within 10 minutes.
-- The update engine still drops a few updates when every buffered row of a lane is dirty on a bank that a loop reads every cycle (8.3 per 1,000 blocks on `counter_loop`).
-- Timing is not met: the commit-port path into the value predictor's training queue fails by about 540 ps even without input delay, and should be registered. The design has not been synthesized since the two timing fixes above, the flop-array check has not been rerun since the update engine split its largest array, and no layout has been made. Coverage and formal targets do not exist yet.
-- Several unit testbenches (FTQ, RAS, history, pipeline, BTB, TAGE, ITTAGE, update engine, value predictor, power unit) were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and its port model were written from the specification alone.
+- Lockstep with the reference model: 39 top-level tests run in lockstep (the five target tests judge the design alone, and three lockstep twins repeat them with the model), and 29 of them run clean to the end. Ten stop on a first difference, listed with it in `dv/known_failures.txt`: value-store row read counts after a write-back buffer slot is reused (`top_random_1`, `top_random_4`, and through `SRAM_RD_TOTAL` the twins `top_power_reads_ref` and `top_redirect_latency_ref`), a few cycles of the update engine's busy output in `GATED_UPD` (`top_redirects`, `top_sweep`), three rename answers not yet attributed (`top_latency_full`, one stride apart, `top_random_2` and `top_gating_ubtb_overflow`), and counters left unreset in simulation by a power-on state whose synchronized reset net starts low (`top_random_3`). Those runs compare nothing after their first difference.
+- `top_override` finds one predecode correction, out of about 110,000 cycles, whose first corrected block is not on the fetch port by t+3 after it met the S3 override of its block. The reference model agrees with the design, and the cause is not found.
+- `top_gating_ubtb_overflow` (code that cycles through more blocks than the micro-BTB holds) has 577 conditional mispredictions gated against 554 ungated, 4.15% more. The rise over the whole workload set is within the limit (0.98%), but by a thin margin, and single programs rise by up to 26.6% (`recursion`, 162 against 128).
+- `top_value_two_per_cycle` drops trainings: two trainings land in one cycle only when they hit different ways of one set, and the test's two wide loads share the single wide way of their set.
+- The SRAM read figures count lookup chip enables and the value training's row fetches, not the update engine's read-modify-write accesses or the sweeps.
+- No top-level test reaches a TAGE allocation in which every candidate is useful; only `unit_upd` (its ageing phase) and the model's own check exercise it.
+- Mutant 33 (the age of a value-stage block in `sbp_pipe` taken as zero) survives `unit_pipe` and is listed in `dv/mutants/known_failures.txt`. Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof (a Yosys proof of `sbp_btb` did not finish in 900 s).
+- Timing: see the synthesis results above. No placement or routing has been run, and `make pnr` does not exist yet.
+- Coverage and formal targets do not exist yet.
+- The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
 ## Documents
 
