@@ -1,6 +1,6 @@
 # Synthesis and timing on ASAP7
 
-SYNTH_UNITS := pipe ubtb hist ras ftq btb tage ittage upd vp vpv pwr
+SYNTH_UNITS := pipe ubtb hist ras ftq btb tage ittage upd vp vpv pwr pwr_filter
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_UNITS))
 
