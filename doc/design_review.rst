@@ -78,13 +78,13 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
      - ``make synth`` (path classes ``value_s3``, ``value_s4``, ``value_s5``)
-     - met after synthesis, before placement (599 ps, 2,688 ps and 1,498 ps of slack)
+     - met in the last whole-design run (599 ps, 2,688 ps and 1,498 ps of slack), and in ``make synth-vp`` on the current value predictor with the context component (264.7 ps worst, before placement)
    * - DR-12
      - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
      - medium
      - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
      - ``make synth`` flop-array step (fails above 4,096 bits)
-     - open: the measured run found one 4,992-bit array in the update engine, which was split by table afterwards and has not been measured again
+     - open: the units synthesized alone in the current design (value predictor, presence filter, FTQ, history, return stack) keep every array at or under 3,168 bits, but the update engine, split by table after the last whole-design run found a 4,992-bit array, has not been measured again
    * - DR-13
      - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
      - high

@@ -280,10 +280,54 @@ Every register variable and every memory that Yosys infers must hold at most 4,0
      - memory
      - met
 
-Results
--------
+Runs of the current design
+--------------------------
 
-The figures below were measured by ``make synth`` with ``SYNTH_FILELIST`` pointing at a copy of the sources of commit ``9239645``. The ``timing_synth`` step was run again on the same netlist after the report script changed. The Yosys step took 3,625 s. The flow maps every unit with ABC one after the other, so you should allow more than an hour for the whole design.
+The whole design has not been synthesized since the context component, the presence filter and the clock groups were added. Two runs of ``make synth`` were made on the current RTL and neither finished. In the first, ABC failed with an internal assertion (``Gia_ManAppendAnd``) while it mapped ``u_vp.u_record`` after 45 minutes, although the same module maps cleanly when it is synthesized alone. The record was rewritten afterwards. In the second, the Yosys step reached the 5,400 s step limit of ``syn/orfs/run.sh`` while ABC mapped ``u_vp.u_store``, on a machine that was running simulations at the same time. No figure of the whole design in this chapter is therefore current, and the per-unit flop arrays below were not measured on the whole design.
+
+The units below were synthesized alone with ``make synth-<unit>`` from the same configuration and constraints, with the 600 ps input and output delays on every port. Each figure is the netlist as synthesized (step ``timing_synth``, slow corner, before placement). The reset synchronizer class does not apply to a unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 14 14 36
+
+   * - Unit
+     - Setup worst slack (ps)
+     - Registers
+     - Largest flop array (bits)
+     - Worst path
+   * - ``sbp_vp``
+     - 264.7
+     - 14,935
+     - 3,168
+     - Training queue head register through the buffer set match, the pattern-table read and the training into a narrow buffer row. The commit port now ends in registers and meets 3,000 ps with the input delay (1,279.0 ps into the record).
+   * - ``sbp_pwr_filter``
+     - 1,066.1
+     - 16,384
+     - 2,048
+     - Lookup PC through the index hash, the set read and the tag compare to ``present_o``, which feeds the S1 chip enables (16 cells).
+   * - ``sbp_ftq``
+     - 1,037.0
+     - 14,747
+     - 2,256
+     - S3 write to the redirect output.
+   * - ``sbp_hist``
+     - 1,217.8
+     - 1,870
+     - 1,024
+     - Redirect to the folded registers.
+   * - ``sbp_ras``
+     - 1,246.6
+     - 4,144
+     - 2,592
+     - Redirect to the restored top.
+
+``sbp_vp`` was run on the RTL of commit ``8577746``, ``sbp_pwr_filter`` on the RTL of this commit, and ``sbp_ftq``, ``sbp_hist`` and ``sbp_ras`` on the RTL before the FTQ's return-target and unread-field changes, which touch no timing path named here. ``sbp_pipe``, ``sbp_pwr``, ``sbp_upd`` and the table units were not synthesized again. The full-design figures that follow are from the last complete run, on an older commit.
+
+Results of commit 9239645
+-------------------------
+
+The figures below were measured by ``make synth`` with ``SYNTH_FILELIST`` pointing at a copy of the sources of commit ``9239645``, before the changes listed above, and are kept as the last complete run of the whole design. The ``timing_synth`` step was run again on the same netlist after the report script changed. The Yosys step took 3,625 s. The flow maps every unit with ABC one after the other, so you should allow more than an hour for the whole design.
 
 .. list-table::
    :header-rows: 1

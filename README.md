@@ -92,7 +92,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-SYNTH_HERE
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): the whole design was not synthesized again after this work's changes. Of two runs of `make synth`, one stopped on an ABC internal error in the value predictor's record and the other reached the flow's 5,400 s step limit in the value store. The units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement) all meet 3,000 ps: `sbp_vp` with 264.7 ps of slack (its commit port is now registered), the presence filter 1,066.1 ps, `sbp_ftq` 1,037.0 ps, `sbp_hist` 1,217.8 ps and `sbp_ras` 1,246.6 ps, and none has a flop array over 4,096 bits. The last complete run of the whole design (an older commit) had 649,161 standard cells and 46 macros. Placement, routing and `make pnr` were not run.
 
 ## Known issues
 
@@ -103,7 +103,7 @@ SYNTH_HERE
 - The SRAM read figures count lookup chip enables and the value training's row fetches, not the update engine's read-modify-write accesses or the sweeps.
 - No top-level test reaches a TAGE allocation in which every candidate is useful; only `unit_upd` (its ageing phase) and the model's own check exercise it.
 - Mutant 33 (the age of a value-stage block in `sbp_pipe` taken as zero) survives `unit_pipe` and is listed in `dv/mutants/known_failures.txt`. Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof (a Yosys proof of `sbp_btb` did not finish in 900 s).
-- Timing: see the synthesis results above. No placement or routing has been run, and `make pnr` does not exist yet.
+- Timing: the whole design has not been synthesized since these changes (an ABC error in one run, the step limit in the other), so the S1 loop with the presence filter, the redirect cycle and the clock-enable paths are timed only within their units. `sbp_pipe`, `sbp_pwr`, `sbp_upd` and the table units were not synthesized again. No placement or routing has been run, and `make pnr` does not exist yet.
 - Coverage and formal targets do not exist yet.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
