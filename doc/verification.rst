@@ -306,145 +306,20 @@ Each target has its own test, so a target that is met keeps failing CI when it r
 Results
 -------
 
-The table below comes from one run of every target on the design in the working tree, with the fixed seeds of the test list, built with ``HARNESS_BUILD`` and run with ``+no_ref``. ``dv/known_failures.txt`` lists the failing tests.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 12 58
-
-   * - Target
-     - Result
-     - Figures
-   * - ``test-harness_selftest``
-     - failed
-     - Not part of this run. Built on its own, its lockstep run of ``top_value_dr7`` against the reference model did not finish the trace, and the optimized build stopped with a segmentation fault inside the reference model.
-   * - ``test-top_zero_bubble``
-     - passed
-     - 0.986 blocks per unstalled cycle on ``loop`` and 0.979 on ``ubtb_loop`` (limit 0.95).
-   * - ``test-top_redirect_latency``
-     - passed
-     - 15,130 redirects measured, each corrected block at *t+2* (limit 2 cycles).
-   * - ``test-top_value_accuracy``
-     - passed
-     - 99.871% of 53,659 validated predictions correct over the set (limit 99.5%). Coverage per program from 0% (``pointer_chase``, ``ubtb_loop``) to 96.1% (``counter_loop``), 25.1% over the set.
-   * - ``test-top_power_reads``
-     - passed
-     - Read ratio 0.220 over the set (1,635.4 against 7,426.6 reads per 1,000 instructions, limit 0.5). The highest program ratio is 0.392 (``narrow_wide``).
-   * - ``test-top_power_mispredict``
-     - passed
-     - 18,568 gated against 18,423 ungated conditional mispredictions, a rise of 0.79% (limit 1%).
-   * - ``test-top_override``
-     - passed
-     - 22,780 override flushes and 2,648 corrections meeting an override.
-   * - ``test-top_redirects``
-     - passed
-     -
-   * - ``test-top_latency_full``
-     - passed
-     - 10 second redirects to the youngest of 48 blocks, every one within its bound.
-   * - ``test-top_ras_calls``
-     - passed
-     - No return mispredicted at any address (limit 2).
-   * - ``test-top_ras_recursion``
-     - passed
-     -
-   * - ``test-top_ras_edges``
-     - passed
-     - 19,200 returns that the stack holds, none mispredicted. 1,048 pops of an empty stack and 905 pushes onto a full one on the committed path.
-   * - ``test-top_history``
-     - passed
-     -
-   * - ``test-top_straddle``
-     - passed
-     -
-   * - ``test-top_rvc_edge``
-     - passed
-     - 11,808 branch instances after the warm-up, none mispredicted. 4,250 straddling blocks.
-   * - ``test-top_bimodal_bias``
-     - passed
-     - 1,704 instances with a wrong direction against 1,704 minority outcomes, no dropped update. 8 taken instances went to a wrong target (see the known issues).
-   * - ``test-top_ittage_dispatch``
-     - passed
-     - None of 8,700 dispatches after the warm-up mispredicted (limit 2%).
-   * - ``test-top_new_branch``
-     - passed
-     - 7 mispredicted instances of the new branch, none after its first 64 taken ones, no dropped update.
-   * - ``test-top_reset``
-     - passed
-     -
-   * - ``test-top_sweep``
-     - passed
-     - Three sweeps per program (after reset and two requested), each seen busy at once and over within 258 cycles of the write, with ``UPDATE_DISCARD`` rising over each.
-   * - ``test-top_idle``
-     - passed
-     - Over 851 quiet cycles no SRAM read and no lookup, ``IDLE`` and every gated-cycle counter rose by 851, ``STATUS`` read 0x100.
-   * - ``test-top_idle_forced``
-     - passed
-     - Over 814 quiet cycles no SRAM read and no lookup, no gated-cycle counter moved, ``STATUS`` read 0x1F0100.
-   * - ``test-top_gating_loop_exit``
-     - failed
-     - 301 conditional mispredictions gated against 260 ungated (3.460 and 2.988 per 1,000 instructions, 15.8% higher, limit 1%).
-   * - ``test-top_gating_ubtb_overflow``
-     - failed
-     - 615 conditional mispredictions gated against 554 ungated (5.269 and 4.746 per 1,000 instructions, 11.0% higher, limit 1%).
-   * - ``test-top_value_stride``
-     - passed
-     - 10,986 used predictions, 3 flush requests.
-   * - ``test-top_value_cross``
-     - passed
-     - No wrong value outside an array restart. Coverage from 55.2% to 68.6% per load after two passes.
-   * - ``test-top_value_inflight``
-     - passed
-     - No wrong value, coverage 83.2% after 500 instances, up to 22 used instances waiting to commit at a redirect.
-   * - ``test-top_value_cycle3``
-     - passed
-     - No wrong value, coverage 98.7% after 500 instances.
-   * - ``test-top_value_ring``
-     - passed
-     - No wrong value, coverage 98.8% on the pointer load and 97.3% on the data load.
-   * - ``test-top_value_stride_cycle``
-     - passed
-     - One wrong value, at the change. Coverage 98.8% in the stride phase and 98.7% in the cycle phase.
-   * - ``test-top_value_cycle_cross``
-     - passed
-     - Two wrong values, both at a change. Coverage from 98.2% to 98.5% in the three phases.
-   * - ``test-top_value_two_per_cycle``
-     - failed
-     - 2.000 committed loads a cycle over 14,248 cycles, but ``TRAIN_DROP`` read 14,018 (limit 0).
-   * - ``test-top_value_dr7``
-     - passed
-     - 70 replays (3 after a load committed in the middle of its block, 12 after the block's last instruction), 9 redirects meeting a mismatching writeback, 14 redirects past a held entry.
-   * - ``test-top_value_tracker_full``
-     - passed
-     - 64 predictions outstanding at the peak, never more.
-   * - ``test-top_value_squash``
-     - passed
-     - 333 writebacks in the cycle of the redirect that squashed their load, 332 of them matching.
-   * - ``test-top_apb``
-     - passed
-     -
-   * - ``test-top_ignored``
-     - passed
-     -
-   * - ``test-top_predictors_off``
-     - passed
-     - Every block is next-line, and every SRAM read counter stays at 0.
-   * - ``test-top_random_1`` to ``test-top_random_4``
-     - passed
-     - 92,051, 71,797, 81,984 and 60,467 cycles (306,299 together), two resets each, 2,873 to 4,388 random APB accesses each.
+One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 32 of the 44 top-level tests. The twelve others are listed in ``dv/known_failures.txt`` with the figure or the first difference each one stops on. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Known issues
 ------------
 
-``test-top_gating_loop_exit`` and ``test-top_gating_ubtb_overflow`` fail. On both programs gating costs more than 1% of the conditional mispredictions although it meets the limit over the workload set. On ``loop_exit`` 238 gated against 215 ungated instances of the marked branches had a wrong direction.
+``test-top_gating_ubtb_overflow`` fails: on code that cycles through more blocks than the micro-BTB holds, gating costs 4.15% more conditional mispredictions than the ungated run, although the rise over the whole workload set is within 1%.
 
-``test-top_value_two_per_cycle`` fails. The harness commits two loads a cycle, and the value predictor drops trainings at that rate.
+``test-top_value_two_per_cycle`` fails. The harness commits two wide loads of one window every cycle, and their trainings share the single wide way of the set, so only one lands a cycle and the rest are dropped.
 
-A taken conditional branch is sometimes sent to a wrong target. In ``test-top_bimodal_bias`` this follows a backend redirect at the first instruction of a window (a redirect at a correct instruction), after which the branch two halfwords later is predicted taken with its own address as the target. ``test-top_bimodal_bias`` reports these cases and does not count them against its bound, which covers directions only.
+``test-top_override`` fails once in about 110,000 cycles: the first block of a predecode correction that met the S3 override of its block is not on the fetch port by *t+3*. The reference model agrees with the design, so the rule that both follow is at odds with :doc:`interface`, and the cause is not yet found.
 
-The lockstep comparison with the reference model is on by default, and these results were taken with ``+no_ref``. With the model on, ``test-top_bimodal_bias`` ran to its end and stopped at the final counter reads on ``GATED_PIPE``, and ``test-top_idle``, ``test-top_sweep`` and ``test-top_value_cycle3`` stopped on an early mismatch (``SRAM_RD_TOTAL``, ``STATUS`` and a rename answer).
+Nine tests stop on a difference between the design and the reference model (see :doc:`reference_model` for how to read one). Value-store row read counts differ after a write-back buffer slot is reused (``top_random_1``, ``top_random_4``, and through ``SRAM_RD_TOTAL`` the lockstep twins ``top_power_reads_ref`` and ``top_redirect_latency_ref``), the update engine's busy output differs by a few cycles in ``GATED_UPD`` (``top_redirects``, ``top_sweep``), and three rename answers are not yet attributed (``top_latency_full``, ``top_random_2``, and ``top_gating_ubtb_overflow`` after its own failure). ``top_random_3`` stops on a counter that the power-on state leaves unreset in simulation (see below). A test that stops on a difference compares nothing after it, so the faults that these tests would find later in their runs are not checked.
 
-The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge before the first clock, so a random flop can drive an output in that one cycle (seen with the random initial state of ``test-top_random_3``).
+The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness clocks the design once in reset before the first cycle, so flops on ungated clocks are reset, but flops behind a clock gate that stays closed during reset, such as the performance counters, keep their random value until their first enabled clock (seen with the random initial state of ``test-top_random_3``).
 
 Two bounds are taken from sources other than :doc:`interface`. The retire bound of a second full-queue redirect comes from the FTQ unit document (retire in the cycle after the last commit, allocation in the cycle after the retire), because :doc:`interface` says only that the block waits for a retire. When a correction meets an override and the block sent again waits on a stalled fetch port, the model moves the *t+3* bound by one cycle per stalled cycle, which :doc:`interface` does not state.
 
