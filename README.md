@@ -60,7 +60,7 @@ The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slan
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
 
-Every top-level test runs in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port in every cycle (see `doc/reference_model.rst`). Pass `+no_ref` to the simulator to run the design alone.
+The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port in every cycle (see `doc/reference_model.rst`). The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep. Pass `+no_ref` to the simulator to run the design alone.
 
 Spike is not served by any package registry reachable here. The commit logs come from QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`) instead, as described in `doc/workloads.rst`.
 
@@ -92,7 +92,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): the whole design was not synthesized again after this work's changes. Of two runs of `make synth`, one stopped on an ABC internal error in the value predictor's record and the other reached the flow's 5,400 s step limit in the value store. The units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement) all meet 3,000 ps: `sbp_vp` with 264.7 ps of slack (its commit port is now registered), the presence filter 1,066.1 ps, `sbp_ftq` 1,037.0 ps, `sbp_hist` 1,217.8 ps and `sbp_ras` 1,246.6 ps, and none has a flop array over 4,096 bits. The last complete run of the whole design (an older commit) had 649,161 standard cells and 46 macros. Placement, routing and `make pnr` were not run.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): the whole design was not synthesized again after this work's changes. Of two runs of `make synth`, one stopped on an ABC internal error in the value predictor's record and the other reached the 5,400 s step limit of `syn/orfs/run.sh` in the value store. The units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement) all meet 3,000 ps: `sbp_vp` with 264.7 ps of slack (its commit port is now registered), the presence filter 1,066.1 ps, `sbp_ftq` 1,037.0 ps, `sbp_hist` 1,217.8 ps and `sbp_ras` 1,246.6 ps, and none has a flop array over 4,096 bits. The last complete run of the whole design (an older commit) had 649,161 standard cells and 46 macros. Placement, routing and `make pnr` were not run.
 
 ## Known issues
 
@@ -109,4 +109,4 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 
 ## Documents
 
-`doc/` holds the user guide in reStructuredText: `architecture.rst`, `interface.rst` (ports and collision rules), `registers.rst` (with the C header `sw/sbp_regs.h`), one document per unit under `doc/units/`, `verification.rst`, `workloads.rst`, `synthesis.rst`, `mutants.rst` and `design_review.rst`.
+`doc/` holds the user guide in reStructuredText: `architecture.rst`, `interface.rst` (ports and collision rules), `registers.rst` (with the C header `sw/sbp_regs.h`), one document per unit under `doc/units/` (the power chapter is `doc/units/pwr.rst`), `verification.rst`, `reference_model.rst`, `workloads.rst`, `synthesis.rst`, `mutants.rst` and `design_review.rst`.
