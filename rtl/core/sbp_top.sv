@@ -101,8 +101,9 @@ module sbp_top
   redirect_t                                           redirect;
   logic                                                retire_valid;
   ftq_idx_t                                            retire_idx;
-  logic                                                upd_valid;
-  upd_record_t                                         upd_record;
+  // Read by the testbench to compare update records with its model
+  logic                                                upd_valid  /* verilator public_flat_rd */;
+  upd_record_t                                         upd_record  /* verilator public_flat_rd */;
   logic                                                vflush_pending;
   ftq_idx_t                                            vflush_pending_idx;
 
