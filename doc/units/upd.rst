@@ -49,7 +49,7 @@ Ports
      - Tagged tables that received an allocation for a block start PC.
    * - ``busy_o``
      - out
-     - The engine holds work that needs its clock: a queued record, a valid lane, a far-target write, or a usefulness ageing pass. Every buffer row that reads, waits for its data or writes back serves a valid lane or the ageing pass.
+     - The engine holds work that needs its clock in a cycle without a record (see `Busy output`_).
    * - ``perf_drop_o``
      - out
      - Pulse: a record was dropped because the queue was full.
@@ -153,6 +153,28 @@ Far-target writes
 
 When a BTB operation is applied, it can produce one far-target write per slot (see `BTB`_). Each write goes into the queue of its bank (the slot number), 4 entries deep. A queue requests its bank whenever it holds an entry and the BTB is not sweeping, and it writes its entries in order. A BTB sweep empties both queues.
 
+Busy output
+-----------
+
+``busy_o`` asks the power unit for the engine's clock in cycles that bring no record. It is formed from flops only. It is set in a cycle when, at the start of the cycle, any of these holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - State
+     - What the clock is needed for
+   * - The update queue holds a slot (the occupancy is not 0)
+     - Applying the slot's pending operations and freeing the slot at the head. A slot whose last operation was applied in cycle *c* is freed in cycle *c* + 1, so ``busy_o`` is still set in *c* + 1.
+   * - A far-target write queue holds an entry
+     - Writing the entry when its bank is granted
+   * - A tagged table is ageing
+     - The ageing operations of its lane
+   * - A write-back buffer row is reading, waiting or marked for eviction
+     - The read request, the install of the read data or of a lookup read, and the write-back
+
+Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as do a record and a bank request. When none of the four holds, ``busy_o`` is low and no flop of the engine changes until a record arrives or a sweep starts.
+
 Table updates
 -------------
 
@@ -163,7 +185,7 @@ BTB
 
 The BTB operation is skipped as silent when all of these hold: ``meta_valid``, ``btb_hit``, no ``mispredict``, no stale slot (below), every committed CFI matches a predicted slot in offset, kind and ``rvc``, and either ``has_value_load`` is clear or ``hints.has_load`` is set. Otherwise there is an operation when the record has a committed CFI, ``has_value_load`` or a stale slot.
 
-A predicted slot *j* is *stale* when ``btb_hit`` is set, the slot is valid, no committed CFI has its offset and no committed taken CFI lies at a lower offset. The block ran past it, so it is not a CFI.
+A predicted slot *j* is *stale* when ``btb_hit`` is set, the slot is valid, no committed CFI has its offset and no committed taken CFI lies at a lower offset. The block ran past it, so it is not a CFI. The rule relies on the FTQ, which gives a predicted slot past the end of its entry as invalid (see the FTQ chapter). A backend redirect at an instruction that is not a CFI (a replay, for example) cuts its block below such a slot, and the block never reached it.
 
 The operation on the set of ``btb_set(start_pc)``:
 
@@ -258,7 +280,7 @@ Verification
    * - sparse
      - 300 random records with free banks. No record may drop.
    * - mixed
-     - 1,500 records every other cycle with the banks 50% busy.
+     - 1,500 records every other cycle with the banks 50% busy. Then one far jump while the target-table banks are taken for 100 cycles, so that its far-target write waits after the queue has emptied.
    * - flood
      - 600 records back to back with the banks 90% busy. The queue must fill and drop.
    * - hot
@@ -268,13 +290,15 @@ Verification
    * - discard
      - TAGE disabled and the bimodal base sweeping. ``perf_discard_o`` must match the reference in every cycle.
    * - capacity
-     - Every table swept, then 24 records with every bank taken by lookups, so no operation can finish. Exactly records 17 to 24 must drop.
+     - Every table swept, then 24 records with every bank taken by lookups of rows that no record uses, so no operation can finish. Exactly records 17 to 24 must drop.
    * - ageing
      - A TAGE sweep, then 256 failing allocations in one table. Every tagged table must be halved.
    * - final
      - 1,000 mixed records, then the micro-BTB mask sets are compared per start PC and table.
    * - reset
      - Reset after 300 of 600 back-to-back records, with records continuing through the reset and in the first cycle after it. The testbench stands in for the post-reset sweep by loading fresh contents into the memories and the reference while the engine is in reset.
+
+The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in about 37,600 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1. A copy without the buffer-row term passes, because in these phases every row that reads, waits or is marked for eviction serves a queued operation or an ageing pass, so the testbench cannot show that term is needed.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 

@@ -367,6 +367,7 @@ module sbp_upd
   logic      [     NumLanes-1:0]                    lane_valid_q;
   upd_slot_t [     NumLanes-1:0]                    lane_slot_q;
   logic      [     NumLanes-1:0]                    lane_done;
+  logic      [     NumLanes-1:0]                    lane_rows_busy;
 
   btb_op_t   [UpdQueueDepth-1:0]                    btb_ops_q;
   bim_op_t   [UpdQueueDepth-1:0]                    bim_ops_q;
@@ -612,7 +613,8 @@ module sbp_upd
       .rsp_i      (btb_bank_rdata_i),
       .fwd_valid_o(btb_fwd_valid),
       .fwd_key_o  (btb_fwd_key),
-      .fwd_line_o (btb_fwd_line)
+      .fwd_line_o (btb_fwd_line),
+      .busy_o     (lane_rows_busy[LaneBtb])
   );
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_btb_fwd
@@ -656,7 +658,8 @@ module sbp_upd
       .rsp_i      (bim_bank_rdata_i),
       .fwd_valid_o(bim_fwd_valid),
       .fwd_key_o  (bim_fwd_key),
-      .fwd_line_o (bim_fwd_line)
+      .fwd_line_o (bim_fwd_line),
+      .busy_o     (lane_rows_busy[LaneBim])
   );
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_bim_fwd
@@ -725,7 +728,8 @@ module sbp_upd
         .rsp_i      (tage_bank_rdata_i[t]),
         .fwd_valid_o(fwd_valid),
         .fwd_key_o  (fwd_key),
-        .fwd_line_o (fwd_line)
+        .fwd_line_o (fwd_line),
+        .busy_o     (lane_rows_busy[LaneTage+t])
     );
 
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
@@ -789,9 +793,10 @@ module sbp_upd
   end
 
   // Ask for the clock while any work is held
-  // Every buffer row that reads, waits for its data or evicts serves the
-  // operation of a valid lane or the ageing sweep, so the lanes cover them.
-  assign busy_o = (count_q != '0) || (|lane_valid_q) || (|tgt_pending) || (|age_active_q);
+  // A lane's operation always sits in an occupied slot, so the slot count
+  // covers the lanes. Valid rows that are not marked change only by an
+  // operation or a sweep.
+  assign busy_o = (count_q != '0) || (|tgt_pending) || (|age_active_q) || (|lane_rows_busy);
 
   //--------------------------------------------------------------------------
   // ITTAGE lanes
@@ -833,7 +838,8 @@ module sbp_upd
         .rsp_i      (itt_bank_rdata_i[t]),
         .fwd_valid_o(fwd_valid),
         .fwd_key_o  (fwd_key),
-        .fwd_line_o (fwd_line)
+        .fwd_line_o (fwd_line),
+        .busy_o     (lane_rows_busy[LaneItt+t])
     );
 
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
@@ -896,6 +902,7 @@ module sbp_upd
 
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
   `SBP_ASSERT_NEVER(DoneWithoutOp_A, |(lane_done & ~lane_valid_q))
+  `SBP_ASSERT(LaneInSlot_A, (|lane_valid_q) |-> count_q != '0)
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)
   `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o})
   `SBP_ASSERT_KNOWN(MaskSetKnown_A, ubtb_mask_set_o.valid)

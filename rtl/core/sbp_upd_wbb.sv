@@ -41,7 +41,10 @@ module sbp_upd_wbb
     // Rows that lookups take over the macro
     output logic [Entries-1:0]                fwd_valid_o,
     output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
-    output logic [Entries-1:0][DataWidth-1:0] fwd_line_o
+    output logic [Entries-1:0][DataWidth-1:0] fwd_line_o,
+
+    // A row reads, waits for its data or writes back
+    output logic busy_o
 );
 
   typedef logic [RankWidth-1:0] rank_t;
@@ -125,6 +128,7 @@ module sbp_upd_wbb
 
   assign fill_room  = $countones(row_busy) < MaxFills;
   assign evict_busy = |evict_q;
+  assign busy_o     = (|row_busy) || evict_busy;
 
   always_comb begin
     op_line_o = '0;

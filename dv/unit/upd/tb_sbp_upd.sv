@@ -46,9 +46,48 @@ module tb_sbp_upd;
   ubtb_mask_set_t                                 mask_set;
   logic                                           perf_drop;
   logic                                           perf_discard;
+  logic                                           busy;
+
+  // Clock the engine only in reset and in cycles with a record, a sweep or
+  // busy_o. The power unit also clocks it for bank requests and one cycle
+  // past its work, and leaving those out checks busy_o alone. Work that
+  // busy_o fails to cover is then never done, and the table comparison finds it.
+  logic                                           gate_en;
+  logic                                           upd_clk;
+  int unsigned                                    gated_cycles;
+
+  assign gate_en = record_valid || (|sweep_busy) || busy || !rst_n;
+
+  sbp_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (gate_en),
+      .test_en_i(1'b0),
+      .clk_o    (upd_clk)
+  );
+
+  // Count the stopped cycles, and fail on a bank request the stopped engine
+  // could not see granted
+  logic any_request;
+
+  always_comb begin
+    any_request = 1'b0;
+    for (int b = 0; b < BtbBanks; b++) any_request |= btb_req[b].valid;
+    for (int b = 0; b < TgtBanks; b++) any_request |= tgt_req[b].valid;
+    for (int b = 0; b < BimBanks; b++) any_request |= bim_req[b].valid;
+    for (int t = 0; t < TageTables; t++)
+    for (int b = 0; b < TageBanks; b++) any_request |= tage_req[t][b].valid;
+    for (int t = 0; t < IttTables; t++) any_request |= itt_req[t].valid;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !gate_en) begin
+      gated_cycles++;
+      if (any_request) fail("bank request while busy_o is low and the engine clock is stopped");
+    end
+  end
 
   sbp_upd u_dut (
-      .clk_i            (clk),
+      .clk_i            (upd_clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .record_valid_i   (record_valid),
@@ -71,6 +110,7 @@ module tb_sbp_upd;
       .itt_bank_rdata_i (itt_rdata),
       .fwd_o            (fwd),
       .ubtb_mask_set_o  (mask_set),
+      .busy_o           (busy),
       .perf_drop_o      (perf_drop),
       .perf_discard_o   (perf_discard)
   );
@@ -850,6 +890,11 @@ module tb_sbp_upd;
   // Final comparison of lookup-visible contents
   //--------------------------------------------------------------------------
 
+  // Check that busy_o has fallen once the engine has drained
+  task automatic expect_quiet(string phase);
+    if (busy) fail($sformatf("%s: busy_o still set after the drain", phase));
+  endtask
+
   task automatic compare_tables(string phase);
     logic [BtbLineBits-1:0] btb_view[BtbBanks][BtbRows];
     logic [BimLineBits-1:0] bim_view[BimBanks][BimRows];
@@ -988,21 +1033,39 @@ module tb_sbp_upd;
 
   // With every bank taken by lookups and the buffers emptied by a sweep, no
   // operation can finish, so exactly 16 records fit before the first drop
+  function automatic va_t capacity_pc(int unsigned n);
+    return {16'h5a00 + 16'(n), 32'h0100_0000 + (32'(n) << 12)};
+  endfunction
+
   task automatic capacity_phase();
     int unsigned first;
+    va_t quiet_window;
     $display("capacity: sweep every table, then 24 records with every bank busy");
     sweep_busy = '1;
     idle(4);
     load_tables();
     ref_failures = 0;
     sweep_busy   = '0;
+
+    // Aim the lookups at rows that no record of the phase uses, so that no
+    // fill can come from a lookup read
+    for (int unsigned c = 0; c < 4096; c++) begin
+      bit clash = 0;
+      quiet_window = {16'h7100, 32'(c) << WindowLsb};
+      for (int unsigned n = 0; n < QueueDepth + 8; n++) begin
+        if (btb_row(quiet_window) == btb_row(capacity_pc(n))) clash = 1;
+        if (bim_row(quiet_window) == bim_row(capacity_pc(n))) clash = 1;
+      end
+      if (!clash) break;
+    end
+    aim_lookups(quiet_window);
     set_busy(100, 100, 100, 100, 100);
     idle(2);
     drop_index.delete();
     first = records_sent;
     for (int unsigned n = 0; n < QueueDepth + 8; n++) begin
       upd_record_t r = '0;
-      r.start_pc = {16'h5a00 + 16'(n), 32'h0100_0000 + (32'(n) << 12)};
+      r.start_pc = capacity_pc(n);
       r.slot[0]  = '{valid: 1, offset: 4'd9, kind: CFI_COND, rvc: 0, taken: 0};
       send(r);
     end
@@ -1013,6 +1076,7 @@ module tb_sbp_upd;
       fail($sformatf(
            "capacity: first drop at record %0d, expected %0d", drop_index[0] - first, QueueDepth + 1
            ));
+    hot_rows = 0;
     set_busy(0, 0, 0, 0, 0);
     idle(DrainCycles);
   endtask
@@ -1121,6 +1185,7 @@ module tb_sbp_upd;
 
     rst_n = 1'b0;
     errors = 0;
+    gated_cycles = 0;
     allow_ageing = 0;
     hot_rows = 0;
     record_valid = 1'b0;
@@ -1149,14 +1214,31 @@ module tb_sbp_upd;
     stream(300, 12, 0);
     idle(DrainCycles);
     if (records_dropped != 0) fail("records dropped while the banks were free");
+    expect_quiet("sparse");
     compare_tables("sparse");
 
     // Random lookups and a record every other cycle
     $display("phase mixed: 1500 records, one every 2 cycles, banks 50%% busy");
     set_busy(50, 30, 50, 50, 50);
     stream(1500, 2, 0);
+
     set_busy(0, 0, 0, 0, 0);
     idle(DrainCycles);
+
+    // Send a far jump while the target banks are taken, so that its write
+    // outlives the record
+    begin
+      upd_record_t r = '0;
+      r.start_pc = {window_pool[1][VaWidth-1:WindowLsb], 5'd0};
+      r.slot[0] = '{valid: 1, offset: 4'd9, kind: CFI_JUMP, rvc: 0, taken: 1};
+      r.target[0] = {16'h3a5c, 32'h0040_0000};
+      set_busy(0, 100, 0, 0, 0);
+      send(r);
+      idle(100);
+      set_busy(0, 0, 0, 0, 0);
+    end
+    idle(DrainCycles);
+    expect_quiet("mixed");
     compare_tables("mixed");
 
     // Flood with misses while lookups take most bank cycles
@@ -1168,6 +1250,7 @@ module tb_sbp_upd;
     idle(DrainCycles);
     if (records_dropped == drops_before) fail("a full queue never dropped a record");
     $display("flood: %0d records dropped", records_dropped - drops_before);
+    expect_quiet("flood");
     compare_tables("flood");
 
     // One hot window with lookups on its banks almost every cycle
@@ -1181,9 +1264,11 @@ module tb_sbp_upd;
     if (records_dropped != drops_before)
       fail($sformatf("hot window dropped %0d records", records_dropped - drops_before));
     idle(DrainCycles);
+    expect_quiet("hot");
     compare_tables("hot");
 
     hot_row_phase();
+    expect_quiet("hotrow drained");
     compare_tables("hotrow drained");
 
     // Disabled and sweeping tables discard their part of each record
@@ -1198,13 +1283,16 @@ module tb_sbp_upd;
     sweep_busy.bim = 0;
     idle(DrainCycles);
     if (records_discarded == 0) fail("no record was discarded");
+    expect_quiet("discard");
     compare_tables("discard");
 
     capacity_phase();
+    expect_quiet("capacity");
     compare_tables("capacity");
 
     // Failed allocations start the usefulness sweep
     ageing_phase(3);
+    expect_quiet("ageing");
     compare_tables("ageing");
 
     $display("phase final: 1000 mixed records");
@@ -1212,6 +1300,7 @@ module tb_sbp_upd;
     stream(1000, 1, 0);
     set_busy(0, 0, 0, 0, 0);
     idle(DrainCycles);
+    expect_quiet("final");
     compare_tables("final");
     compare_masks("final");
 
@@ -1236,11 +1325,14 @@ module tb_sbp_upd;
     join
     set_busy(0, 0, 0, 0, 0);
     idle(DrainCycles);
+    expect_quiet("reset");
     compare_tables("reset");
     compare_masks("reset");
 
     $display("summary: %0d records, %0d dropped, %0d discarded, %0d ageing sweeps", records_sent,
              records_dropped, records_discarded, ref_ageings);
+    $display("summary: engine clock stopped in %0d cycles", gated_cycles);
+    if (gated_cycles == 0) fail("the engine clock never stopped, so busy_o was not exercised");
     if (errors == 0) $display("PASS: tb_sbp_upd");
     else $display("FAIL: tb_sbp_upd (%0d errors)", errors);
     if (errors != 0) $fatal(1, "tb_sbp_upd failed");

@@ -2,7 +2,7 @@
 
 UPD_TB_DIR   := build/upd/unit_upd
 UPD_TB_SEEDS ?= 1 2 3 4 5 6
-UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/core/sbp_upd_pkg.sv \
+UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_upd_pkg.sv \
                 rtl/core/sbp_upd_wbb.sv rtl/core/sbp_upd.sv dv/unit/upd/tb_sbp_upd.sv
 
 TESTS += unit_upd
