@@ -28,7 +28,7 @@ Next PC
 
 The next S1 PC is chosen in this order:
 
-#. A redirect (``redirect_valid_i``) loads ``redirect_i.target``. For a predecode correction of a return (``src`` is ``SRC_PREDECODE`` and ``kind`` is ``CFI_RET``) the return stack's ``ras_redirect_top_i`` is used when ``ras_redirect_top_valid_i`` is set.
+#. A redirect (``redirect_valid_i``) loads ``redirect_i.target``, whatever its source and kind. For a predecode correction of a return the FTQ has already put the restored return-stack top into that field.
 #. An S3 override loads the next PC of the final prediction.
 #. A block that fires loads the next PC of its S1 prediction (``ubtb_rsp_i.pred.target``).
 #. Otherwise S1 holds its PC.
@@ -231,10 +231,6 @@ Ports
      - in
      - ``ras_ckpt_t``
      - Return-stack pointers for the S3 write.
-   * - ``ras_redirect_top_valid_i``, ``ras_redirect_top_i``
-     - in
-     - ``logic``, ``va_t``
-     - Return target for a predecode return correction.
    * - ``hist_ckpt_i``
      - in
      - ``hist_ckpt_t``
@@ -300,7 +296,7 @@ The unit asserts that it allocates only when the FTQ is ready, that an override 
 Verification status
 -------------------
 
-``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the read enables against the gating table of the power chapter, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
+``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the S4 and S5 valids, indexes and kills against the order in which the testbench allocated the blocks, the read enables against the gating table of the power chapter, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
 
 .. list-table::
    :header-rows: 1
@@ -319,8 +315,11 @@ Verification status
      - One window with a not-taken conditional, a jump and a taken conditional, as two blocks. The BTB first holds the last two CFIs, then the first two
      - 1.000 blocks a cycle (limit 0.95) and no override after the BTB loses the last branch
    * - ``stall_redirect``
-     - FTQ ready 70% of cycles, injected backend and predecode redirects (including a predecode return)
+     - FTQ ready 70% of cycles, injected backend and predecode redirects (including a predecode return) to the block in S3
      - Every check holds, redirects meet overrides in the same cycle, and the first lookup of a block after its predecode redirect misses in the micro-BTB
+   * - ``value_kills``
+     - FTQ ready 90% of cycles, redirects to the entries in S2 to S5, to older live entries and to the entry at ``ftq_tail_i`` (a full queue)
+     - Every S4 and S5 block younger than the redirected entry is killed and every older one is kept. At least 100 of each and one redirect to the tail entry are required (635, 604 and 35 with seed 1)
    * - ``loop_exit``
      - Loop taken seven times of eight, exit known only to table 4, gating on and off. The testbench answers present for tables 1 and 4 and for each other table at random (12%)
      - Every exit reads table 4 and no exit is mispredicted, gated or ungated
@@ -337,4 +336,4 @@ Verification status
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
      - Every miss in a window seen at S3 reads only the tables its kinds need, and every table when the BTB holds no entry for the window (0.330 of the ungated reads with seeds 1 and 2)
 
-The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. The value stages (S4, S5 and their kills) are not checked by this testbench.
+The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. It sends a redirect only for an entry that is still live in its own model of the FTQ, as the FTQ does.

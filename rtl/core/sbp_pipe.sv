@@ -30,12 +30,10 @@ module sbp_pipe
     input  logic                           ras_top_valid_i,
     input  va_t                            ras_top_i,
     input  ras_ckpt_t                      ras_ckpt_i,
-    input  logic                           ras_redirect_top_valid_i,
-    input  va_t                            ras_redirect_top_i,
     input  hist_ckpt_t                     hist_ckpt_i,
     input  logic                           redirect_valid_i,
-    // The pipeline takes the target, source and kind, and lets each unit
-    // restore its own checkpoint
+    // The pipeline takes the index, start PC, source and target, and lets
+    // each unit restore its own checkpoint
     /* verilator lint_off UNUSEDSIGNAL */
     input  redirect_t                      redirect_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -89,7 +87,6 @@ module sbp_pipe
   logic                       s1_cond;
   lookup_en_t                 s1_en;
   stage_t                     s1_stage;
-  va_t                        redirect_target;
 
   // S2 and S3
   logic                       s2_valid_q;
@@ -129,9 +126,12 @@ module sbp_pipe
   logic                       extra_straddles;
   slot_pred_t  [NumSlots-1:0] s3_slots;
   block_pred_t                s3_pred;
+  window_t                    s3_next_window;
   va_t                        s3_fall_through;
+  hist_push_t                 s3_push_final;
+  hist_push_t                 s3_push_carried;
   logic                       s3_differs;
-  va_t                        s3_cfi_pc;
+  logic        [ WindowLsb:0] s3_return_low;
   logic                       ubtb_drop;
 
   // Push with the bits past its count cleared, for comparison
@@ -202,16 +202,11 @@ module sbp_pipe
           en: s1_en
       };
 
-  // Take a predecode return's target from the restored return stack
-  assign redirect_target =
-      (redirect_i.src == SRC_PREDECODE && redirect_i.kind == CFI_RET && ras_redirect_top_valid_i)
-      ? ras_redirect_top_i : redirect_i.target;
-
   // Select the next S1 PC
   always_comb begin
     s1_pc_d = s1_pc;
     if (redirect_valid_i) begin
-      s1_pc_d = redirect_target;
+      s1_pc_d = redirect_i.target;
     end else if (override) begin
       s1_pc_d = s3_pred.target;
     end else if (s1_fire) begin
@@ -359,9 +354,8 @@ module sbp_pipe
     extra_ends = extra_valid && !extra_blocked;
   end
 
-  assign s3_fall_through = {
-    s3_q.start_pc[VaWidth-1:WindowLsb] + 1'b1, 3'b000, |slot_straddles, 1'b0
-  };
+  assign s3_next_window  = window_of(s3_q.start_pc) + 1'b1;
+  assign s3_fall_through = {s3_next_window, {(WindowLsb - 2) {1'b0}}, |slot_straddles, 1'b0};
 
   // Form the final prediction
   always_comb begin
@@ -427,14 +421,11 @@ module sbp_pipe
   end
 
   // Compare with the S1 prediction the block carried
+  assign s3_push_final = push_normal(s3_pred.push);
+  assign s3_push_carried = push_normal(s3_q.pred.push);
   assign s3_differs = s3_pred.end_off != s3_q.pred.end_off ||
       s3_pred.straddle != s3_q.pred.straddle || s3_pred.taken != s3_q.pred.taken ||
-      s3_pred.target != s3_q.pred.target ||
-      push_normal(
-      s3_pred.push
-  ) != push_normal(
-      s3_q.pred.push
-  );
+      s3_pred.target != s3_q.pred.target || s3_push_final != s3_push_carried;
 
   // A redirect in the same cycle wins over the override
   assign override = s3_valid_q && !redirect_valid_i && s3_differs;
@@ -454,22 +445,28 @@ module sbp_pipe
       };
 
   // Return stack
-  assign s3_cfi_pc = {s3_q.start_pc[VaWidth-1:WindowLsb], s3_pred.cfi_off, 1'b0};
   assign ras_s3_push_o = s3_go && s3_pred.taken && is_call(s3_pred.cfi_kind);
   assign ras_s3_pop_o = s3_go && s3_pred.taken && s3_pred.cfi_kind == CFI_RET;
-  assign ras_s3_push_addr_o = s3_cfi_pc + (s3_pred.cfi_rvc ? VaWidth'(2) : VaWidth'(4));
+
+  // Add the call size inside the window and pick the window by the carry, so
+  // that no full-width adder follows the candidate select
+  assign s3_return_low = {1'b0, s3_pred.cfi_off, 1'b0} +
+      (s3_pred.cfi_rvc ? (WindowLsb + 1)'(2) : (WindowLsb + 1)'(4));
+  assign ras_s3_push_addr_o = {
+    s3_return_low[WindowLsb] ? s3_next_window : window_of(s3_q.start_pc),
+    s3_return_low[WindowLsb-1:0]
+  };
 
   // Drop the micro-BTB entry of a block that predecode corrected. S3 keeps a
   // micro-BTB CFI that the BTB does not hold, so only this drop removes a
   // stale or aliased one.
   assign ubtb_drop = redirect_valid_i && redirect_i.src == SRC_PREDECODE;
 
-  // Micro-BTB training
-  // A window whose BTB was read and missed on a micro-BTB miss is written with
-  // every hint set, so its next lookup reads every table until a BTB entry
-  // exists. With empty hints that lookup skipped the direction tables of a
-  // branch that had just been allocated. A micro-BTB hit trains its entry,
-  // and a BTB miss then adds no hint to it.
+  // Train the micro-BTB. A window whose BTB was read and missed on a
+  // micro-BTB miss gets every hint set, so its next lookup reads every table
+  // until a BTB entry exists. Empty hints would skip the direction tables of a
+  // newly allocated branch. A micro-BTB hit trains its own entry, and a BTB
+  // miss adds no hint to it.
   assign ubtb_train_o = '{
           valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
           start_pc: redirect_valid_i ? redirect_i.start_pc : s3_q.start_pc,
@@ -540,7 +537,7 @@ module sbp_pipe
   `SBP_ASSERT(AllocOnlyWhenReady_A, ftq_alloc_valid_o |-> ftq_alloc_ready_i)
   `SBP_ASSERT(OverrideNeedsS3_A, override |-> s3_valid_q)
   `SBP_ASSERT(OverrideTwoBubbles_A, override |=> !s3_valid_q ##1 !s3_valid_q)
-  `SBP_ASSERT(RedirectLoadsS1_A, redirect_valid_i |=> s1_pc == $past(redirect_target))
+  `SBP_ASSERT(RedirectLoadsS1_A, redirect_valid_i |=> s1_pc == $past(redirect_i.target))
   `SBP_ASSERT(HoldKeepsPc_A, stall_o |=> s1_pc == $past(s1_pc))
   `SBP_ASSERT_NEVER(PushCount_A, s3_valid_q && s3_pred.push.count == 2'd3)
   `SBP_ASSERT_NEVER(S1PushCount_A, s1_fire && s1_pred.push.count == 2'd3)

@@ -41,7 +41,21 @@ module tb_sbp_pipe;
     lookup_en_t  en;
     block_pred_t pred;
     logic        ubtb_hit;
+    logic [31:0] seq;
   } stage_t;
+
+  // A block in S4 or S5
+  typedef struct packed {
+    logic        valid;
+    va_t         pc;
+    ftq_idx_t    idx;
+    logic [31:0] seq;
+  } value_stage_t;
+
+  typedef enum logic [1:0] {
+    INJECT_S3    = 2'd0,
+    INJECT_STAGE = 2'd1
+  } inject_e;
 
   typedef struct packed {
     logic      taken;
@@ -70,8 +84,6 @@ module tb_sbp_pipe;
   logic                           ras_top_valid;
   va_t                            ras_top;
   ras_ckpt_t                      ras_ckpt;
-  logic                           ras_redirect_top_valid;
-  va_t                            ras_redirect_top;
   hist_ckpt_t                     hist_ckpt;
   logic                           redirect_valid;
   redirect_t                      redirect;
@@ -117,8 +129,6 @@ module tb_sbp_pipe;
       .ras_top_valid_i         (ras_top_valid),
       .ras_top_i               (ras_top),
       .ras_ckpt_i              (ras_ckpt),
-      .ras_redirect_top_valid_i(ras_redirect_top_valid),
-      .ras_redirect_top_i      (ras_redirect_top),
       .hist_ckpt_i             (hist_ckpt),
       .redirect_valid_i        (redirect_valid),
       .redirect_i              (redirect),
@@ -184,10 +194,16 @@ module tb_sbp_pipe;
 
   stage_t             s2_m;
   stage_t             s3_m;
+  value_stage_t       s4_m;
+  value_stage_t       s5_m;
   ftq_idx_t           tail_m;
+  logic        [31:0] alloc_seq;
+  logic        [31:0] seq_of_idx            [FtqDepth];
+  va_t                pc_of_idx             [FtqDepth];
+  logic               live                  [FtqDepth];
+  inject_e            inject_mode;
   logic               redirect_next;
   redirect_t          redirect_pending;
-  logic               ras_top_pending;
   va_t                expect_s1_pc;
   logic               expect_s1_valid;
   int unsigned        override_cycle;
@@ -225,6 +241,10 @@ module tb_sbp_pipe;
   int unsigned        drops_checked;
   int unsigned        drop_hits;
   int unsigned        shape_errors;
+  int unsigned        value_kills;
+  int unsigned        value_keeps;
+  int unsigned        value_kill_errors;
+  int unsigned        full_redirects;
 
   task automatic fail(input string text);
     errors++;
@@ -425,8 +445,6 @@ module tb_sbp_pipe;
     ftq_tail = tail_m;
     redirect_valid = redirect_next;
     redirect = redirect_pending;
-    ras_redirect_top_valid = redirect_next && ras_top_pending;
-    ras_redirect_top = redirect_pending.target ^ va_t'(48'h40);
     drive_s3();
     drive_present();
   endtask
@@ -466,17 +484,26 @@ module tb_sbp_pipe;
     return 1'b0;
   endfunction
 
+  // Squash every entry allocated after the one that cuts the queue
+  task automatic cut_after(input ftq_idx_t idx);
+    for (int e = 0; e < FtqDepth; e++) begin
+      if (live[e] && seq_of_idx[e] > seq_of_idx[idx]) live[e] = 1'b0;
+    end
+  endtask
+
   task automatic check_cycle();
-    logic       would_override;
-    outcome_t   actual;
-    lookup_en_t en_rule;
-    logic       redirect_now;
-    va_t        redirect_target;
-    stage_t     s3_next;
-    stage_t     s2_next;
+    logic         would_override;
+    outcome_t     actual;
+    lookup_en_t   en_rule;
+    logic         redirect_now;
+    logic         kill_s4_m;
+    logic         kill_s5_m;
+    stage_t       s3_next;
+    stage_t       s2_next;
+    value_stage_t s4_next;
+    value_stage_t s5_next;
 
     redirect_now = redirect_valid;
-    redirect_target = ras_redirect_top_valid ? ras_redirect_top : redirect.target;
 
     // Mirror of the stage valids
     if (ctrl.s3_valid != s3_m.valid) fail("S3 valid differs from the stage model");
@@ -512,6 +539,39 @@ module tb_sbp_pipe;
     if (override_seen && (cycle == override_cycle + 1 || cycle == override_cycle + 2)) begin
       if (ctrl.s3_valid) fail("S3 valid inside the two override bubbles");
       override_checks += (cycle == override_cycle + 2) ? 1 : 0;
+    end
+
+    // Value stages and their kills against the allocation order
+    if (redirect_now && !live[redirect.ftq_idx]) fail("testbench redirected a squashed entry");
+    kill_s4_m = redirect_now && s4_m.valid && s4_m.seq > seq_of_idx[redirect.ftq_idx];
+    kill_s5_m = redirect_now && s5_m.valid && s5_m.seq > seq_of_idx[redirect.ftq_idx];
+    if (ctrl.s4_valid != s4_m.valid || (s4_m.valid && ctrl.s4_idx != s4_m.idx)) begin
+      fail($sformatf("S4 valid %0b index %0d, model %0b index %0d", ctrl.s4_valid, ctrl.s4_idx,
+                     s4_m.valid, s4_m.idx));
+    end
+    if (ctrl.s5_valid != s5_m.valid || (s5_m.valid && ctrl.s5_idx != s5_m.idx)) begin
+      fail($sformatf("S5 valid %0b index %0d, model %0b index %0d", ctrl.s5_valid, ctrl.s5_idx,
+                     s5_m.valid, s5_m.idx));
+    end
+    if (ctrl.kill_s4 != kill_s4_m || ctrl.kill_s5 != kill_s5_m) begin
+      value_kill_errors++;
+      fail($sformatf(
+           "redirect to %0d (tail %0d) kills S4 %0b S5 %0b, blocks %0d and %0d need %0b %0b",
+           redirect.ftq_idx,
+           tail_m,
+           ctrl.kill_s4,
+           ctrl.kill_s5,
+           s4_m.idx,
+           s5_m.idx,
+           kill_s4_m,
+           kill_s5_m
+           ));
+    end
+    if (redirect_now) begin
+      full_redirects += int'(redirect.ftq_idx == tail_m);
+      value_kills += int'(kill_s4_m) + int'(kill_s5_m);
+      value_keeps += int'(s4_m.valid && !kill_s4_m && s4_m.idx != redirect.ftq_idx) +
+          int'(s5_m.valid && !kill_s5_m && s5_m.idx != redirect.ftq_idx);
     end
 
     // A micro-BTB hit never predicts a CFI before the start offset
@@ -626,8 +686,7 @@ module tb_sbp_pipe;
     end
 
     // S3 block against the program
-    redirect_next   = 1'b0;
-    ras_top_pending = 1'b0;
+    redirect_next = 1'b0;
     if (ftq_s3_valid) begin
       s3_blocks++;
       if (s3_m.pc != arch_pc) fail($sformatf("S3 block %h off the path at %h", s3_m.pc, arch_pc));
@@ -675,24 +734,46 @@ module tb_sbp_pipe;
       end
     end
 
-    // Inject a redirect from an older instruction
+    // Track the live FTQ entries
+    if (redirect_now) cut_after(redirect.ftq_idx);
+    else if (ftq_s3_override) cut_after(ftq_s3_write.ftq_idx);
+    if (lookup.valid) begin
+      seq_of_idx[lookup.ftq_idx] = alloc_seq;
+      pc_of_idx[lookup.ftq_idx] = lookup.pc;
+      live[lookup.ftq_idx] = 1'b1;
+      alloc_seq++;
+    end
+
+    // Inject a redirect from an older instruction of a live entry
     if (!redirect_next && inject_percent != 0 && $urandom_range(0, 99) < inject_percent) begin
-      va_t target;
+      va_t      target;
+      ftq_idx_t idx;
       target = {window_of(watch_pc) + 43'($urandom_range(0, 1)), 5'b00000};
-      redirect_next = 1'b1;
-      redirect_pending = '0;
-      redirect_pending.src = $urandom_range(0, 1) == 0 ? SRC_BACKEND : SRC_PREDECODE;
-      redirect_pending.ftq_idx = s3_m.idx;
-      redirect_pending.start_pc = s3_m.pc;
-      redirect_pending.kind = CFI_JUMP;
-      redirect_pending.taken = 1'b1;
-      redirect_pending.target = target;
-      if (redirect_pending.src == SRC_PREDECODE && $urandom_range(0, 1) == 1) begin
-        redirect_pending.kind = CFI_RET;
-        redirect_pending.target = target ^ va_t'(48'h40);
-        ras_top_pending = 1'b1;
+      idx = s3_m.idx;
+      if (inject_mode == INJECT_STAGE) begin
+        case ($urandom_range(0, 5))
+          0: idx = s2_m.idx;
+          1: idx = s3_m.idx;
+          2: idx = s4_m.idx;
+          3: idx = s5_m.idx;
+          4: idx = ftq_idx_t'((int'(tail_m) + FtqDepth - $urandom_range(6, 12)) % FtqDepth);
+          default: idx = tail_m;
+        endcase
       end
-      arch_pc = target;
+      if (live[idx]) begin
+        redirect_next = 1'b1;
+        redirect_pending = '0;
+        redirect_pending.src = $urandom_range(0, 1) == 0 ? SRC_BACKEND : SRC_PREDECODE;
+        redirect_pending.ftq_idx = idx;
+        redirect_pending.start_pc = pc_of_idx[idx];
+        redirect_pending.kind = CFI_JUMP;
+        redirect_pending.taken = 1'b1;
+        redirect_pending.target = target;
+        if (redirect_pending.src == SRC_PREDECODE && $urandom_range(0, 1) == 1) begin
+          redirect_pending.kind = CFI_RET;
+        end
+        arch_pc = target;
+      end
     end
     if (redirect_now) redirects++;
 
@@ -705,7 +786,7 @@ module tb_sbp_pipe;
     expect_s1_valid = 1'b0;
     if (redirect_now) begin
       expect_s1_valid = 1'b1;
-      expect_s1_pc = redirect_target;
+      expect_s1_pc = redirect.target;
     end else if (ftq_s3_override) begin
       expect_s1_valid = 1'b1;
       expect_s1_pc = ftq_s3_write.pred.target;
@@ -717,6 +798,9 @@ module tb_sbp_pipe;
     last_pc = lookup.pc;
 
     // Advance the stage and FTQ models
+    s5_next = s4_m;
+    s5_next.valid = s4_m.valid && !kill_s4_m;
+    s4_next = '{valid: s3_m.valid && !redirect_now, pc: s3_m.pc, idx: s3_m.idx, seq: s3_m.seq};
     s3_next = s2_m;
     s3_next.valid = s2_m.valid && !ctrl.kill_s2;
     s2_next = '{
@@ -725,8 +809,11 @@ module tb_sbp_pipe;
         idx: lookup.ftq_idx,
         en: lookup.en,
         pred: ftq_alloc.pred,
-        ubtb_hit: ubtb_rsp.hit
+        ubtb_hit: ubtb_rsp.hit,
+        seq: seq_of_idx[lookup.ftq_idx]
     };
+    s5_m = s5_next;
+    s4_m = s4_next;
     s3_m = s3_next;
     s2_m = s2_next;
     if (redirect_now) tail_m = ftq_inc(redirect.ftq_idx);
@@ -769,10 +856,22 @@ module tb_sbp_pipe;
     end
     s2_m = '0;
     s3_m = '0;
+    s4_m = '0;
+    s5_m = '0;
     tail_m = '0;
+    alloc_seq = 32'd1;
+    for (int e = 0; e < FtqDepth; e++) begin
+      seq_of_idx[e] = '0;
+      pc_of_idx[e] = '0;
+      live[e] = 1'b0;
+    end
+    inject_mode = INJECT_S3;
+    value_kills = 0;
+    value_keeps = 0;
+    value_kill_errors = 0;
+    full_redirects = 0;
     redirect_next = 1'b0;
     redirect_pending = '0;
-    ras_top_pending = 1'b0;
     expect_s1_valid = 1'b0;
     override_seen = 1'b0;
     last_held = 1'b0;
@@ -902,6 +1001,21 @@ module tb_sbp_pipe;
     $display("unit_pipe:   %0d micro-BTB drops after predecode checked, %0d still hit",
              drops_checked, drop_hits);
     if (drops_checked < 20) fail("too few predecode drops checked");
+  endtask
+
+  // Redirects to entries on both sides of the blocks in S4 and S5
+  task automatic test_value_kills();
+    load_loop(va_t'(48'h8000));
+    start_test("value_kills", va_t'(48'h8000), 1'b1);
+    ready_percent  = 90;
+    inject_percent = 10;
+    inject_mode    = INJECT_STAGE;
+    run(20000);
+    $display(
+        "unit_pipe:   %0d redirects (%0d to the tail entry), %0d value-stage blocks killed, %0d older ones kept, %0d wrong",
+        redirects, full_redirects, value_kills, value_keeps, value_kill_errors);
+    if (value_kills < 100 || value_keeps < 100) fail("too few value-stage kills or keeps");
+    if (full_redirects == 0) fail("no redirect to the entry at the tail of a full queue");
   endtask
 
   // Two blocks whose start PCs share a micro-BTB tag except for the start offset
@@ -1108,6 +1222,7 @@ module tb_sbp_pipe;
     test_alias();
     test_three_cfi();
     test_stall_redirect();
+    test_value_kills();
     test_loop_exit(1'b0, ungated_mispredicts);
     test_loop_exit(1'b1, gated_mispredicts);
     if (real'(gated_mispredicts) > 1.01 * real'(ungated_mispredicts)) begin
