@@ -81,7 +81,7 @@ The filter is written in these cases:
    * - A granted update write to table *t*, bank *b* (``tage_bank_req[t][b].valid``, ``.write`` and ``tage_bank_gnt[t][b]``)
      - The set ``{row, b}`` of table *t* takes ``valid`` and ``tag[0]`` of both ways of ``wdata`` (way *w* is ``wdata[32w+31:32w]``).
    * - Anything else
-     - Nothing changes. Each table array has its own clock gate, enabled only in the cycles above.
+     - Nothing changes. Each table array has its own clock gate, enabled only in the cycles above and in reset.
 
 Only the update engine and the sweeps write the tagged macros. An update that changes counters or usefulness leaves valid and tag as they were, so the filter stays equal to the macros in the fields it keeps.
 
@@ -121,7 +121,7 @@ The cause analysis below shows that the tagged-table mask accounted for 37 of th
 
 The number of filter tag bits was chosen by measurement over the workload set (seed 26) on an earlier state of the other units, with the workload test that ``top_power_reads`` and ``top_power_mispredict`` later replaced. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
 
-The figures below are from the harness of ``make test-top_power_reads`` and ``make test-top_power_mispredict`` (seed 26), which run the same gated and ungated phases, with the reference model not run.
+The figures below are from one run of ``make test-top_power_mispredict`` (seed 26), which runs the same gated and ungated phases as ``make test-top_power_reads``, with the reference model not run.
 
 .. list-table::
    :header-rows: 1
@@ -135,84 +135,84 @@ The figures below are from the harness of ``make test-top_power_reads`` and ``ma
      - Conditional mispredictions ungated
      - Rise
    * - ``counter_loop``
-     - 1,426.5
-     - 4,447.8
-     - 0.321
-     - 74
-     - 79
-     - −6.33%
+     - 1,470.4
+     - 4,427.3
+     - 0.332
+     - 87
+     - 93
+     - −6.45%
    * - ``hash_probe``
-     - 3,051.8
-     - 9,458.0
-     - 0.323
-     - 4,927
-     - 4,924
-     - 0.06%
+     - 3,027.3
+     - 9,507.4
+     - 0.318
+     - 4,916
+     - 4,953
+     - −0.75%
    * - ``jump_table``
-     - 608.7
-     - 3,055.1
-     - 0.199
-     - 32
-     - 31
-     - 3.23%
+     - 608.5
+     - 3,069.0
+     - 0.198
+     - 30
+     - 30
+     - 0.00%
    * - ``many_functions``
-     - 5,406.0
-     - 20,932.9
-     - 0.258
+     - 5,416.9
+     - 20,915.5
+     - 0.259
      - 381
-     - 389
-     - −2.06%
+     - 374
+     - 1.87%
    * - ``narrow_wide``
-     - 2,528.3
-     - 6,182.2
+     - 2,542.9
+     - 6,224.0
      - 0.409
-     - 170
-     - 170
+     - 169
+     - 169
      - 0.00%
    * - ``pointer_chase``
-     - 8,493.4
-     - 17,756.9
-     - 0.478
-     - 12,535
-     - 12,528
-     - 0.06%
+     - 8,461.7
+     - 17,585.6
+     - 0.481
+     - 12,502
+     - 12,502
+     - 0.00%
    * - ``recursion``
-     - 722.5
-     - 4,163.8
-     - 0.174
-     - 162
-     - 128
-     - 26.56%
+     - 686.2
+     - 4,181.4
+     - 0.164
+     - 93
+     - 93
+     - 0.00%
    * - ``strided_sum``
-     - 1,503.1
-     - 6,905.1
-     - 0.218
-     - 68
-     - 63
-     - 7.94%
+     - 1,610.2
+     - 6,934.7
+     - 0.232
+     - 66
+     - 66
+     - 0.00%
    * - ``ubtb_loop``
-     - 1,017.0
-     - 4,242.4
-     - 0.240
-     - 50
-     - 58
-     - −13.79%
+     - 1,158.8
+     - 4,202.7
+     - 0.276
+     - 49
+     - 49
+     - 0.00%
    * - ``window_straddle``
-     - 725.6
-     - 3,179.3
-     - 0.228
-     - 37
-     - 53
-     - −30.19%
+     - 724.6
+     - 3,098.9
+     - 0.234
+     - 19
+     - 19
+     - 0.00%
    * - Whole set
-     - 2,451.5
-     - 7,426.6
-     - 0.330
-     - 18,436
-     - 18,423
-     - 0.07%
+     - 2,465.4
+     - 7,411.7
+     - 0.333
+     - 18,312
+     - 18,348
+     - −0.20%
 
-The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count.
+The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%.
 
 Causes of the misprediction rise
 --------------------------------
@@ -294,9 +294,11 @@ Clock gating
 
 A sweep in progress is any bit of ``STATUS[4:0]``. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or work of the group in the cycle before. The flop that keeps the work of the cycle before is reset to 0 and runs the same way while ``CLK_FORCE`` is set. A group is therefore enabled for exactly one cycle after its last work.
 
+Every group is also enabled while the synchronized reset is asserted, and so are the clock gates of the counters and of the presence filter. The flops behind the gates then see clock edges during reset and are cleared whatever the enables were when reset arrived, so the reset does not depend on the gate enables. This matters in simulation at power-on. Verilator applies an asynchronous reset on an edge of its net, and a synchronized reset net that starts low has no edge, so a flop whose clock stayed off would keep its random initial value. ``sbp_pwr`` and ``sbp_pwr_filter`` take the reset term from the ``ready_o`` output of the reset synchronizer, a flop copy of its last stage, so the reset net itself reaches only asynchronous pins. The gated-cycle counters are held at 0 during reset, and in the first cycle out of reset the enables follow the work alone, because the flop of the cycle before is still 0.
+
 That one cycle is needed because a group's registered answers are set by the clock edge at the end of a cycle with work and must fall back to 0 at the end of the next cycle. The tracker's rename answer is the example you meet first: a rename request in cycle *t* gives the hit in *t+1*, and the hit must be cleared at the end of *t+1*, or the next rename port sees a hit on a lane that made no request. The tracker's writeback verdicts and ``VP_CORRECT`` increments, the snoop flags of the table macros and a write-back buffer row that waits for the data of a read granted in the cycle before behave the same way.
 
-The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while it holds a queued record, a valid lane, a far-target write or a usefulness ageing pass, and every write-back buffer row that reads, waits or writes back serves one of these. The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry, a tagged table is ageing, or a write-back buffer row reads, waits for its data or is marked for eviction (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
 
 While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's accesses are not counted by the SRAM read counters. The value training's row fetches are counted in ``SRAM_RD_VP`` (see the register chapter).
 
@@ -309,11 +311,11 @@ A run of the workload set on an earlier state of the other units gave the same c
 Verification
 ------------
 
-``make test-unit_pwr`` runs two testbenches on seeds 1 to 3. The register testbench checks every register, counter and clock enable of ``sbp_pwr`` against its own model in every cycle, including 1,000 stalled cycles in which every group stops, the one-cycle tail after a record, a rename and a writeback, the ``busy_o`` inputs, and ``CLK_FORCE``. The filter testbench drives random lookups, macro writes, write-back buffer fills, installs and evictions, and sweeps into ``sbp_pwr_filter``. In every cycle it checks ``present`` against the three rules above and that no table that would hit is skipped.
+``make test-unit_pwr`` runs two testbenches on seeds 1 to 3. The register testbench starts in reset without a reset edge, as a synchronized reset net can at power-on, and checks that every enable is high in reset and that every counter reads 0 after it. It checks every register, counter and clock enable of ``sbp_pwr`` against its own model in every cycle, including 1,000 stalled cycles in which every group stops, the one-cycle tail after a record, a rename and a writeback, the ``busy_o`` inputs, and ``CLK_FORCE``. The filter testbench also starts in reset without an edge. It drives random lookups, macro writes, write-back buffer fills, installs and evictions, and sweeps into ``sbp_pwr_filter``. In every cycle it checks ``present`` against the three rules above and that no table that would hit is skipped.
 
 ``make test-unit_pipe`` checks the read enables of every lookup against the enable table with a presence answer that the testbench drives, and covers the kept entry hints (``hint_keep``) and the tagged window hints (``hint_alias``) (see the pipeline chapter).
 
-``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both fail, and their ungated run is not a like-for-like reference. The testbench writes ``CTRL`` only when the wanted value differs from the reset value, and it holds commits until that write completes. The gated run keeps the reset value and writes nothing, so only the ungated run starts with the write and its hold, and the two runs differ in their cycles from the start.
+``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both runs write ``CTRL`` and hold commits until the write completes, even when the gated run keeps the reset value, so the two runs see the same stimulus cycle for cycle until gating changes a prediction. Both pass (see `Stale window hints`_ for the cause of the earlier failure of ``top_gating_ubtb_overflow``).
 
 The following was measured on copies of the design and the testbench, with seed 7 and the reference model not run. Forcing a table class on means reading it on every lookup whatever the hints say.
 
@@ -324,7 +326,7 @@ The following was measured on copies of the design and the testbench, with seed 
    * - Variant
      - ``loop_exit`` gated / ungated
      - ``block_ring`` gated / ungated
-   * - Design before the window hint change, testbench as it is
+   * - Design before the window hint change, earlier testbench (``CTRL`` written in the ungated run only)
      - 301 / 260
      - 615 / 554
    * - As above with ``CLK_FORCE`` set in both runs
@@ -348,8 +350,37 @@ The following was measured on copies of the design and the testbench, with seed 
    * - Design with the window hint change, ``CTRL`` written in both runs
      - 260 / 260
      - 577 / 554
-   * - Design with the window hint change, testbench as it is
+   * - Design with the window hint change, earlier testbench
      - 360 / 260
      - 590 / 554
 
-With ``CTRL`` written in both runs and every class forced on, the gated run matches the ungated one in every cycle, so the comparison is then exact. Clock gating changes no figure. The rise on ``loop_exit`` came from lookups that read no direction table, and the window hint change (see `Kind hints`_) removes it. On ``block_ring`` 319 lookups still skipped the direction tables of a window whose BTB entry held a conditional before the change, and forcing ``tgt`` as well as the direction tables on is needed to reach 554. The remaining 4% on ``block_ring`` has not been traced further. With the testbench as it is, the one-write difference moves ``loop_exit`` by 55 to 100 mispredictions, so the two tests cannot pass or fail on gating alone until both runs write ``CTRL``.
+With ``CTRL`` written in both runs and every class forced on, the gated run matches the ungated one in every cycle, so the comparison is then exact. Clock gating changes no figure. The rise on ``loop_exit`` came from lookups that read no direction table, and the window hint change (see `Kind hints`_) removes it. On ``block_ring`` 319 lookups still skipped the direction tables of a window whose BTB entry held a conditional before the change, and forcing ``tgt`` as well as the direction tables on is needed to reach 554. With the earlier testbench, the one-write difference moved ``loop_exit`` by 55 to 100 mispredictions. The testbench now writes ``CTRL`` in both runs.
+
+Stale window hints
+~~~~~~~~~~~~~~~~~~
+
+``make test-top_gating_ubtb_overflow`` failed with 577 conditional mispredictions gated and 554 ungated, and the cause was traced on a copy of the design that logs every block in S3 (the test's seeds, the reference model not run). In the gated run 129 blocks read no direction table although their BTB way held a conditional in the block. All of them missed the micro-BTB, so their hints came from the window hint array. In each case the previous S3 of the window had seen a BTB way with no slot and only ``has_load``, and the way got its conditional slot back when that earlier block committed, after its S3. The next lookup of the window therefore still read the old window hint.
+
+The slot had been lost to the update engine's stale-slot rule (see the update engine chapter). A backend redirect that names an instruction that is not a CFI (the testbench's extra redirects, or a value replay) cuts its block at that instruction, but the update record still held the slots predicted past the cut, and the rule cleared them as if the block had run past them. In the gated run BTB ways lost ``has_cond`` this way 129 times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Variant of the copy
+     - Gated
+     - Ungated
+   * - As the design was
+     - 577
+     - 554
+   * - Direction tables read on every lookup
+     - 548
+     - 554
+   * - Direction tables and target table read on every lookup
+     - 554
+     - 554
+   * - Testbench without the extra backend redirects
+     - 317
+     - 317
+
+Without the extra redirects no BTB way lost ``has_cond`` and the two runs were equal. The FTQ now gives every predicted slot past the end of its entry as invalid (see the FTQ chapter), so the rule no longer clears a slot that the block never reached. With that change ``make test-top_gating_ubtb_overflow`` has 316 conditional mispredictions gated and 316 ungated and passes in lockstep with the reference model.

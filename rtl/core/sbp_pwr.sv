@@ -8,6 +8,7 @@ module sbp_pwr
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        rst_ready_i,
     input  apb_req_t    apb_req_i,
     output apb_rsp_t    apb_rsp_o,
     input  perf_evt_t   perf_i,
@@ -44,6 +45,7 @@ module sbp_pwr
   logic                             clock_force_q;
   clock_en_t                        group_work;
   clock_en_t                        tail_q;
+  logic                             in_reset;
   clock_en_t                        clock_en;
   logic                             sweep_req_q;
   counter_t                         counter_q     [NumCounters];
@@ -222,7 +224,13 @@ module sbp_pwr
     end
   end
 
-  assign clock_en   = {NumClockGroups{clock_force_q}} | group_work | tail_q;
+  // Open every gate while the synchronized reset is asserted
+  // Gated flops then see clock edges in reset and never depend on the reset
+  // edge alone. A simulator that applies an asynchronous reset only on its
+  // edge would otherwise leave them at their power-on value.
+  assign in_reset   = !rst_ready_i;
+
+  assign clock_en   = {NumClockGroups{clock_force_q || in_reset}} | group_work | tail_q;
 
   assign clock_en_o = clock_en;
 
@@ -303,9 +311,9 @@ module sbp_pwr
       counter_d[n] = base + CounterWidth'(increment[n]);
     end
 
-    assign counter_en[n] = (increment[n] != '0) || write_lo || write_hi || clear_all;
+    assign counter_en[n] = (increment[n] != '0) || write_lo || write_hi || clear_all || in_reset;
 
-    // Clock each counter only in cycles in which it changes
+    // Clock each counter only in reset and in cycles in which it changes
     sbp_clock_gate u_clock_gate (
         .clk_i    (clk_i),
         .en_i     (counter_en[n]),
@@ -343,7 +351,8 @@ module sbp_pwr
   for (genvar g = 0; g < NumClockGroups; g++) begin : g_clock_check
     `SBP_ASSERT(WorkClocked_A, group_work[g] |-> clock_en_o[g])
     `SBP_ASSERT(TailClocked_A, group_work[g] |=> clock_en_o[g])
-    `SBP_ASSERT(QuietStopped_A, !clock_force_q && !group_work[g] && !tail_q[g] |-> !clock_en_o[g])
+    `SBP_ASSERT(QuietStopped_A,
+                !in_reset && !clock_force_q && !group_work[g] && !tail_q[g] |-> !clock_en_o[g])
   end
   `SBP_COVER(PipeGated_C, !clock_en_o[GROUP_PIPE])
   `SBP_COVER(UpdGated_C, !clock_en_o[GROUP_UPD])

@@ -10,6 +10,7 @@ module sbp_pwr_filter
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    input  logic                                           rst_ready_i,
     // Only the PC is used, because the read enable is formed in S1
     /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_req_t                                    lookup_i,
@@ -55,14 +56,14 @@ module sbp_pwr_filter
       assign write_en[t][b] = bank_req_i[t][b].valid && bank_req_i[t][b].write && bank_gnt_i[t][b];
       assign write_ways[t][b] = bank_req_i[t][b].wdata;
     end
-    assign table_clk_en[t] = (|write_en[t]) || sweep_req_i;
+    assign table_clk_en[t] = (|write_en[t]) || sweep_req_i || !rst_ready_i;
   end
 
   // Keep a copy of the valid bit and low tag bits of every macro way
   for (genvar t = 0; t < TageTables; t++) begin : g_table
     set_t [TageSets-1:0] set_q;
 
-    // Clock the copy only in cycles that write it
+    // Clock the copy only in reset and in cycles that write it
     sbp_clock_gate u_clock_gate (
         .clk_i    (clk_i),
         .en_i     (table_clk_en[t]),

@@ -132,11 +132,7 @@ module sbp_top
 
   pwr_work_t                                           pwr_work;
   clock_en_t                                           clock_en;
-  logic                                                clk_pipe;
-  logic                                                clk_table;
-  logic                                                clk_upd;
-  logic                                                clk_vp;
-  logic                                                clk_vpv;
+  logic           [ NumClockGroups-1:0]                group_clk;
   logic                                                upd_busy;
   logic                                                vp_busy;
 
@@ -151,6 +147,7 @@ module sbp_top
   sbp_pwr u_pwr (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .rst_ready_i (rst_ready),
       .apb_req_i   (apb_req_i),
       .apb_rsp_o   (apb_rsp_o),
       .perf_i      (perf),
@@ -208,90 +205,62 @@ module sbp_top
   end
 
   // Gate the clock of each unit group
-  sbp_clock_gate u_clock_gate_pipe (
-      .clk_i    (clk_i),
-      .en_i     (clock_en[GROUP_PIPE]),
-      .test_en_i(1'b0),
-      .clk_o    (clk_pipe)
-  );
-
-  sbp_clock_gate u_clock_gate_table (
-      .clk_i    (clk_i),
-      .en_i     (clock_en[GROUP_TABLE]),
-      .test_en_i(1'b0),
-      .clk_o    (clk_table)
-  );
-
-  sbp_clock_gate u_clock_gate_upd (
-      .clk_i    (clk_i),
-      .en_i     (clock_en[GROUP_UPD]),
-      .test_en_i(1'b0),
-      .clk_o    (clk_upd)
-  );
-
-  sbp_clock_gate u_clock_gate_vp (
-      .clk_i    (clk_i),
-      .en_i     (clock_en[GROUP_VP]),
-      .test_en_i(1'b0),
-      .clk_o    (clk_vp)
-  );
-
-  sbp_clock_gate u_clock_gate_vpv (
-      .clk_i    (clk_i),
-      .en_i     (clock_en[GROUP_VPV]),
-      .test_en_i(1'b0),
-      .clk_o    (clk_vpv)
-  );
+  for (genvar g = 0; g < NumClockGroups; g++) begin : g_clock_gate
+    sbp_clock_gate u_clock_gate (
+        .clk_i    (clk_i),
+        .en_i     (clock_en[g]),
+        .test_en_i(1'b0),
+        .clk_o    (group_clk[g])
+    );
+  end
 
   sbp_pipe u_pipe (
-      .clk_i                   (clk_pipe),
-      .rst_ni                  (rst_n),
-      .boot_addr_i             (boot_addr_i),
-      .ready_i                 (rst_ready),
-      .cfg_i                   (cfg),
-      .ubtb_rsp_i              (ubtb_rsp),
-      .tage_present_i          (tage_present),
-      .btb_rsp_i               (btb_rsp),
-      .btb_meta_i              (btb_meta),
-      .tage_rsp_i              (tage_rsp),
-      .tage_meta_i             (tage_meta),
-      .itt_rsp_i               (itt_rsp),
-      .itt_meta_i              (itt_meta),
-      .ras_top_valid_i         (ras_top_valid),
-      .ras_top_i               (ras_top),
-      .ras_ckpt_i              (ras_ckpt),
-      .ras_redirect_top_valid_i(ras_redirect_top_valid),
-      .ras_redirect_top_i      (ras_redirect_top),
-      .hist_ckpt_i             (hist_ckpt),
-      .redirect_valid_i        (redirect_valid),
-      .redirect_i              (redirect),
-      .ftq_alloc_ready_i       (ftq_alloc_ready),
-      .ftq_tail_i              (ftq_tail),
-      .lookup_o                (lookup),
-      .ctrl_o                  (ctrl),
-      .ftq_alloc_valid_o       (ftq_alloc_valid),
-      .ftq_alloc_o             (ftq_alloc),
-      .ftq_s3_valid_o          (ftq_s3_valid),
-      .ftq_s3_override_o       (ftq_s3_override),
-      .ftq_s3_write_o          (ftq_s3_write),
-      .ubtb_train_o            (ubtb_train),
-      .hist_s1_push_valid_o    (hist_s1_push_valid),
-      .hist_s1_push_o          (hist_s1_push),
-      .hist_s1_target_o        (hist_s1_target),
-      .hist_override_o         (hist_override),
-      .hist_override_push_o    (hist_override_push),
-      .hist_override_target_o  (hist_override_target),
-      .ras_s3_push_o           (ras_s3_push),
-      .ras_s3_pop_o            (ras_s3_pop),
-      .ras_s3_push_addr_o      (ras_s3_push_addr),
-      .vp_s3_block_o           (vp_s3_block),
-      .stall_o                 (stall),
-      .perf_lookup_o           (perf.lookup),
-      .perf_override_o         (perf.override_s3)
+      .clk_i                 (group_clk[GROUP_PIPE]),
+      .rst_ni                (rst_n),
+      .boot_addr_i           (boot_addr_i),
+      .ready_i               (rst_ready),
+      .cfg_i                 (cfg),
+      .ubtb_rsp_i            (ubtb_rsp),
+      .tage_present_i        (tage_present),
+      .btb_rsp_i             (btb_rsp),
+      .btb_meta_i            (btb_meta),
+      .tage_rsp_i            (tage_rsp),
+      .tage_meta_i           (tage_meta),
+      .itt_rsp_i             (itt_rsp),
+      .itt_meta_i            (itt_meta),
+      .ras_top_valid_i       (ras_top_valid),
+      .ras_top_i             (ras_top),
+      .ras_ckpt_i            (ras_ckpt),
+      .hist_ckpt_i           (hist_ckpt),
+      .redirect_valid_i      (redirect_valid),
+      .redirect_i            (redirect),
+      .ftq_alloc_ready_i     (ftq_alloc_ready),
+      .ftq_tail_i            (ftq_tail),
+      .lookup_o              (lookup),
+      .ctrl_o                (ctrl),
+      .ftq_alloc_valid_o     (ftq_alloc_valid),
+      .ftq_alloc_o           (ftq_alloc),
+      .ftq_s3_valid_o        (ftq_s3_valid),
+      .ftq_s3_override_o     (ftq_s3_override),
+      .ftq_s3_write_o        (ftq_s3_write),
+      .ubtb_train_o          (ubtb_train),
+      .hist_s1_push_valid_o  (hist_s1_push_valid),
+      .hist_s1_push_o        (hist_s1_push),
+      .hist_s1_target_o      (hist_s1_target),
+      .hist_override_o       (hist_override),
+      .hist_override_push_o  (hist_override_push),
+      .hist_override_target_o(hist_override_target),
+      .ras_s3_push_o         (ras_s3_push),
+      .ras_s3_pop_o          (ras_s3_pop),
+      .ras_s3_push_addr_o    (ras_s3_push_addr),
+      .vp_s3_block_o         (vp_s3_block),
+      .stall_o               (stall),
+      .perf_lookup_o         (perf.lookup),
+      .perf_override_o       (perf.override_s3)
   );
 
   sbp_ubtb u_ubtb (
-      .clk_i   (clk_pipe),
+      .clk_i   (group_clk[GROUP_PIPE]),
       .rst_ni  (rst_n),
       .cfg_i   (cfg),
       .lookup_i(lookup),
@@ -302,6 +271,7 @@ module sbp_top
   sbp_pwr_filter u_pwr_filter (
       .clk_i      (clk_i),
       .rst_ni     (rst_n),
+      .rst_ready_i(rst_ready),
       .lookup_i   (lookup),
       .folds_i    (folds),
       .bank_req_i (tage_bank_req),
@@ -314,7 +284,7 @@ module sbp_top
   );
 
   sbp_hist u_hist (
-      .clk_i            (clk_pipe),
+      .clk_i            (group_clk[GROUP_PIPE]),
       .rst_ni           (rst_n),
       .ctrl_i           (ctrl),
       .s1_push_valid_i  (hist_s1_push_valid),
@@ -331,7 +301,7 @@ module sbp_top
   );
 
   sbp_ras u_ras (
-      .clk_i               (clk_pipe),
+      .clk_i               (group_clk[GROUP_PIPE]),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .ctrl_i              (ctrl),
@@ -392,7 +362,7 @@ module sbp_top
   );
 
   sbp_btb u_btb (
-      .clk_i           (clk_table),
+      .clk_i           (group_clk[GROUP_TABLE]),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
       .lookup_i        (lookup),
@@ -412,7 +382,7 @@ module sbp_top
   );
 
   sbp_tage u_tage (
-      .clk_i              (clk_table),
+      .clk_i              (group_clk[GROUP_TABLE]),
       .rst_ni             (rst_n),
       .cfg_i              (cfg),
       .lookup_i           (lookup),
@@ -436,7 +406,7 @@ module sbp_top
   );
 
   sbp_ittage u_ittage (
-      .clk_i         (clk_table),
+      .clk_i         (group_clk[GROUP_TABLE]),
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .lookup_i      (lookup),
@@ -454,7 +424,7 @@ module sbp_top
   );
 
   sbp_upd u_upd (
-      .clk_i            (clk_upd),
+      .clk_i            (group_clk[GROUP_UPD]),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .record_valid_i   (upd_valid),
@@ -483,7 +453,7 @@ module sbp_top
   );
 
   sbp_vp u_vp (
-      .clk_i            (clk_vp),
+      .clk_i            (group_clk[GROUP_VP]),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .lookup_i         (lookup),
@@ -505,7 +475,7 @@ module sbp_top
   );
 
   sbp_vpv u_vpv (
-      .clk_i               (clk_vpv),
+      .clk_i               (group_clk[GROUP_VPV]),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
       .release_i           (vp_release),

@@ -21,7 +21,8 @@ module tb_sbp_pwr;
   localparam int CycleLimit = 200000;
 
   logic              clk;
-  logic              rst_n;
+  // Start in reset without an edge, as a synchronized reset net can at power-on
+  logic              rst_n = 1'b0;
   apb_req_t          apb_req;
   apb_rsp_t          apb_rsp;
   perf_evt_t         perf;
@@ -35,6 +36,7 @@ module tb_sbp_pwr;
   sbp_pwr dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .rst_ready_i (rst_n),
       .apb_req_i   (apb_req),
       .apb_rsp_o   (apb_rsp),
       .perf_i      (perf),
@@ -229,6 +231,7 @@ module tb_sbp_pwr;
       expect_equal("pready in reset", 64'(apb_rsp.pready), 64'd0);
       expect_equal("cfg in reset", 64'(cfg), 64'(7'b111_1111));
       expect_equal("sweep_req in reset", 64'(sweep_req), 64'd0);
+      expect_equal("clock enables in reset", 64'(clock_en), 64'(5'b1_1111));
       last_pready = 1'b0;
       return;
     end
@@ -703,10 +706,7 @@ module tb_sbp_pwr;
     apb_req = '0;
     idle_inputs();
 
-    // Start with reset released so that asserting it is an edge
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
+    // Hold the power-on reset, which has no edge, so only clocked flops clear
     model_reset();
     @(negedge clk);
     repeat (3) tick();

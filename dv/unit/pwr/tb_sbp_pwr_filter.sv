@@ -14,7 +14,8 @@ module tb_sbp_pwr_filter;
   } way_model_t;
 
   logic                                           clk;
-  logic                                           rst_n;
+  // Start in reset without an edge, as a synchronized reset net can at power-on
+  logic                                           rst_n = 1'b0;
   lookup_req_t                                    lookup;
   tage_folds_t                                    folds;
   tage_bank_req_t [TageTables-1:0][TageBanks-1:0] bank_req;
@@ -29,6 +30,7 @@ module tb_sbp_pwr_filter;
   ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .rst_ready_i(rst_n),
       .lookup_i   (lookup),
       .folds_i    (folds),
       .bank_req_i (bank_req),
