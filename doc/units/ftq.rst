@@ -120,7 +120,7 @@ Requests are brought to one form before they are applied.
      - ``CFI_NONE``, not taken, 2-byte
      - next window after the start PC
 
-``redirect_o`` carries the source, index, start PC, *O*, kind, size, taken, replay, target, the entry's history checkpoint, the corrected history push and the RAS checkpoint. The slots and RAS checkpoint are taken from ``s3_write_i`` when the entry is in S3 in that cycle and from the entry otherwise. For a predecode return, ``redirect_o.target`` is the top that ``sbp_ras`` presents for the restored checkpoint, which depends combinationally on ``redirect_o.ras``. When that top is not valid (the restored stack is empty or the return stack is disabled), the correction's own ``target`` is used, as ``sbp_pipe`` does, so that no unwritten stack level reaches the fetch port.
+``redirect_o`` carries the source, index, start PC, *O*, kind, size, taken, replay, target, the entry's history checkpoint, the corrected history push and the RAS checkpoint. The slots and RAS checkpoint are taken from ``s3_write_i`` when the entry is in S3 in that cycle and from the entry otherwise. For a predecode return, ``redirect_o.target`` is the top that ``sbp_ras`` presents for the restored checkpoint, which depends combinationally on ``redirect_o.ras``. When that top is not valid (the restored stack is empty or the return stack is disabled), the correction's own ``target`` is used, so that no unwritten stack level reaches the fetch port. ``sbp_pipe`` loads ``redirect_o.target`` as it is, so this is the only place where the rule is applied.
 
 Corrected history push
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -183,7 +183,7 @@ The head retires when it is valid and complete, unless ``vflush_pending_i`` is s
    * - ``ftq_idx``, ``start_pc``
      - The retired entry.
    * - ``pred_slot``
-     - Slot predictions stored at S3.
+     - Slot predictions stored at S3. A slot whose offset is above the entry's ``end_off`` is given as invalid, because a redirect cut the entry below it and its instruction belongs to a younger entry. The update engine therefore never judges such a slot stale.
    * - ``slot``, ``target``
      - Committed slots and their targets. The target of an empty slot is 0.
    * - ``mispredict``

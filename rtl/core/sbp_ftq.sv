@@ -104,42 +104,53 @@ module sbp_ftq
   // State
   //--------------------------------------------------------------------------
 
-  ftq_idx_t head_q, head_d;
-  ftq_idx_t tail_q, tail_d;
-  ftq_idx_t issue_q, issue_d;
-  count_t count_q, count_d;
-  logic spare_q, spare_d;
+  ftq_idx_t                     head_q;
+  ftq_idx_t                     head_d;
+  ftq_idx_t                     tail_q;
+  ftq_idx_t                     tail_d;
+  ftq_idx_t                     issue_q;
+  ftq_idx_t                     issue_d;
+  count_t                       count_q;
+  count_t                       count_d;
+  logic                         spare_q;
+  logic                         spare_d;
 
-  logic [FtqDepth-1:0] valid_q, valid_d;
-  logic [FtqDepth-1:0] issued_q, issued_d;
-  logic [FtqDepth-1:0] shown_q, shown_d;
-  logic [FtqDepth-1:0] s3_done_q, s3_done_d;
-  logic [FtqDepth-1:0] done_q, done_d;
-  logic [FtqDepth-1:0] mispredict_q, mispredict_d;
+  logic          [FtqDepth-1:0] valid_q;
+  logic          [FtqDepth-1:0] valid_d;
+  logic          [FtqDepth-1:0] issued_q;
+  logic          [FtqDepth-1:0] issued_d;
+  logic          [FtqDepth-1:0] shown_q;
+  logic          [FtqDepth-1:0] shown_d;
+  logic          [FtqDepth-1:0] s3_done_q;
+  logic          [FtqDepth-1:0] s3_done_d;
+  logic          [FtqDepth-1:0] done_q;
+  logic          [FtqDepth-1:0] done_d;
+  logic          [FtqDepth-1:0] mispredict_q;
+  logic          [FtqDepth-1:0] mispredict_d;
 
   // Hot fields, one flop array each so that none exceeds 4,096 bits
-  pc_t           start_q        [FtqDepth];
-  pc_t           target_q       [FtqDepth];
-  entry_pred_t   pred_q         [FtqDepth];
-  hist_ckpt_t    hist_q         [FtqDepth];
-  entry_s3_t     s3_q           [FtqDepth];
-  entry_info_t   info_q         [FtqDepth];
-  entry_commit_t commit_q       [FtqDepth];
-  entry_commit_t commit_d       [FtqDepth];
-  pc_t           first_target_q [FtqDepth];
-  pc_t           first_target_d [FtqDepth];
-  pc_t           second_target_q[FtqDepth];
-  pc_t           second_target_d[FtqDepth];
+  pc_t                          start_q        [FtqDepth];
+  pc_t                          target_q       [FtqDepth];
+  entry_pred_t                  pred_q         [FtqDepth];
+  hist_ckpt_t                   hist_q         [FtqDepth];
+  entry_s3_t                    s3_q           [FtqDepth];
+  entry_info_t                  info_q         [FtqDepth];
+  entry_commit_t                commit_q       [FtqDepth];
+  entry_commit_t                commit_d       [FtqDepth];
+  pc_t                          first_target_q [FtqDepth];
+  pc_t                          first_target_d [FtqDepth];
+  pc_t                          second_target_q[FtqDepth];
+  pc_t                          second_target_d[FtqDepth];
 
-  logic          req_valid_q;
-  redirect_req_t req_q;
+  logic                         req_valid_q;
+  redirect_req_t                req_q;
 
   //--------------------------------------------------------------------------
   // Retire
   //--------------------------------------------------------------------------
 
-  logic          retire;
-  logic          retire_hold;
+  logic                         retire;
+  logic                         retire_hold;
 
   assign retire_hold = vflush_pending_i && (vflush_pending_idx_i == head_q);
   assign retire = valid_q[head_q] && done_q[head_q] && !retire_hold;
@@ -203,13 +214,13 @@ module sbp_ftq
   // Take slots and return-stack pointers from S3 when the entry is there now
   logic      s3_present;
   logic      s3_bypass;
+  entry_s3_t s3_entry;
   entry_s3_t redirect_s3;
 
   assign s3_present = s3_valid_i || ctrl_i.s3_valid;
   assign s3_bypass = s3_present && (s3_write_i.ftq_idx == redirect_idx);
-  assign redirect_s3 = s3_bypass ? entry_s3_t
-'{slot: s3_write_i.slot, ras: s3_write_i.ras}
-      : s3_q[redirect_idx];
+  assign s3_entry = '{slot: s3_write_i.slot, ras: s3_write_i.ras};
+  assign redirect_s3 = s3_bypass ? s3_entry : s3_q[redirect_idx];
 
   // Build the corrected history push
   function automatic hist_push_t corrected_push(slot_pred_t [NumSlots-1:0] slot, redirect_src_e src,
@@ -591,7 +602,7 @@ module sbp_ftq
 
     // Slots and pointers are kept even when a redirect kills the S3 write
     if (s3_present) begin
-      s3_q[s3_idx] <= '{slot: s3_write_i.slot, ras: s3_write_i.ras};
+      s3_q[s3_idx] <= s3_entry;
     end
     if (s3_write) begin
       info_q[s3_idx] <= '{hints: s3_write_i.hints, btb_hit: s3_write_i.btb_hit};
@@ -623,6 +634,15 @@ module sbp_ftq
     record_d.ftq_idx = head_q;
     record_d.start_pc = {start_q[head_q], 1'b0};
     record_d.pred_slot = s3_q[head_q].slot;
+
+    // Drop predicted slots past the entry's end. A redirect that cut the entry below such a slot
+    // sent its instructions to a younger entry, so the update engine must not judge it stale.
+    for (int j = 0; j < NumSlots; j++) begin
+      if (record_d.pred_slot[j].offset > pred_q[head_q].end_off) begin
+        record_d.pred_slot[j].valid = 1'b0;
+      end
+    end
+
     record_d.slot = head_slot;
     if (head_slot[0].valid) begin
       record_d.target[0] = {first_target_q[head_q], 1'b0};

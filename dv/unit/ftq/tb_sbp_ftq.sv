@@ -379,6 +379,9 @@ module tb_sbp_ftq;
       m_upd.ftq_idx = ftq_idx_t'(m_head);
       m_upd.start_pc = h.start;
       m_upd.pred_slot = h.slot;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (h.slot[s].offset > h.end_off) m_upd.pred_slot[s].valid = 1'b0;
+      end
       m_upd.slot = h.cslot;
       m_upd.target = h.ctarget;
       m_upd.mispredict = h.mispredict;
