@@ -151,7 +151,7 @@ Lookup and prediction
    * - S5
      - The chooser selects the component, and each pick that may be released appears on ``release_o`` with its set and tag.
 
-A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, no drop overflow is being recovered and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
+A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, releases are not held (see Queue) and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
 
 In the formulas below *k* is the in-flight count of the pick.
 
@@ -177,7 +177,7 @@ If the older instances take the values that the table predicts, the history afte
 Release
 ~~~~~~~
 
-The chosen component is the context component when ``chooser`` is 2 or 3, else the stride component. A pick is released in S5 when it is eligible and the value of the chosen component is usable, and the released value is that component's value.
+The chosen component is the context component when ``chooser`` is 2 or 3, else the stride component. A pick is released in S5 when it is eligible, the value of the chosen component is usable and releases are not held, and the released value is that component's value.
 
 A block killed in S3 releases nothing. A block in S4 or S5 is dropped by ``kill_s4`` or ``kill_s5``. When the redirect names the block in S4 or S5, its picks with an offset above the redirect offset are dropped in that cycle. A block that looks up while a sweep starts matches nothing.
 
@@ -213,21 +213,21 @@ Queue
 
 The queue holds 16 operations. In each cycle the four commit stage lanes and then the three registered confidence resets are offered in that order, and they are accepted while the level at the start of the cycle leaves room. A pop in the same cycle does not make room. Every offered operation that is not accepted is *dropped*.
 
-A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A drop that finds no free mark starts a sweep in the next cycle, and every release is held from the cycle after that until the sweep ends.
+A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A drop that finds no free mark starts a sweep in the next cycle, unless a sweep already starts in the cycle of the drop. Such a sweep *holds* releases from the cycle after it starts until the cycle after its last row is written, and in those cycles ``release_o`` carries nothing, whatever S3 decided. The hold covers the blocks that passed S3 before the sweep, because their counts can include an instance whose training was lost. A sweep started by ``sweep_req_i`` or by discarded trainings holds nothing.
 
 Write-back buffer and landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The buffer holds eight sets in flops with valid, dirty and recently-used bits. A slot is *pinned* while its set is the set of the block in S1 (when it looks up), S2 or S3. A slot is *reusable* when it is not being installed and it is either invalid or clean and not pinned. In every cycle, in this order:
+The buffer holds eight sets in flops with valid, dirty and recently-used bits. A slot is *pinned* while its set is the set of the block in S1 (when it looks up), S2 or S3. A slot is *reusable* when it is not being installed, no training lands on it in this cycle (steps 2 to 4), and it is either invalid or clean and not pinned. In every cycle, in this order:
 
 #. While a sweep runs or starts, the head is popped and discarded, and a starting sweep invalidates the buffer. While ``en_vp`` was clear in the previous cycle the head is popped and discarded. One operation is discarded per cycle.
 #. If a row was fetched in the last cycle it is installed in its slot as a clean copy. When the head belongs to that set it lands on the installed row in the same cycle.
 #. Otherwise the head lands when its set is buffered.
 #. The second queue entry lands in the same cycle as the head when the head lands, both are trainings of the same set, both find their entry in the row (a hit, see below), the two entries are different ways, and neither entry changes tables. An entry keeps its table when it is narrow and the trained value is narrow, or when it is wide and one of its four values after the training is wide. The row, the pattern table and the LFSR end as if the head had landed first and the second had landed on its result, so the second reads the pattern table entry as the head left it and uses the LFSR after one advance.
-#. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
+#. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. A clean slot that the head lands on in the same cycle is never taken, because the fetch would invalidate it and the training would be lost. The fetch then waits for a slot. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
-A landing marks its slot dirty and recently used. When every valid slot is recently used, only the slot just landed stays marked.
+A landing marks its slot dirty and recently used. When every valid slot is then recently used, only the slot just landed stays marked. This check sees the slots after the install of step 2 and before the fetch of step 5. A fetch clears the recently-used bit of the slot it invalidates, and a starting sweep clears every bit, so an installed row starts clean and not recently used.
 
 Landing a training
 ~~~~~~~~~~~~~~~~~~
@@ -275,7 +275,7 @@ Clock requests
 * a registered commit lane, retire or confidence reset is still to be applied;
 * a commit stage lane is valid or the training queue is not empty;
 * a fetched row is being installed, or a sweep runs or starts after a lost drop mark or discarded trainings;
-* releases are held after a sweep;
+* releases are held (see Queue);
 * seven or more buffer slots are valid and dirty, so that a slot is cleaned in the next cycle;
 * ``perf_sram_rd_o`` is not zero or lost trainings wait in the drop backlog.
 
@@ -345,17 +345,24 @@ Verification
      - One-block loop at one block a cycle with two stride loads in every block, for 10,000 blocks. No training may be dropped, at least 80% must be released, and pairs of trainings must land together.
    * - cut
      - A loop over two windows. Redirects name a first-window block while it is in S4 at offset 5, below its load at offset 12, while S3 holds a second-window block whose loads lie below offset 5. No load past a redirect may be released, and at least one such redirect must meet an eligible steady load past its offset.
+   * - overflow
+     - Eight windows of two loads, first at one block a cycle while every training still allocates, so that the queue drops and a drop finds no free mark, then every other cycle. Releases must be held after a lost mark (at least one held cycle), nothing may be released while they are held, and at least 30% must be released. Drops are allowed.
+   * - reuse
+     - A directed case on a second ``sbp_vp_store`` driven without the pipeline. Eight sets fill the buffer, and the cleaner leaves two of them clean. In one cycle a lookup pins one clean slot, the head lands on the other and the second queue entry needs a fetch. The fetch must not take the landed slot, and every training must be found in its row afterwards.
+
+In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also checks in every cycle that nothing is released while releases are held.
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82% and cross 65%, and the context scenario releases every value with older instances in flight.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, overflow 87%, widen 82% and cross 65%, and the context scenario releases every value with older instances in flight.
 
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since.
 * A drop with no free drop mark sweeps the whole table.
 * Dropped confidence resets are counted but have no mark.
+* The overflow scenario loses its drop marks while no confident prediction is in S4 or S5, so the hold of releases already past S3 is not exercised by any test.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters or the exact cycle of each landing with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).

@@ -449,13 +449,14 @@ module sbp_vp
   end
 
   // S5: choose the component and release to the tracker
+  // A lost drop mark holds releases already past S3, whose counts may include the lost training.
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
       logic usable;
       usable = s5_lane_q[l].use_context ? s5_lane_q[l].context_ok : s5_lane_q[l].stride_ok;
       release_o[l].valid = s5_valid_q && !ctrl_i.kill_s5 && s5_lane_q[l].valid && usable &&
-          !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
-            s5_lane_q[l].offset > redirect_i.offset);
+          !hold_q && !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
+                       s5_lane_q[l].offset > redirect_i.offset);
       release_o[l].ftq_idx = s5_idx_q;
       release_o[l].offset = s5_lane_q[l].offset;
       release_o[l].value = s5_lane_q[l].use_context ? s5_lane_q[l].context_value :

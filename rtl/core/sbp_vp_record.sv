@@ -55,22 +55,23 @@ module sbp_vp_record
   end
 
   // Read the record of each committed load
-  logic [CommitLanes-1:0] commit_known;
+  logic       [CommitLanes-1:0] commit_known;
+  vp_record_t [CommitLanes-1:0] commit_rec;
 
   always_comb begin
     for (int l = 0; l < CommitLanes; l++) begin
-      commit_known[l] = rec_q[commit_q[l].ftq_idx].valid;
+      commit_rec[l] = rec_q[commit_q[l].ftq_idx];
+      commit_known[l] = commit_rec[l].valid;
       train_valid_o[l] = commit_valid_q[l] && commit_q[l].is_load && commit_known[l];
       train_o[l].op = OP_TRAIN;
-      train_o[l].set = rec_q[commit_q[l].ftq_idx].set;
-      train_o[l].tag = rec_q[commit_q[l].ftq_idx].tag;
+      train_o[l].set = commit_rec[l].set;
+      train_o[l].tag = commit_rec[l].tag;
       train_o[l].offset = commit_q[l].offset;
       train_o[l].value = commit_q[l].value;
       train_o[l].owned = 1'b0;
       train_o[l].mark = 1'b0;
       for (int s = 0; s < VpLoadsPerBlock; s++) begin
-        if (rec_q[commit_q[l].ftq_idx].slot_valid[s] &&
-            rec_q[commit_q[l].ftq_idx].slot_off[s] == commit_q[l].offset) begin
+        if (commit_rec[l].slot_valid[s] && commit_rec[l].slot_off[s] == commit_q[l].offset) begin
           train_o[l].owned = 1'b1;
         end
       end
@@ -106,53 +107,55 @@ module sbp_vp_record
     end
   end
 
-  // Apply commits, then the redirect, then retire, then the S3 write
+  // Apply commits, then the redirect, then retire, then the S3 write, entry by entry
   ftq_idx_t redirect_age;
 
   always_comb begin
-    rec_d = rec_q;
     redirect_age = ftq_age(redirect_idx_i, ftq_head_i);
+    for (int e = 0; e < FtqDepth; e++) begin
+      rec_d[e] = rec_q[e];
 
-    // Commits run in program order, so everything up to a committed offset is done
-    for (int l = 0; l < CommitLanes; l++) begin
-      if (commit_valid_q[l] && commit_q[l].is_load) begin
-        for (int s = 0; s < VpLoadsPerBlock; s++) begin
-          if (rec_q[commit_q[l].ftq_idx].slot_off[s] == commit_q[l].offset) begin
-            rec_d[commit_q[l].ftq_idx].slot_valid[s] = 1'b0;
+      // Commits run in program order, so everything up to a committed offset is done
+      for (int l = 0; l < CommitLanes; l++) begin
+        if (commit_valid_q[l] && commit_q[l].ftq_idx == ftq_idx_t'(e)) begin
+          if (commit_q[l].is_load) begin
+            for (int s = 0; s < VpLoadsPerBlock; s++) begin
+              if (rec_q[e].slot_off[s] == commit_q[l].offset) begin
+                rec_d[e].slot_valid[s] = 1'b0;
+              end
+            end
+          end
+          if (commit_q[l].last || commit_q[l].offset == offset_t'(HalfwordsPerWindow - 1)) begin
+            rec_d[e].valid = 1'b0;
+          end else begin
+            rec_d[e].start_off = commit_q[l].offset + 1'b1;
           end
         end
       end
-      if (commit_valid_q[l]) begin
-        if (commit_q[l].last || commit_q[l].offset == offset_t'(HalfwordsPerWindow - 1)) begin
-          rec_d[commit_q[l].ftq_idx].valid = 1'b0;
-        end else begin
-          rec_d[commit_q[l].ftq_idx].start_off = commit_q[l].offset + 1'b1;
-        end
-      end
-    end
 
-    if (redirect_valid_i) begin
-      for (int e = 0; e < FtqDepth; e++) begin
+      if (redirect_valid_i) begin
         if (ftq_age(ftq_idx_t'(e), ftq_head_i) > redirect_age) begin
           rec_d[e].valid = 1'b0;
         end
-      end
-      for (int s = 0; s < VpLoadsPerBlock; s++) begin
-        if (rec_q[redirect_idx_i].slot_off[s] > redirect_off_i) begin
-          rec_d[redirect_idx_i].slot_valid[s] = 1'b0;
+        if (redirect_idx_i == ftq_idx_t'(e)) begin
+          for (int s = 0; s < VpLoadsPerBlock; s++) begin
+            if (rec_q[e].slot_off[s] > redirect_off_i) begin
+              rec_d[e].slot_valid[s] = 1'b0;
+            end
+          end
+          if (rec_q[e].end_off > redirect_off_i) begin
+            rec_d[e].end_off = redirect_off_i;
+          end
         end
       end
-      if (rec_q[redirect_idx_i].end_off > redirect_off_i) begin
-        rec_d[redirect_idx_i].end_off = redirect_off_i;
+
+      if (retire_valid_q && retire_idx_q == ftq_idx_t'(e)) begin
+        rec_d[e].valid = 1'b0;
       end
-    end
 
-    if (retire_valid_q) begin
-      rec_d[retire_idx_q].valid = 1'b0;
-    end
-
-    if (write_i) begin
-      rec_d[write_idx_i] = write_rec_i;
+      if (write_i && write_idx_i == ftq_idx_t'(e)) begin
+        rec_d[e] = write_rec_i;
+      end
     end
   end
 

@@ -127,7 +127,7 @@ module sbp_vp_store
   // Read the macro only when the buffer does not hold the set
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
-  // Pick a slot to fill, and a dirty slot to clean when few clean slots are left
+  // Pick a slot to fill
   logic                      free_found;
   logic [VpWbbSlotWidth-1:0] free_slot;
   logic                      clean_found;
@@ -146,8 +146,10 @@ module sbp_vp_store
       installing[fill_slot_q] = 1'b1;
     end
 
+    // A clean slot that the head lands on must not be refetched, or its training is lost
     for (int i = 0; i < VpWbbSlots; i++) begin
-      reusable[i] = !installing[i] && (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !pinned[i]));
+      reusable[i] = !installing[i] && !(head_valid_i && head_match[i]) &&
+          (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !pinned[i]));
     end
 
     free_found = 1'b0;
@@ -168,27 +170,6 @@ module sbp_vp_store
       if (!free_found && reusable[i]) begin
         free_found = 1'b1;
         free_slot  = VpWbbSlotWidth'(i);
-      end
-    end
-
-    clean_found = 1'b0;
-    clean_slot  = '0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
-          !wbb_used_q[i] && !bank_taken[bank_of(
-              wbb_set_q[i]
-          )]) begin
-        clean_found = 1'b1;
-        clean_slot  = VpWbbSlotWidth'(i);
-      end
-    end
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
-          !bank_taken[bank_of(
-              wbb_set_q[i]
-          )]) begin
-        clean_found = 1'b1;
-        clean_slot  = VpWbbSlotWidth'(i);
       end
     end
   end
@@ -220,6 +201,35 @@ module sbp_vp_store
         ((s1_read && s1_set_i == second_i.set) || !bank_taken[bank_of(second_i.set)]);
     fetch_want = head_can || second_can;
     fetch_set = head_can ? head_i.set : second_i.set;
+  end
+
+  // Pick a dirty slot to clean, away from the landing and from the banks this cycle reads
+  logic                  fetch_reads;
+  logic [VpWbbSlots-1:0] cleanable;
+
+  assign fetch_reads = fetch_want && free_found && !(s1_read && s1_set_i == fetch_set);
+
+  always_comb begin
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      cleanable[i] = wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
+          !(head_valid_i && head_match[i]) && !bank_taken[bank_of(wbb_set_q[i])] &&
+          !(fetch_reads && bank_of(fetch_set) == bank_of(wbb_set_q[i]));
+    end
+
+    clean_found = 1'b0;
+    clean_slot  = '0;
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (!clean_found && cleanable[i] && !wbb_used_q[i]) begin
+        clean_found = 1'b1;
+        clean_slot  = VpWbbSlotWidth'(i);
+      end
+    end
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (!clean_found && cleanable[i]) begin
+        clean_found = 1'b1;
+        clean_slot  = VpWbbSlotWidth'(i);
+      end
+    end
   end
 
   // Land the head, and the second with it when both stay in their own ways of one set
@@ -294,6 +304,7 @@ module sbp_vp_store
       if (sweep_start_i) begin
         wbb_valid_d = '0;
         wbb_dirty_d = '0;
+        wbb_used_d  = '0;
       end
     end else if (head_valid_i && !enable_i) begin
       head_pop_o = 2'd1;
@@ -342,17 +353,11 @@ module sbp_vp_store
         fill_set_d = fetch_set;
         fill_slot_d = free_slot;
         wbb_valid_d[free_slot] = 1'b0;
+        wbb_used_d[free_slot] = 1'b0;
       end
 
       // Keep two slots ready for fills
-      if ($countones(
-              reusable
-          ) < 2 && clean_found && !(wbb_write && wbb_write_slot == clean_slot) &&
-              !(fill_read && bank_of(
-              fetch_set
-          ) == bank_of(
-              wbb_set_q[clean_slot]
-          ))) begin
+      if ($countones(reusable) < 2 && clean_found) begin
         clean_write = 1'b1;
         wbb_dirty_d[clean_slot] = 1'b0;
       end

@@ -22,6 +22,8 @@ module tb_sbp_vp;
   int    stall_len;
   bit    late_wb_test;
   int    fetch_every;
+  int    burst_from;
+  int    burst_to;
   int    max_wrong;
 
   // Program: windows with loads, visited in order
@@ -180,6 +182,55 @@ module tb_sbp_vp;
       .perf_used_o         (perf_used),
       .perf_correct_o      (perf_correct),
       .perf_flush_o        (perf_flush)
+  );
+
+  // Store alone, for directed buffer cases
+  logic                               reuse_s1_look;
+  vp_set_idx_t                        reuse_s1_set;
+  logic                               reuse_s2_look;
+  vp_set_idx_t                        reuse_s2_set;
+  logic                               reuse_s3_look;
+  vp_set_idx_t                        reuse_s3_set;
+  vp_row_t                            reuse_s3_row;
+  logic                               reuse_head_valid;
+  vp_train_t                          reuse_head;
+  logic                               reuse_second_valid;
+  vp_train_t                          reuse_second;
+  logic         [                1:0] reuse_pop;
+  logic                               reuse_discard;
+  vp_pt_idx_t   [     VpLandings-1:0] reuse_pt_idx;
+  logic         [     VpLandings-1:0] reuse_pt_write;
+  vp_pt_entry_t [     VpLandings-1:0] reuse_pt_write_entry;
+  logic                               reuse_sweep_busy;
+  logic         [                2:0] reuse_sram_rd;
+  logic                               reuse_busy;
+  vp_train_t                          reuse_queue        [$];
+
+  sbp_vp_store u_reuse (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enable_i        (1'b1),
+      .s1_look_i       (reuse_s1_look),
+      .s1_set_i        (reuse_s1_set),
+      .s2_look_i       (reuse_s2_look),
+      .s2_set_i        (reuse_s2_set),
+      .s3_look_i       (reuse_s3_look),
+      .s3_set_i        (reuse_s3_set),
+      .s3_row_o        (reuse_s3_row),
+      .head_valid_i    (reuse_head_valid),
+      .head_i          (reuse_head),
+      .second_valid_i  (reuse_second_valid),
+      .second_i        (reuse_second),
+      .head_pop_o      (reuse_pop),
+      .head_discard_o  (reuse_discard),
+      .pt_idx_o        (reuse_pt_idx),
+      .pt_entry_i      ('0),
+      .pt_write_o      (reuse_pt_write),
+      .pt_write_entry_o(reuse_pt_write_entry),
+      .sweep_start_i   (1'b0),
+      .sweep_busy_o    (reuse_sweep_busy),
+      .perf_sram_rd_o  (reuse_sram_rd),
+      .busy_o          (reuse_busy)
   );
 
   // Tracker model: first free entry, lowest number first
@@ -376,6 +427,8 @@ module tb_sbp_vp;
     stall_len = 0;
     late_wb_test = 1'b0;
     fetch_every = 1;
+    burst_from = -1;
+    burst_to = -1;
     max_wrong = -1;
     case (scenario)
       "counter": begin
@@ -493,6 +546,24 @@ module tb_sbp_vp;
         add_window(48'h0000_4000_7400, 2, a, 12, b);
         add_window(48'h0000_4000_7420, 1, c, 3, add_pc(-300, -1, 0, 0));
         blocks_to_run = 6000;
+        min_coverage_pct = 30;
+      end
+      "reuse": begin
+        blocks_to_run = 0;
+      end
+      "overflow": begin
+        // Eight windows of two loads, first at one block a cycle, which outruns the landings while
+        // every training still allocates
+        for (int i = 0; i < 8; i++) begin
+          a = add_pc(64'h100 * i, 4 + i, 0, 0);
+          b = add_pc(-64'h100 * i, -3 - i, 0, 0);
+          add_window(48'h0000_4003_0000 + 48'h20 * i, 2, a, 9, b);
+        end
+        blocks_to_run = 6000;
+        fetch_every = 2;
+        burst_from = 0;
+        burst_to = 300;
+        allow_drops = 1'b1;
         min_coverage_pct = 30;
       end
       default: begin
@@ -704,7 +775,8 @@ module tb_sbp_vp;
 
     // S1 allocation
     s1_new = null;
-    if (rb == null && ftq.size() < int'(FtqAllocLimit) && cycle % fetch_every == 0 &&
+    if (rb == null && ftq.size() < int'(FtqAllocLimit) &&
+        (cycle % fetch_every == 0 || (n_blocks >= burst_from && n_blocks < burst_to)) &&
         n_blocks < blocks_to_run) begin
       s1_new = new();
       s1_new.idx = tail;
@@ -1089,6 +1161,236 @@ module tb_sbp_vp;
     end
   endtask
 
+  // Make a queue entry for the directed buffer case
+  function automatic vp_train_t reuse_train(int set, int offset, longint value);
+    vp_train_t op;
+    op = '0;
+    op.op = OP_TRAIN;
+    op.set = vp_set_idx_t'(set);
+    op.tag = vp_tag_t'(5);
+    op.offset = offset_t'(offset);
+    op.value = value;
+    op.owned = 1'b1;
+    return op;
+  endfunction
+
+  // Drive one store cycle from the queue, with an optional lookup, and pop what it took
+  task automatic reuse_cycle(bit look, int look_set);
+    int pops;
+    @(negedge clk);
+    reuse_s3_look = reuse_s2_look;
+    reuse_s3_set = reuse_s2_set;
+    reuse_s2_look = reuse_s1_look;
+    reuse_s2_set = reuse_s1_set;
+    reuse_s1_look = look;
+    reuse_s1_set = vp_set_idx_t'(look_set);
+    reuse_head_valid = reuse_queue.size() > 0;
+    reuse_head = reuse_queue.size() > 0 ? reuse_queue[0] : '0;
+    reuse_second_valid = reuse_queue.size() > 1;
+    reuse_second = reuse_queue.size() > 1 ? reuse_queue[1] : '0;
+    #1;
+    pops = int'(reuse_pop);
+    repeat (pops) void'(reuse_queue.pop_front());
+  endtask
+
+  // Look a set up and return the row that S3 sees
+  task automatic reuse_read(int set, output vp_row_t row);
+    reuse_cycle(1'b1, set);
+    reuse_cycle(1'b0, 0);
+    reuse_cycle(1'b0, 0);
+    row = reuse_s3_row;
+    reuse_cycle(1'b0, 0);
+  endtask
+
+  // Land the head on the only reusable slot while the second entry needs a fetch
+  task automatic reuse_case();
+    int     sets      [8];
+    int     clean_slot;
+    int     pinned_slot;
+    int     fresh_set;
+    int     hazards;
+    bit     fetch_hit_landing;
+    vp_row_t row;
+    vp_find_t find;
+
+    reuse_s1_look = 1'b0;
+    reuse_s2_look = 1'b0;
+    reuse_s3_look = 1'b0;
+    reuse_s1_set = '0;
+    reuse_s2_set = '0;
+    reuse_s3_set = '0;
+    while (reuse_sweep_busy) reuse_cycle(1'b0, 0);
+    $display("tb_sbp_vp: reuse: sweep finished");
+
+    // Fill every slot with a dirty set, one per bank in turn
+    for (int i = 0; i < 8; i++) begin
+      sets[i] = 64 + 9 * i;
+      reuse_queue.push_back(reuse_train(sets[i], 2, 1000 + i));
+    end
+    for (int c = 0; c < 64 && (reuse_queue.size() > 0 || reuse_busy); c++) reuse_cycle(1'b0, 0);
+    if (reuse_queue.size() != 0 || reuse_busy) begin
+      errors++;
+      $display("ERROR: reuse: the buffer did not settle after the fill");
+      return;
+    end
+
+    // Pin one of the two clean slots by a lookup and land on the other
+    clean_slot  = -1;
+    pinned_slot = -1;
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (u_reuse.wbb_valid_q[i] && !u_reuse.wbb_dirty_q[i]) begin
+        if (clean_slot < 0) clean_slot = i;
+        else pinned_slot = i;
+      end
+    end
+    if (clean_slot < 0 || pinned_slot < 0 || !(&u_reuse.wbb_valid_q)) begin
+      errors++;
+      $display("ERROR: reuse: expected eight valid slots, two of them clean (valid %b dirty %b)",
+               u_reuse.wbb_valid_q, u_reuse.wbb_dirty_q);
+      return;
+    end
+    fresh_set = 64 + 9 * 8;
+    reuse_queue.push_back(reuse_train(int'(u_reuse.wbb_set_q[clean_slot]), 11, 4242));
+    reuse_queue.push_back(reuse_train(fresh_set, 3, 777));
+    $display("tb_sbp_vp: reuse: head lands on clean slot %0d (set %0d), slot %0d pinned, second set %0d",
+             clean_slot, u_reuse.wbb_set_q[clean_slot], pinned_slot, fresh_set);
+
+    // Present the hazard and check that the fetch leaves the landed slot alone
+    hazards = 0;
+    reuse_cycle(1'b1, int'(u_reuse.wbb_set_q[pinned_slot]));
+    if (u_reuse.landing && int'(u_reuse.wbb_write_slot) == clean_slot &&
+        $countones(u_reuse.wbb_valid_q & ~u_reuse.wbb_dirty_q & ~u_reuse.pinned) == 1 &&
+        u_reuse.second_needs) begin
+      hazards++;
+    end
+    fetch_hit_landing = u_reuse.fetch_want && u_reuse.free_found &&
+        int'(u_reuse.free_slot) == clean_slot;
+    if (hazards == 0) begin
+      errors++;
+      $display("ERROR: reuse: the hazard cycle was not set up (landing %b slot %0d)",
+               u_reuse.landing, u_reuse.wbb_write_slot);
+    end
+    if (fetch_hit_landing) begin
+      errors++;
+      $display("ERROR: reuse: the fetch took slot %0d, which the head lands on", clean_slot);
+    end
+    for (int c = 0; c < 64 && (reuse_queue.size() > 0 || reuse_busy); c++) reuse_cycle(1'b0, 0);
+
+    // Find every training in its row
+    reuse_read(int'(u_reuse.wbb_set_q[clean_slot]), row);
+    find = vp_find(row, vp_tag_t'(5), offset_t'(11));
+    if (!find.hit || vp_last_value(vp_way_entry(row, find.way)) != 4242) begin
+      errors++;
+      $display("ERROR: reuse: the training that landed on the clean slot was lost");
+    end
+    reuse_read(fresh_set, row);
+    find = vp_find(row, vp_tag_t'(5), offset_t'(3));
+    if (!find.hit || vp_last_value(vp_way_entry(row, find.way)) != 777) begin
+      errors++;
+      $display("ERROR: reuse: the training of the fetched set was lost");
+    end
+    for (int i = 0; i < 8; i++) begin
+      reuse_read(sets[i], row);
+      find = vp_find(row, vp_tag_t'(5), offset_t'(2));
+      if (!find.hit || vp_last_value(vp_way_entry(row, find.way)) != 1000 + i) begin
+        errors++;
+        $display("ERROR: reuse: the fill training of set %0d was lost", sets[i]);
+      end
+    end
+    $display("tb_sbp_vp: reuse: hazard cycles %0d", hazards);
+  endtask
+
+  // Check the buffer rules and the release hold in every cycle
+  int n_clean_checked;
+  int n_fetch_checked;
+  int n_hold_cycles;
+  bit fetch_prev;
+  int fetch_prev_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_prev = 1'b0;
+    end else begin
+      bit active;
+      bit started;
+      int landed;
+      int reusable_count;
+      int expect_slot;
+      bit [VpWbbSlots-1:0] eligible;
+
+      // Check that nothing is released while held
+      if (u_vp.hold_q) begin
+        n_hold_cycles++;
+        if (release_lanes[0].valid || release_lanes[1].valid) begin
+          errors++;
+          $display("ERROR: cycle %0d release while releases are held", cycle);
+        end
+      end
+
+      // Check that a fetched slot starts not recently used
+      if (fetch_prev && u_vp.u_store.wbb_used_q[fetch_prev_slot]) begin
+        errors++;
+        $display("ERROR: cycle %0d fetched slot %0d is still marked recently used", cycle,
+                 fetch_prev_slot);
+      end
+
+      active = !u_vp.u_store.sweep_busy_q && !u_vp.u_store.sweep_start_i &&
+          !(u_vp.u_store.head_valid_i && !u_vp.u_store.enable_i);
+      started = active && u_vp.u_store.fill_wait_d;
+      landed = -1;
+      if (active && u_vp.u_store.landing) landed = int'(u_vp.u_store.wbb_write_slot);
+      if (started) begin
+        n_fetch_checked++;
+        if (int'(u_vp.u_store.fill_slot_d) == landed) begin
+          errors++;
+          $display("ERROR: cycle %0d a fetch took slot %0d, which a training lands on", cycle,
+                   landed);
+        end
+      end
+      fetch_prev = started;
+      fetch_prev_slot = int'(u_vp.u_store.fill_slot_d);
+
+      // Expect the write-back in the first eligible slot, not recently used first
+      reusable_count = 0;
+      eligible = '0;
+      for (int i = 0; i < VpWbbSlots; i++) begin
+        bit pinned_now;
+        bit installing_now;
+        bit read_bank;
+        vp_set_idx_t set;
+        set = u_vp.u_store.wbb_set_q[i];
+        pinned_now = (u_vp.u_store.s1_look_i && u_vp.u_store.s1_set_i == set) ||
+            (u_vp.u_store.s2_look_i && u_vp.u_store.s2_set_i == set) ||
+            (u_vp.u_store.s3_look_i && u_vp.u_store.s3_set_i == set);
+        installing_now = u_vp.u_store.fill_wait_q && int'(u_vp.u_store.fill_slot_q) == i;
+        read_bank = (u_vp.u_store.s1_read && u_vp.u_store.s1_set_i[1:0] == set[1:0]) ||
+            (u_vp.u_store.fill_read && u_vp.u_store.fetch_set[1:0] == set[1:0]);
+        if (!installing_now && landed != i && (!u_vp.u_store.wbb_valid_q[i] ||
+                                               (!u_vp.u_store.wbb_dirty_q[i] && !pinned_now))) begin
+          reusable_count++;
+        end
+        eligible[i] = u_vp.u_store.wbb_valid_q[i] && u_vp.u_store.wbb_dirty_q[i] && !pinned_now &&
+            !installing_now && landed != i && !read_bank;
+      end
+      expect_slot = -1;
+      if (active && reusable_count < 2) begin
+        for (int i = 0; i < VpWbbSlots; i++) begin
+          if (expect_slot < 0 && eligible[i] && !u_vp.u_store.wbb_used_q[i]) expect_slot = i;
+        end
+        for (int i = 0; i < VpWbbSlots; i++) begin
+          if (expect_slot < 0 && eligible[i]) expect_slot = i;
+        end
+      end
+      if (expect_slot >= 0) n_clean_checked++;
+      if (u_vp.u_store.clean_write != (expect_slot >= 0) ||
+          (expect_slot >= 0 && int'(u_vp.u_store.clean_slot) != expect_slot)) begin
+        errors++;
+        $display("ERROR: cycle %0d write-back %0b slot %0d, expected %0b slot %0d", cycle,
+                 u_vp.u_store.clean_write, u_vp.u_store.clean_slot, expect_slot >= 0, expect_slot);
+      end
+    end
+  end
+
   // Count paired landings and entries that change tables
   always @(posedge clk) begin
     if (rst_n && !u_vp.u_store.head_discard_o) begin
@@ -1131,6 +1433,16 @@ module tb_sbp_vp;
     tail = 0;
     next_win = 0;
     next_start = 0;
+    reuse_s1_look = 1'b0;
+    reuse_s1_set = '0;
+    reuse_s2_look = 1'b0;
+    reuse_s2_set = '0;
+    reuse_s3_look = 1'b0;
+    reuse_s3_set = '0;
+    reuse_head_valid = 1'b0;
+    reuse_head = '0;
+    reuse_second_valid = 1'b0;
+    reuse_second = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -1145,6 +1457,7 @@ module tb_sbp_vp;
       end
     end
     $display("tb_sbp_vp: sweep finished after %0d cycles", cycle);
+    if (scenario == "reuse") reuse_case();
 
     cycle = 0;
     while ((n_blocks < blocks_to_run || ftq.size() > 0) && cycle < MaxCycles) begin
@@ -1189,6 +1502,8 @@ module tb_sbp_vp;
     $display(
         "tb_sbp_vp: %s: moves narrow to wide %0d, wide to narrow %0d, redirects into S4 %0d (releasable past the offset %0d)",
         scenario, n_to_wide, n_to_narrow, n_cut_s4, n_cut_s4_releasable);
+    $display("tb_sbp_vp: %s: buffer fetches checked %0d, write-backs checked %0d, held cycles %0d",
+             scenario, n_fetch_checked, n_clean_checked, n_hold_cycles);
 
     if (max_wrong >= 0 && n_release_wrong > max_wrong) begin
       errors++;
@@ -1227,6 +1542,10 @@ module tb_sbp_vp;
     if (!allow_drops && n_drop != 0) begin
       errors++;
       $display("ERROR: %0d trainings dropped", n_drop);
+    end
+    if (scenario == "overflow" && n_hold_cycles == 0) begin
+      errors++;
+      $display("ERROR: no drop lost its mark, so releases were never held");
     end
     if (scenario == "tracker" && n_tracker_full_drops == 0) begin
       errors++;
