@@ -11,3 +11,4 @@ prim/sbp_rf_1r1w.sv
 -F vp.f
 -F pwr.f
 core/sbp_top.sv
+core/sbp_top_sva.sv
