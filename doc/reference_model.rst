@@ -39,6 +39,9 @@ The model is split into one class per design unit, so that each class can be rea
    * - ``RefUpd``
      - ``ref_upd``
      - ``sbp_upd``: update queue, lanes, write-back buffers, bank requests, allocation and ageing.
+   * - ``RefSweep``
+     - ``ref_sweep``
+     - The row counter of a table sweep, shared by ``RefBtb``, ``RefTage`` and ``RefIttage``.
    * - ``RefVp``, ``RefVpv``
      - ``ref_vp``, ``ref_vp_store``, ``ref_vpv``
      - Value predictor and its tracker.
@@ -66,10 +69,12 @@ Every top-level test runs the design and the model side by side. ``RefCompare`` 
      - In every cycle. Index, offset and value while the request is valid.
    * - ``apb_rsp_o``
      - ``pready`` in every cycle, ``pslverr`` and ``prdata`` in the cycle that completes a transfer. Every counter read over APB, including ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP``, is therefore compared exactly.
+   * - ``upd_valid``, ``upd_record`` (wires of ``sbp_top``)
+     - In every cycle. Every field of the record while it is valid. The offset, kind, size and taken bit of a slot in ``pred_slot`` or ``slot`` are skipped when the slot is invalid on both sides.
 
-The predictions, overrides and redirects of each FTQ entry reach the ports as fetch blocks and flushes, and the counters carry the update and training drops, so all of them are covered by these comparisons. The update records themselves are internal to the design and are not compared directly.
+The predictions, overrides and redirects of each FTQ entry reach the ports as fetch blocks and flushes, and the counters carry the update and training drops, so all of them are covered by these comparisons. The update record is the one internal signal that is compared. The FTQ sends it to the update engine one cycle after each retire, and the design marks the two wires ``verilator public_flat_rd`` so that the harness can read them. The harness takes the record from the Verilated model as a packed ``upd_record_t`` and ``ref_record`` unpacks both sides with the field layout of ``sbp_pkg``, first field at the most significant bit, so that a lost, extra or wrong record is reported in the cycle it leaves the FTQ.
 
-To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you pass ``+no_ref`` to the simulator. A run in lockstep ends with a line that gives the number of cycles compared.
+To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you pass ``+no_ref`` to the simulator. A run in lockstep ends with a line that gives the number of cycles and of update records compared.
 
 Reading a mismatch report
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -87,6 +92,8 @@ A mismatch prints the cycle (counted from the first cycle of the run, reset incl
 
 ``kind`` is the ``cfi_kind_e`` value (1 conditional, 2 jump, 3 call, 4 return, 5 indirect, 6 indirect call). To see the redirects and commits that led there, you run the same test with ``SBP_VERBOSE=1`` and look at the cycles before the mismatch. A wrong start address usually comes from a redirect or an S3 override two cycles earlier, a wrong range or direction from the tables of the block's S3 cycle, and a wrong counter from the unit that owns its event.
 
+A difference in the update record names the first differing field (for example ``upd_record.mispredict`` or ``upd_record.meta.tage.idx[3]``), lists every differing field with its value on each side, and adds the block, the committed slots and the flags of each record.
+
 Invariant checks
 ----------------
 
@@ -99,7 +106,7 @@ The model checks the three invariants of the requirements on its own state in ev
 Self-test
 ---------
 
-``make test-harness_selftest`` builds the harness with the model and no RTL. It runs the bench against ``RefTop`` alone on a shortened version of the top-level tests, with every counter compared, and it checks the comparison itself: a model with one output changed in one cycle (fetch valid, block, flush, rename hit, value flush, ``pready``) must be reported, and an unchanged model must not.
+``make test-harness_selftest`` builds the harness with the model and no RTL. It runs the bench against ``RefTop`` alone on a shortened version of the top-level tests, with every counter compared, and it checks the comparison itself: a model with one output changed in one cycle (fetch valid, block, flush, rename hit, value flush, ``pready``, ``upd_valid``) or with one bit of its first valid update record changed must be reported, and an unchanged model must not. The short run of this check commits its first block, so that a record is sent and compared.
 
 Readings of the specification
 -----------------------------
@@ -114,8 +121,8 @@ Where a chapter leaves a detail open, the model takes the reading below.
      - Reading
    * - "A retire" in the work of the ``VP`` and ``VPV`` clock groups
      - An FTQ retire or a return-stack retire, as the ``PIPE`` row defines it.
-   * - Fields of an invalid slot in the S3 slot predictions
-     - All zero.
+   * - Fields of an invalid slot in the S3 slot predictions and in the committed slots of an entry
+     - All zero in the model. The chapters leave them open, so the comparison of the update record skips them.
    * - "The set of the block in S1 (when it looks up), S2 or S3" that pins a value buffer slot
      - A block in S2 or S3 pins its set only when it looked up in S1, because a block that did not look up reads no row.
 
@@ -123,6 +130,7 @@ Limits
 ------
 
 * Values that the design takes from flops without reset are not modelled. The model starts its table and stack arrays at zero, and the design must never let such a value reach a port.
-* The simulated design starts from random flop state, and an asynchronous reset acts in simulation only on an edge of the synchronized reset net. When that net starts low at power-on, flops behind a clock gate that stays closed during reset (the performance counters) keep their random value until their first enabled clock, and the model reports the difference on the first counter read.
+* The simulated design starts from random flop state, and an asynchronous reset acts in simulation only on an edge of the synchronized reset net. The design opens every clock gate while the synchronized reset is asserted, so a flop behind a gate is cleared by the clock edges in reset even when that net starts low at power-on. Should a gated flop ever keep its random value, the model reports the difference where it first reaches a compared output, for example on the first counter read.
 * ``prdata`` is not compared while ``pready`` is low.
-* The update records, bank requests and table rows of the design are not compared, because they are not visible at the ports. A lost or wrong update shows only when it changes a later prediction or a counter.
+* The bank requests, write-back buffers and table rows of the design are not compared, because they are not visible at the ports. A record that arrives right but is applied wrong shows only when it changes a later prediction or a counter.
+* The update record is compared only while it is valid, and the members of an invalid slot are not compared.

@@ -7,6 +7,7 @@
 #include <string>
 
 #include "Vsbp_top.h"
+#include "Vsbp_top___024root.h"
 #include "ref_compare.h"
 #include "sbp_bench.h"
 #include "verilated.h"
@@ -209,6 +210,11 @@ class VerilatedDut : public Dut {
       out.apb.pready = u.get(1);
       out.apb.pslverr = u.get(1);
     }
+
+    // Read the update record wire
+    out.upd_valid = top_->rootp->sbp_top__DOT__upd_valid;
+    static_assert(sizeof(top_->rootp->sbp_top__DOT__upd_record) == sizeof(out.upd_record), "update record words");
+    fetch(top_->rootp->sbp_top__DOT__upd_record, out.upd_record);
   }
 
   void clock() override {
@@ -264,8 +270,10 @@ int main(int argc, char **argv) {
   if (lockstep) {
     ref::RefCompare compare(dut);
     failures = run_test(spec, compare, trace_dir);
-    printf("%s: lockstep with the reference model, %llu cycles compared, %s\n", spec.name.c_str(),
-           static_cast<unsigned long long>(compare.cycles_compared()), compare.report().empty() ? "no mismatch" : "MISMATCH");
+    printf("%s: lockstep with the reference model, %llu cycles and %llu update records compared, %s\n",
+           spec.name.c_str(), static_cast<unsigned long long>(compare.cycles_compared()),
+           static_cast<unsigned long long>(compare.records_compared()),
+           compare.report().empty() ? "no mismatch" : "MISMATCH");
     if (!compare.report().empty()) {
       printf("FAIL the design and the reference model differ\n");
       failures++;

@@ -15,6 +15,7 @@ constexpr int kCommitMax = 8;
 constexpr int kRenameLanes = 2;
 constexpr int kWritebackPorts = 3;
 constexpr uint64_t kVaMask = (1ull << 48) - 1;
+constexpr int kUpdRecordWords = 16;
 
 inline int ftq_inc(int idx) { return idx == kFtqDepth - 1 ? 0 : idx + 1; }
 inline uint64_t window_base(uint64_t pc) { return pc & ~uint64_t{31}; }
@@ -130,6 +131,12 @@ struct PortsOut {
   bool vflush_valid = false;
   ValueFlush vflush;
   ApbRsp apb;
+
+  // Update record from the FTQ to the update engine, an internal wire of the
+  // design that the testbench may read. The record is packed as upd_record_t,
+  // word [i] holding bits [32i+31:32i].
+  bool upd_valid = false;
+  uint32_t upd_record[kUpdRecordWords] = {};
 };
 
 // A device under test driven one clock at a time

@@ -23,8 +23,7 @@ void RefBtb::reset() {
   for (BtbBankRsp &rdata : rdata_) rdata.lookup = false;
   s2_ = Stage{};
   s3_ = Stage{};
-  sweep_busy_ = true;
-  sweep_row_ = 0;
+  sweep_.reset();
   lookup_bank_valid_ = false;
   lookup_tgt_ = false;
   rsp_ = BtbRsp{};
@@ -48,15 +47,15 @@ Va RefBtb::near_target(Va pc, Offset offset, uint16_t near) {
 uint8_t RefBtb::perf_sram_rd() const { return static_cast<uint8_t>((lookup_bank_valid_ ? 1 : 0) + (lookup_tgt_ ? 2 : 0)); }
 
 bool RefBtb::bank_gnt(unsigned bank, const BtbBankReq &req) const {
-  return req.valid && !lookup_reads(bank) && !sweep_busy_;
+  return req.valid && !lookup_reads(bank) && !sweep_.busy();
 }
 
 bool RefBtb::tgt_bank_gnt(unsigned /*bank*/, const TgtBankReq &req) const {
-  return req.valid && !lookup_tgt_ && !sweep_busy_;
+  return req.valid && !lookup_tgt_ && !sweep_.busy();
 }
 
 void RefBtb::evaluate_s1(const Cfg &cfg, const LookupReq &lookup) {
-  bool enabled = lookup.valid && cfg.en_btb && !sweep_busy_;
+  bool enabled = lookup.valid && cfg.en_btb && !sweep_.busy();
   lookup_bank_valid_ = enabled && lookup.en.btb;
   lookup_bank_ = set_of(lookup.pc) % BtbBanks;
   lookup_tgt_ = enabled && lookup.en.tgt;
@@ -65,7 +64,7 @@ void RefBtb::evaluate_s1(const Cfg &cfg, const LookupReq &lookup) {
 void RefBtb::evaluate_s3() {
   rsp_ = BtbRsp{};
   meta_ = BtbMeta{};
-  if (!s3_.read || sweep_busy_) return;
+  if (!s3_.read || sweep_.busy()) return;
 
   // Tag match, lowest way first
   uint16_t tag = tag_of(s3_.pc);
@@ -166,22 +165,13 @@ void RefBtb::clock(const Cfg &cfg, const LookupReq &lookup, const PipeCtrl &ctrl
   }
 
   // Sweep one row of every macro
-  if (sweep_busy_) {
-    for (unsigned bank = 0; bank < BtbBanks; ++bank) rows_[bank][sweep_row_] = Line{};
-    if (sweep_row_ < TgtRows) {
-      for (unsigned bank = 0; bank < TgtBanks; ++bank) tgt_rows_[bank][sweep_row_] = TgtEntry{};
+  if (sweep_.busy()) {
+    for (unsigned bank = 0; bank < BtbBanks; ++bank) rows_[bank][sweep_.row()] = Line{};
+    if (sweep_.row() < TgtRows) {
+      for (unsigned bank = 0; bank < TgtBanks; ++bank) tgt_rows_[bank][sweep_.row()] = TgtEntry{};
     }
   }
-  if (sweep_req) {
-    sweep_busy_ = true;
-    sweep_row_ = 0;
-  } else if (sweep_busy_) {
-    if (sweep_row_ == BtbRows - 1) {
-      sweep_busy_ = false;
-    } else {
-      ++sweep_row_;
-    }
-  }
+  sweep_.clock(sweep_req);
 
   s2_ = s2_next;
   s3_ = s3_next;

@@ -6,6 +6,7 @@
 #include <cstdint>
 
 #include "ref_pkg.h"
+#include "ref_sweep.h"
 
 namespace sbp::ref {
 
@@ -41,7 +42,7 @@ class RefBtb {
   bool tgt_bank_gnt(unsigned bank, const TgtBankReq &req) const;
   const BtbBankRsp &bank_rdata(unsigned bank) const { return rdata_[bank]; }
   const TgtEntry &tgt_bank_rdata(unsigned bank) const { return tgt_rdata_[bank]; }
-  bool sweep_busy() const { return sweep_busy_; }
+  bool sweep_busy() const { return sweep_.busy(); }
 
   // Index, tag and target functions
   static uint16_t set_of(Va pc);
@@ -69,8 +70,7 @@ class RefBtb {
   std::array<TgtEntry, TgtBanks> tgt_rdata_{};
   Stage s2_;
   Stage s3_;
-  bool sweep_busy_ = false;
-  unsigned sweep_row_ = 0;
+  RefSweep sweep_{BtbRows};
 
   bool lookup_bank_valid_ = false;
   unsigned lookup_bank_ = 0;

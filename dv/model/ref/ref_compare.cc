@@ -5,7 +5,11 @@
 #include <cinttypes>
 #include <cstdio>
 
+#include "ref_record.h"
+
 namespace sbp::ref {
+
+static_assert(UpdRecordWords == static_cast<unsigned>(kUpdRecordWords), "update record words");
 
 namespace {
 
@@ -103,6 +107,34 @@ void RefCompare::compare(const PortsIn &in, const PortsOut &design, const PortsO
              hex(rsp.prdata) + " (" + (in.apb.pwrite ? "write " : "read ") + hex(in.apb.paddr) + ")";
     };
     mismatch("apb", -1, text(d), text(m));
+    return;
+  }
+
+  // Compare the update record, every field while it is valid
+  if (design.upd_valid != model.upd_valid) {
+    auto text = [](const PortsOut &out) {
+      return out.upd_valid ? "valid, " + upd_record_text(out.upd_record) : std::string("not valid");
+    };
+    const PortsOut &valid = design.upd_valid ? design : model;
+    mismatch("upd_valid", upd_record_ftq_idx(valid.upd_record), text(design), text(model));
+    return;
+  }
+  std::string field, design_value, model_value;
+  records_ += design.upd_valid;
+  if (design.upd_valid && diff_upd_record(design.upd_record, model.upd_record, field, design_value, model_value)) {
+    mismatch("upd_record." + field, upd_record_ftq_idx(design.upd_record),
+             design_value + "\n    record " + upd_record_text(design.upd_record),
+             model_value + "\n    record " + upd_record_text(model.upd_record));
+  }
+}
+
+RefCompare::RefCompare(Dut &design) : design_(design) {
+  uint32_t words[UpdRecordWords];
+  unsigned bits = pack_upd_record(UpdRecord{}, words);
+  if (bits != UpdRecordBits) {
+    report_ = "reference model: the update record layout holds " + std::to_string(bits) + " bits, not " +
+              std::to_string(UpdRecordBits) + "\n";
+    printf("%s", report_.c_str());
   }
 }
 

@@ -15,7 +15,7 @@ namespace sbp::ref {
 // output that differs
 class RefCompare : public Dut {
  public:
-  explicit RefCompare(Dut &design) : design_(design) {}
+  explicit RefCompare(Dut &design);
 
   void drive(const PortsIn &in, PortsOut &out) override;
   void clock() override;
@@ -23,6 +23,7 @@ class RefCompare : public Dut {
 
   const std::string &report() const { return report_; }
   uint64_t cycles_compared() const { return compared_; }
+  uint64_t records_compared() const { return records_; }
   const RefTop &model() const { return model_; }
 
  private:
@@ -38,6 +39,7 @@ class RefCompare : public Dut {
   RefTop model_;
   uint64_t cycle_ = 0;
   uint64_t compared_ = 0;
+  uint64_t records_ = 0;
   std::deque<Transfer> recent_;
   bool taken_ = false;
   sbp::FetchBlock block_;

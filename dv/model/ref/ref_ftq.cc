@@ -114,6 +114,7 @@ FtqRedirectOut RefFtq::redirect(const FtqIn &in) const {
       bool predicted_taken = entry.pred.taken && entry.pred.cfi_off == r.offset;
       bool wrong = r.taken != predicted_taken || (r.taken && r.target != entry.pred.target);
       if (wrong) {
+        out.mispredict = true;
         out.perf_mispredict_cond = r.kind == Kind::Cond;
         out.perf_mispredict_ind = is_indirect(r.kind);
         out.perf_mispredict_ret = r.kind == Kind::Ret;
@@ -265,6 +266,12 @@ void RefFtq::clock(const FtqIn &in, const FtqRedirectOut &redirect, const FtqFet
     record.ftq_idx = head_;
     record.start_pc = entry.start_pc;
     record.pred_slot = entry.slot;
+
+    // Drop predicted slots past the end, cut off by a redirect
+    for (SlotPred &slot : record.pred_slot) {
+      if (slot.offset > entry.pred.end_off) slot = SlotPred{};
+    }
+
     record.slot = entry.commit.slot;
     record.target = entry.commit.target;
     for (unsigned s = 0; s < NumSlots; s++) {
@@ -323,9 +330,7 @@ void RefFtq::clock(const FtqIn &in, const FtqRedirectOut &redirect, const FtqFet
     const Redirect &r = redirect.redirect;
     Entry &entry = entries_[r.ftq_idx];
     correct(entry.pred, r);
-    if (redirect.perf_mispredict_cond || redirect.perf_mispredict_ind || redirect.perf_mispredict_ret) {
-      entry.mispredicted = true;
-    }
+    if (redirect.mispredict) entry.mispredicted = true;
     if (entry.commit.any && r.offset <= entry.commit.high_off) entry.complete = true;
     squash_after(r.ftq_idx);
     spare_ = true;

@@ -46,6 +46,7 @@ struct FtqRedirectOut {
   bool request = false;
   bool redirect_valid = false;
   Redirect redirect;
+  bool mispredict = false;
   bool perf_redirect_backend = false;
   bool perf_redirect_predecode = false;
   bool perf_redirect_ignored = false;

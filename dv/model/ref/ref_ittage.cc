@@ -23,8 +23,7 @@ void RefIttage::reset() {
   for (IttBankRsp &rdata : rdata_) rdata.lookup = false;
   s2_ = Stage{};
   s3_ = Stage{};
-  sweep_busy_ = true;
-  sweep_row_ = 0;
+  sweep_.reset();
   lookup_read_ = false;
   rsp_ = IttRsp{};
   meta_ = IttMeta{};
@@ -43,11 +42,11 @@ uint16_t RefIttage::tag_of(Va pc, PathHist path_hist, unsigned table) {
 }
 
 bool RefIttage::bank_gnt(unsigned /*table*/, const IttBankReq &req) const {
-  return req.valid && !lookup_read_ && !sweep_busy_;
+  return req.valid && !lookup_read_ && !sweep_.busy();
 }
 
 void RefIttage::evaluate_s1(const Cfg &cfg, const LookupReq &lookup) {
-  lookup_read_ = lookup.valid && lookup.en.ittage && cfg.en_ittage && !sweep_busy_;
+  lookup_read_ = lookup.valid && lookup.en.ittage && cfg.en_ittage && !sweep_.busy();
 }
 
 void RefIttage::evaluate_s3() {
@@ -55,7 +54,7 @@ void RefIttage::evaluate_s3() {
   meta_ = IttMeta{};
   meta_.idx = s3_.idx;
   meta_.tag = s3_.tag;
-  if (!s3_.read || sweep_busy_) return;
+  if (!s3_.read || sweep_.busy()) return;
 
   int provider = -1;
   int alternate = -1;
@@ -128,21 +127,12 @@ void RefIttage::clock(const Cfg &cfg, const LookupReq &lookup, PathHist path_his
   }
 
   // Sweep one row of every table
-  if (sweep_busy_) {
+  if (sweep_.busy()) {
     for (unsigned table = 0; table < IttTables; ++table) {
-      if (sweep_row_ < (1u << RowWidth[table])) rows_[table][sweep_row_] = IttEntry{};
+      if (sweep_.row() < (1u << RowWidth[table])) rows_[table][sweep_.row()] = IttEntry{};
     }
   }
-  if (sweep_req) {
-    sweep_busy_ = true;
-    sweep_row_ = 0;
-  } else if (sweep_busy_) {
-    if (sweep_row_ == MaxRows - 1) {
-      sweep_busy_ = false;
-    } else {
-      ++sweep_row_;
-    }
-  }
+  sweep_.clock(sweep_req);
 
   s2_ = s2_next;
   s3_ = s3_next;

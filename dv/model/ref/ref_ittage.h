@@ -6,6 +6,7 @@
 #include <cstdint>
 
 #include "ref_pkg.h"
+#include "ref_sweep.h"
 
 namespace sbp::ref {
 
@@ -39,7 +40,7 @@ class RefIttage {
   // Bank ports of the update engine
   bool bank_gnt(unsigned table, const IttBankReq &req) const;
   const IttBankRsp &bank_rdata(unsigned table) const { return rdata_[table]; }
-  bool sweep_busy() const { return sweep_busy_; }
+  bool sweep_busy() const { return sweep_.busy(); }
 
   // Index and tag functions
   static uint8_t idx_of(Va pc, PathHist path_hist, unsigned table);
@@ -60,8 +61,7 @@ class RefIttage {
   std::array<IttBankRsp, IttTables> rdata_{};
   Stage s2_;
   Stage s3_;
-  bool sweep_busy_ = false;
-  unsigned sweep_row_ = 0;
+  RefSweep sweep_{MaxRows};
 
   bool lookup_read_ = false;
   IttRsp rsp_;

@@ -289,8 +289,7 @@ PipeOut RefPipe::evaluate(const PipeIn &in) const {
 
   // Select the next S1 PC
   if (redirect) {
-    bool predecode_return = in.redirect.src == RedirectSrc::Predecode && in.redirect.kind == Kind::Ret;
-    out.next_pc = (predecode_return && in.ras_redirect_top_valid) ? in.ras_redirect_top : in.redirect.target;
+    out.next_pc = in.redirect.target;
   } else if (override_s3) {
     out.next_pc = fin.target;
   } else if (fire) {

@@ -22,8 +22,6 @@ struct PipeIn {
   bool ras_top_valid = false;
   Va ras_top = 0;
   RasCkpt ras_ckpt;
-  bool ras_redirect_top_valid = false;
-  Va ras_redirect_top = 0;
   HistCkpt hist_ckpt;
   bool redirect_valid = false;
   Redirect redirect;

@@ -31,8 +31,7 @@ void RefTage::reset() {
   }
   s2_ = Stage{};
   s3_ = Stage{};
-  sweep_busy_ = true;
-  sweep_row_ = 0;
+  sweep_.reset();
   lookup_bim_valid_ = false;
   lookup_tage_ = 0;
   rsp_ = TageRsp{};
@@ -64,15 +63,15 @@ uint8_t RefTage::perf_sram_rd_tage() const {
 }
 
 bool RefTage::bim_bank_gnt(unsigned bank, const BimBankReq &req) const {
-  return req.valid && !bim_lookup_reads(bank) && !sweep_busy_;
+  return req.valid && !bim_lookup_reads(bank) && !sweep_.busy();
 }
 
 bool RefTage::tage_bank_gnt(unsigned table, unsigned bank, const TageBankReq &req) const {
-  return req.valid && !tage_lookup_reads(table, bank) && !sweep_busy_;
+  return req.valid && !tage_lookup_reads(table, bank) && !sweep_.busy();
 }
 
 void RefTage::evaluate_s1(const Cfg &cfg, const LookupReq &lookup, const TageFolds &folds) {
-  bool enabled = lookup.valid && !sweep_busy_;
+  bool enabled = lookup.valid && !sweep_.busy();
   lookup_bim_valid_ = enabled && lookup.en.bim;
   lookup_bim_bank_ = bim_key_of(lookup.pc) % BimBanks;
   lookup_tage_ = (enabled && cfg.en_tage) ? lookup.en.tage : 0;
@@ -91,7 +90,7 @@ void RefTage::evaluate_s3(const BtbRsp &btb_rsp) {
   std::array<uint8_t, NumSlots> bim{};
   for (unsigned slot = 0; slot < NumSlots; ++slot) {
     unsigned offset = btb_rsp.slot[slot].offset & 0xF;
-    bool read = s3_.bim_read && !sweep_busy_;
+    bool read = s3_.bim_read && !sweep_.busy();
     bim[slot] = read ? static_cast<uint8_t>((s3_.bim_line >> (2 * offset)) & 3) : WeakNotTaken;
     meta_.bim_ctr[slot] = bim[slot];
   }
@@ -100,7 +99,7 @@ void RefTage::evaluate_s3(const BtbRsp &btb_rsp) {
   std::array<int, TageTables> way{};
   for (unsigned table = 0; table < TageTables; ++table) {
     way[table] = -1;
-    if (!((s3_.tage_read >> table) & 1) || sweep_busy_) continue;
+    if (!((s3_.tage_read >> table) & 1) || sweep_.busy()) continue;
     for (unsigned index = 0; index < TageWays; ++index) {
       TageEntry entry = way_of(s3_.tage_line[table], index);
       if (entry.valid && entry.tag == s3_.tag[table]) {
@@ -242,22 +241,13 @@ void RefTage::clock(const Cfg &cfg, const LookupReq &lookup, const TageFolds &fo
   }
 
   // Sweep one row of every macro
-  if (sweep_busy_) {
-    for (unsigned bank = 0; bank < BimBanks; ++bank) bim_rows_[bank][sweep_row_] = BimSweepRow;
+  if (sweep_.busy()) {
+    for (unsigned bank = 0; bank < BimBanks; ++bank) bim_rows_[bank][sweep_.row()] = BimSweepRow;
     for (auto &table : tage_rows_) {
-      for (auto &bank : table) bank[sweep_row_] = 0;
+      for (auto &bank : table) bank[sweep_.row()] = 0;
     }
   }
-  if (sweep_req) {
-    sweep_busy_ = true;
-    sweep_row_ = 0;
-  } else if (sweep_busy_) {
-    if (sweep_row_ == TageRows - 1) {
-      sweep_busy_ = false;
-    } else {
-      ++sweep_row_;
-    }
-  }
+  sweep_.clock(sweep_req);
 
   s2_ = s2_next;
   s3_ = s3_next;

@@ -6,6 +6,7 @@
 #include <cstdint>
 
 #include "ref_pkg.h"
+#include "ref_sweep.h"
 
 namespace sbp::ref {
 
@@ -42,8 +43,8 @@ class RefTage {
   bool tage_bank_gnt(unsigned table, unsigned bank, const TageBankReq &req) const;
   const BimBankRsp &bim_bank_rdata(unsigned bank) const { return bim_rdata_[bank]; }
   const TageBankRsp &tage_bank_rdata(unsigned table, unsigned bank) const { return tage_rdata_[table][bank]; }
-  bool bim_sweep_busy() const { return sweep_busy_; }
-  bool tage_sweep_busy() const { return sweep_busy_; }
+  bool bim_sweep_busy() const { return sweep_.busy(); }
+  bool tage_sweep_busy() const { return sweep_.busy(); }
 
   // Index and tag functions
   static uint16_t bim_key_of(Va pc);
@@ -71,8 +72,7 @@ class RefTage {
   std::array<std::array<TageBankRsp, TageBanks>, TageTables> tage_rdata_{};
   Stage s2_;
   Stage s3_;
-  bool sweep_busy_ = false;
-  unsigned sweep_row_ = 0;
+  RefSweep sweep_{TageRows};
 
   bool lookup_bim_valid_ = false;
   unsigned lookup_bim_bank_ = 0;

@@ -2,6 +2,8 @@
 
 #include "ref_top.h"
 
+#include "ref_record.h"
+
 namespace sbp::ref {
 
 namespace {
@@ -160,8 +162,6 @@ void RefTop::evaluate(const PortsIn &in) {
   }
   pi.redirect_valid = w.redirect.redirect_valid;
   pi.redirect = w.redirect.redirect;
-  pi.ras_redirect_top_valid = fi.ras_redirect_top_valid;
-  pi.ras_redirect_top = fi.ras_redirect_top;
 
   // Evaluate the pipeline with the redirect, then the fetch port
   w.pipe = pipe_.evaluate(pi);
@@ -318,6 +318,8 @@ void RefTop::drive(const PortsIn &in, PortsOut &out) {
   out.apb.prdata = w.pwr.apb.prdata;
   out.apb.pready = w.pwr.apb.pready;
   out.apb.pslverr = w.pwr.apb.pslverr;
+  out.upd_valid = w.ftq.upd_valid;
+  if (w.ftq.upd_valid) pack_upd_record(w.ftq.upd_record, out.upd_record);
 }
 
 void RefTop::check_retire_order() {

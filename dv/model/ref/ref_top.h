@@ -58,6 +58,8 @@ class RefTop : public Dut {
   const std::string &error() const { return error_; }
   const TopWires &wires() const { return wires_; }
   const RefFtq &ftq() const { return ftq_; }
+  const RefUpd &upd() const { return upd_; }
+  const RefTage &tage() const { return tage_; }
   uint64_t cycle() const { return cycle_; }
 
  private:

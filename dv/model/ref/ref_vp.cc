@@ -47,7 +47,7 @@ VpEntry RefVp::entry(VpSetIdx set, unsigned way) const { return way_entry(curren
 
 void RefVp::evaluate(const VpIn &in, VpOut &out) const {
   out = {};
-  if (s5_.valid && !in.ctrl.kill_s5) {
+  if (s5_.valid && !in.ctrl.kill_s5 && !sweep_.hold_releases) {
     for (unsigned lane = 0; lane < VpLoadsPerBlock; lane++) {
       const Pick &pick = s5_.pick[lane];
       if (!pick.valid || !pick.eligible || redirect_cuts(in, s5_.ftq_idx, pick.offset)) continue;
@@ -69,10 +69,9 @@ void RefVp::clock(const VpIn &in) {
   // Advance the value stages
   ValueStage s5_next = predict(in);
   ValueStage s4_next = form_picks(in);
+  const bool s5_goes = s5_.valid && !in.ctrl.kill_s5 && !sweep_.hold_releases;
   for (const Pick &pick : s5_.pick) {
-    if (s5_.valid && !in.ctrl.kill_s5 && pick.valid && pick.eligible && !redirect_cuts(in, s5_.ftq_idx, pick.offset)) {
-      totals_.released++;
-    }
+    if (s5_goes && pick.valid && pick.eligible && !redirect_cuts(in, s5_.ftq_idx, pick.offset)) totals_.released++;
   }
 
   // Read the records for the commit stage, then update them
@@ -83,11 +82,12 @@ void RefVp::clock(const VpIn &in) {
   std::vector<VpTrain> accepted;
   bool overflow = false;
   const unsigned losses = offer(accepted, overflow);
-  const bool sweep_start = in.sweep_req || sweep_.overflow || (in.cfg.en_vp && sweep_.discarded_while_off);
+  const bool lost_mark = sweep_.overflow;
+  const bool sweep_start = in.sweep_req || lost_mark || (in.cfg.en_vp && sweep_.discarded_while_off);
   const BufferPlan plan = plan_buffer(in, sweep_start);
   step_buffer(plan);
   queue_.insert(queue_.end(), accepted.begin(), accepted.end());
-  sweep_.overflow = overflow;
+  sweep_.overflow = overflow && !sweep_start;
   if (plan.discard_head && !en_vp_q_ && !sweep_.busy && !sweep_start) sweep_.discarded_while_off = true;
 
   // Register the confidence resets of this cycle's mismatches
@@ -130,12 +130,17 @@ void RefVp::clock(const VpIn &in) {
     s3_next.slot = slot >= 0 ? static_cast<unsigned>(slot) : 0;
   }
 
-  // Clear a row per bank, then start a new sweep
+  // Clear a row per bank, then start a new sweep. The release hold of a lost
+  // drop mark ends one cycle after the last row.
+  if (!sweep_.busy) sweep_.hold_releases = false;
   if (sweep_.busy) {
     for (unsigned bank = 0; bank < VpBanks; bank++) macro_[sweep_.row * VpBanks + bank] = VpRow{};
     if (++sweep_.row == VpRows) sweep_.busy = false;
   }
-  if (sweep_start) start_sweep();
+  if (sweep_start) {
+    start_sweep();
+    sweep_.hold_releases = sweep_.hold_releases || lost_mark;
+  }
   if (s2_next.valid) s2_next.macro_row = macro_[s2_next.set];
 
   s2_ = s2_next;
@@ -162,7 +167,7 @@ bool RefVp::busy(bool en_vp) const {
   for (const StageLane &reset : resets_) {
     if (reset.valid) return true;
   }
-  if (sweep_.overflow || (sweep_.discarded_while_off && en_vp)) return true;
+  if (sweep_.overflow || sweep_.hold_releases || (sweep_.discarded_while_off && en_vp)) return true;
   unsigned dirty = 0;
   for (const BufferSlot &slot : buffer_) dirty += slot.valid && slot.dirty ? 1 : 0;
   return dirty >= VpWbbSlots - 1 || sram_rd_q_ != 0 || drop_backlog_ != 0;
@@ -181,7 +186,10 @@ bool RefVp::redirect_cuts(const VpIn &in, FtqIdx idx, Offset offset) const {
 // Match, pick and count in S3
 RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
   ValueStage stage;
-  if (!s3_.valid || !in.s3_block.valid) return stage;
+
+  // Take the range of a killed S3 block when the redirect names it
+  const bool redirect_names_s3 = s3_.valid && in.redirect_valid && in.redirect.ftq_idx == s3_.ftq_idx;
+  if (!s3_.valid || (!in.s3_block.valid && !redirect_names_s3)) return stage;
   stage.ftq_idx = s3_.ftq_idx;
   stage.set = s3_.set;
   stage.tag = s3_.tag;
@@ -213,7 +221,8 @@ RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
     pick.entry = way_entry(row, order[lane]);
     pick.offset = pick.entry.meta.offset;
     pick.count = inflight_count(s3_.set, s3_.tag, pick.offset);
-    pick.eligible = pick.entry.meta.conf == VpConfMax && !uncounted(s3_.set, s3_.tag, pick.offset) && !sweep_.busy;
+    pick.eligible = pick.entry.meta.conf == VpConfMax && !uncounted(s3_.set, s3_.tag, pick.offset) &&
+                    !sweep_.hold_releases && !sweep_.busy;
   }
   stage.valid = !in.ctrl.kill_s3;
   return stage;
@@ -389,8 +398,8 @@ void RefVp::update_records(const VpIn &in, const ValueStage &s4_next) {
   if (retire_q_) records_[retire_idx_q_ % FtqDepth] = VpRecord{};
 
   // Write the S3 block
-  const bool redirect_names_s3 = in.redirect_valid && in.redirect.ftq_idx == s3_.ftq_idx;
-  if (!s3_.valid || !in.s3_block.valid || (in.ctrl.kill_s3 && !redirect_names_s3)) return;
+  const bool redirect_names_s3 = s3_.valid && in.redirect_valid && in.redirect.ftq_idx == s3_.ftq_idx;
+  if (!s3_.valid || (!redirect_names_s3 && (!in.s3_block.valid || in.ctrl.kill_s3))) return;
   VpRecord &record = records_[s3_.ftq_idx % FtqDepth];
   record = VpRecord{};
   record.valid = true;

@@ -143,6 +143,7 @@ class RefVp {
     unsigned row = 0;
     bool discarded_while_off = false;
     bool overflow = false;
+    bool hold_releases = false;
   };
 
   // Decisions of the buffer in one cycle

@@ -354,7 +354,8 @@ RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
   for (unsigned slot = 0; slot < VpWbbSlots; slot++) {
     const BufferSlot &entry = buffer_[slot];
     const bool installing = plan.install && slot == fetch_.slot;
-    reusable[slot] = !installing && (!entry.valid || (!entry.dirty && !pinned(slot, in)));
+    const bool landing = plan.landings > 0 && slot == plan.land_slot;
+    reusable[slot] = !installing && !landing && (!entry.valid || (!entry.dirty && !pinned(slot, in)));
     if (reusable[slot]) reusable_count++;
   }
 
