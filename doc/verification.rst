@@ -32,7 +32,7 @@ The harness
    * - Predecode
      - Three to five cycles after a transfer, compares the block with the static code of the trace. It corrects a predicted CFI that is not a CFI, and an unpredicted jump, call or return before the predicted end. Addresses the trace never reached are plain 2-byte code.
    * - Backend
-     - Resolves each on-path block after a random latency and redirects at its first mispredicted instruction. It adds redirects at correct instructions (same path) at a set rate. In ``test-top_value_dr7`` it also resolves and redirects blocks younger than a load whose replay is still pending.
+     - Resolves each on-path block after a random latency and redirects at its first mispredicted instruction. It adds redirects at correct instructions (same path) at a set rate. In ``test-top_value_dr7`` it also resolves and redirects blocks younger than a load whose replay is still pending. In ``test-top_value_inflight`` one block in five is predecoded and resolved in the cycle after its transfer, so that its redirect reaches the pipeline while older blocks are still in S4 and S5.
    * - Rename and writeback
      - Asks for every load of an on-path block on the two lanes, sometimes twice, and uses a value only on a hit. Writebacks carry the trace value on the three ports after a random latency, and some tests stop them for a few hundred cycles at a time to fill the tracker. Every value flush request is answered by a replay redirect at that load.
    * - Commit
@@ -83,8 +83,10 @@ The workload traces come from ``make traces`` (see :doc:`workloads`). The direct
      - Stride loads across +32,767 and -32,768 in both directions, one stride load per block, and two stride loads per block for 16,000 blocks.
    * - ``loop_exit``, ``block_ring``
      - An inner loop of eight iterations whose exit only history predicts, and 160 blocks in a ring with branches of period 1, 2 and 3.
+   * - ``tage_useful``
+     - Five branches in windows that differ only in bits the tagged-table index does not use (window bits 20 to 18, and two of them with every index bit of the window inverted), so that with the same history they share every tagged set and differ in tag. An indirect jump picks one of them after the same ten history bits, newest first *a*, 1, 0, 1, 0, *b*, 1, 0, 1, 0, where *a* and *b* are set by random branches. Two holders follow *a*, which table 0 sees, and two follow *b*, which only table 1 sees. The victim follows *a*. The bit that the running branch follows is chosen against that branch's bimodal counter, which the generator tracks, so the bimodal base never predicts it and every tagged entry that does becomes useful. The holders run alone for 400 iterations (the holders of *a* alone in the first 100, so that they own the table 0 sets first), then for 1,500 iterations together with the victim (one in nine), and the victim then runs alone for 300 iterations.
    * - ``random``
-     - Four layers of four functions, each of random length, made of straight code, loads (stride, alternating, constant and random wide values), forward branches (fixed, alternating and random), one inner loop, and direct and indirect calls into the next layer. The seed fixes the program.
+     - Four layers of four functions, each of random length, made of straight code, loads (stride, alternating, constant and random wide values), forward branches (fixed, alternating and random), one inner loop, and direct and indirect calls into the next layer. A stride load jumps by 4,096 once in 250 instances, so that some used values are wrong and replay. The seed fixes the program.
 
 What the model checks
 ---------------------
@@ -94,7 +96,7 @@ The port model is exact for these rules:
 * indexes are transferred in order modulo 48, and an index is reused only after its block finished, with every older block finished first;
 * the shape of every block (end offset, taken CFI, straddle) and the fall-through start of the block after a not-taken block;
 * a fetch flush naming the redirected index plus one in the cycle after every accepted redirect, and an S3 override flush naming a transferred block, which is then sent again with the same start;
-* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block (one cycle later for every cycle in which the block sent again waits on a stalled fetch port, because it must move first), and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire;
+* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block (one cycle later for every cycle in which the block sent again waits on a stalled fetch port, because it must move first), and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire. A correction that meets the override always names the youngest entry, because the override squashed every younger block, so with 48 blocks in flight it waits for that retire too and is held to the later of the two bounds;
 * a predecode correction that met an S3 override is applied to the block sent again, and the fetch flush after it follows within two cycles;
 * an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
@@ -140,6 +142,86 @@ Every counter is read at the end of a run without resets and compared with its d
 
 ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP`` count events that are not visible at the ports, so they are reported at the end of a run. ``test-top_value_two_per_cycle`` requires ``TRAIN_DROP`` to be zero, ``test-top_sweep`` requires ``UPDATE_DISCARD`` to rise over a sweep with blocks retiring, and ``test-top_bimodal_bias`` allows one extra misprediction for every dropped update.
 
+Top-level assertions
+--------------------
+
+``sbp_top_sva`` checks the three invariants of the requirements on the design while the harness runs. It is bound into ``sbp_top`` with ``bind`` and reads the history, return-stack, FTQ and value-store state through hierarchical references in the bind connections. The file is listed in ``rtl/sbp.f`` after ``sbp_top.sv``, and everything in it is compiled only with ``SBP_ASSERT_ON``, so lint without the define, ``make elab`` and synthesis read an empty file. Every top-level test runs it, because the harness is built with assertions on.
+
+Each check keeps its own copy of the state it needs, taken when the state is created, and never reuses the expressions of the unit that it checks. The history and return-stack checks are clocked by the pipe group clock, the value-store check by the value group clock and the FTQ checks by ``clk_i``. All of them are disabled during reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Check
+   * - ``FoldsFromBuffer_A``
+     - In every cycle, the sixteen folded registers equal the folds of the global buffer at its write position, recomputed by XOR of fold-width chunks of the newest bits.
+   * - ``RedirectGlobalHistory_A``
+     - In the cycle after a redirect, the global write position and the newest 640 global history bits equal the copy taken when the redirected entry was allocated, with the corrected push appended.
+   * - ``RedirectPathHistory_A``
+     - In the cycle after a redirect, the path write position and the newest 64 path bits equal the copy taken at allocation, with the two path bits of the target appended when the redirect is taken and is not a replay.
+   * - ``RedirectReturnStack_A``
+     - In the cycle after a redirect, the stack pointer, the depth and (when the depth is not 0) the top address equal the checker's 32-level stack. The checker restores that stack from the copy it took when the redirected block was in S3 and applies the corrected call or return.
+   * - ``ReturnStackFollows_A``
+     - In every other cycle, the same comparison against the checker's stack, which follows the S3 pushes and pops.
+   * - ``ValueEntryUnique_A``
+     - No row written into the write-back buffer, by a landing or by the install of a fetched row, holds two valid ways (narrow or wide) with the same tag and offset.
+   * - ``FtqRetireOldest_A``
+     - Every retire names the oldest live entry of a scoreboard that numbers the allocations.
+   * - ``FtqCutLive_A``
+     - Every redirect and accepted override names a live entry.
+   * - ``FtqAllocFree_A``
+     - No allocation takes an index that is live.
+   * - ``FtqLiveMatch_A``
+     - In every cycle, the valid bits of the FTQ equal the live set of the scoreboard. A redirect or an accepted override removes every live entry allocated after the named one, and a retire removes the retired entry.
+
+Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
+
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Deliberate fault (copy of the RTL only)
+     - Test
+     - Assertions that fired
+   * - ``sbp_hist``: bit 0 of the tag fold of the first table inverted after every redirect
+     - ``top_redirects``
+     - ``FoldsFromBuffer_A`` at cycle 14, with the unit's ``FoldsMatchRecompute_A``
+   * - ``sbp_hist``: a redirect writes no path bits
+     - ``top_redirects``
+     - ``RedirectPathHistory_A`` at cycle 14, and no design assertion
+   * - ``sbp_ftq``: a redirect carries the history checkpoint of the next index
+     - ``top_redirects``
+     - ``RedirectPathHistory_A`` at cycle 40, and with ``+keep_going`` ``RedirectGlobalHistory_A`` from cycle 1,895, and no design assertion
+   * - ``sbp_ras``: the restored stack pointer is one above the checkpoint
+     - ``top_ras_recursion``
+     - ``RedirectReturnStack_A`` at cycle 14, with the unit's ``RedirectRestore_A``, then ``ReturnStackFollows_A``
+   * - ``sbp_ras``: an S3 push stores its return address plus 2
+     - ``top_ras_calls``
+     - ``ReturnStackFollows_A`` at cycle 288, and no design assertion
+   * - ``sbp_vp_pkg``: a narrow entry that turns wide keeps its narrow way valid
+     - ``top_value_cross``
+     - ``ValueEntryUnique_A`` at cycle 377, one cycle before the value predictor's ``TwoWaysOneLoad_A``
+   * - ``sbp_ftq``: the head advances by two at a retire
+     - ``top_random_1``
+     - ``FtqLiveMatch_A`` at cycle 22, then ``FtqRetireOldest_A`` at cycle 26 with the unit's ``RetireInOrder_A``
+   * - ``sbp_ftq``: a cut leaves the entry after the named one valid
+     - ``top_random_1``
+     - ``FtqLiveMatch_A`` at cycle 12, with the unit's ``AllocIntoValid_A``
+   * - ``sbp_ftq``: ``alloc_ready_o`` tied high
+     - ``top_latency_full``
+     - ``FtqAllocFree_A`` at cycle 1,052, with the unit's ``AllocIntoValid_A`` and the port model's report of a reused index
+   * - ``sbp_ftq``: a request is applied without the in-flight and valid checks
+     - ``top_ignored``
+     - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
+
+The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
+
+Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.
+
 Tests
 -----
 
@@ -151,7 +233,7 @@ Tests
      - What it runs and checks
      - Cover point
    * - ``test-harness_selftest``
-     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and one legal sequence that it must accept.
+     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and one legal sequence that it must accept. The lockstep comparison must report a model whose fetch block, fetch valid, fetch flush, rename answer, value flush, ``pready``, update record valid or update record was changed in one cycle.
      - every broken sequence caught, no false alarm
    * - ``test-top_zero_bubble``
      - A taken loop resident in the micro-BTB and the ``ubtb_loop`` workload trace, fetch never stalled, fast resolve. Each program must reach 0.95 committed blocks per unstalled cycle on its own.
@@ -183,6 +265,9 @@ Tests
    * - ``test-top_ras_recursion``
      - Recursion 32 and 40 deep with wrong-path calls and returns.
      - 100 wrong-path blocks
+   * - ``test-top_tage_useful``
+     - Program ``tage_useful`` with fetch never stalled and resolve within 3 to 5 cycles. While the holders run, at least three in four victim instances must be mispredicted, and none of its last 100 instances alone. In the reference model the run follows every victim record that asks for an allocation (no tagged provider and a wrong direction) and reads each candidate row as the next lookup would see it, from the update engine's buffered copy or else the macro. At least 100 requests must find every candidate row holding two valid, useful entries of other tags, entries of other branches in those rows must lose one step of usefulness at least 50 times outside an ageing pass, the update engine must start an ageing pass, and after its start a victim entry must appear in a candidate row and a victim record must hit there. No register counts allocations or ageing, so these figures come from the model, and the lockstep comparison checks that the design agrees at the ports and in every update record.
+     - 100 victim allocations meeting full candidate rows, 1 ageing pass, 1 victim allocation after it
    * - ``test-top_ras_edges``
      - Program ``ras_edges``. The harness runs the 32-level stack of the return-stack chapter over the committed path, resetting it with every reset. A return whose target that stack holds must never be mispredicted, whatever the wrong paths pushed or popped.
      - 100 pops of an empty stack and 100 pushes onto a full one on the committed path, 100 wrong-path blocks
@@ -229,8 +314,8 @@ Tests
      - Program ``stride_cross``. No used value may be wrong except within 64 instances of an array restart, and after two passes each load must be used for at least half of its instances.
      -
    * - ``test-top_value_inflight``
-     - Program ``stride_one`` with fetch never stalled, redirects at 5% of blocks and writebacks 4 to 20 cycles late. No used value may be wrong, and after 500 instances at least half must be used.
-     - 3 used instances of the load waiting to commit at a redirect
+     - Program ``stride_one`` with fetch never stalled, redirects at 5% of blocks, writebacks 4 to 20 cycles late, and one block in five resolved in the cycle after its transfer. No used value may be wrong, and after 500 instances at least half must be used. The run counts, in the reference model, the redirects that reach the pipeline while a block older than the redirected entry is in S4 or S5, and the lockstep comparison checks every output after them.
+     - 3 used instances of the load waiting to commit at a redirect, 20 redirects to an entry younger than a block in S4 or S5
    * - ``test-top_value_cycle3``
      - Program ``cycle3``. No used value may be wrong, and after 500 instances at least half must be used. Only the context component can predict it.
      -
@@ -265,8 +350,8 @@ Tests
      - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
      - 100 stray writebacks, 20 blocks with a non-CFI at offset 15
    * - ``test-top_random_1`` to ``test-top_random_4``
-     - Program ``random`` on seeds 61 to 64, each with its own random core (fetch and commit stalls, redirect rate, predecode forced into backend redirects, writeback, rename and replay latencies, writebacks that meet their squash), two resets under traffic with random inputs during reset and every input port active in the first cycle after each, and random APB traffic. Every port rule and counter check applies, and the run must finish the trace.
-     - 50,000 cycles, 2 resets, 200 APB accesses and 100 wrong-path blocks each
+     - Program ``random`` on seeds 61 to 64, each with its own random core (fetch and commit stalls, redirect rate, predecode forced into backend redirects, writeback, rename and replay latencies, writebacks that meet their squash), two resets under traffic with random inputs during reset and every input port but commit active in the first cycle after each reset and after power-on, and random APB traffic. Every port rule and counter check applies, and the run must finish the trace.
+     - each: 50,000 cycles, 2 resets, 3 first cycles, 200 APB accesses, 100 wrong-path blocks, 500 backend redirects, 100 redirects at correct instructions, 100 predecode corrections, 1 replay, 500 fetch-stall and 1,000 commit-stall cycles, 500 writebacks
 
 The four random tests run at least 200,000 cycles together. A run that contains resets does not compare its counters, because their values restart with each reset.
 
@@ -306,21 +391,17 @@ Each target has its own test, so a target that is met keeps failing CI when it r
 Results
 -------
 
-One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 32 of the 44 top-level tests. The twelve others are listed in ``dv/known_failures.txt`` with the figure or the first difference each one stops on. The figures of the targets, each from its own test, are given in the README's table of measured results.
+One run of the harness self-test and all 45 top-level tests, two at a time with ``dv/run_tests.py`` (the lockstep comparison on, except for the five target tests, which judge the design alone), passed 44 of the 46 in 737 s of wall time. The two others, ``test-top_gating_ubtb_overflow`` and ``test-top_value_two_per_cycle``, fail on their own checks with no lockstep difference (see `Known issues`_). The unit tests were not part of that run. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Known issues
 ------------
 
-``test-top_gating_ubtb_overflow`` fails: on code that cycles through more blocks than the micro-BTB holds, gating costs 4.15% more conditional mispredictions than the ungated run, although the rise over the whole workload set is within 1%.
+``test-top_gating_ubtb_overflow`` fails: on code that cycles through more blocks than the micro-BTB holds, gating costs 21.19% more conditional mispredictions than the ungated run (612 against 505 over the program).
 
 ``test-top_value_two_per_cycle`` fails. The harness commits two wide loads of one window every cycle, and their trainings share the single wide way of the set, so only one lands a cycle and the rest are dropped.
 
-``test-top_override`` fails once in about 110,000 cycles: the first block of a predecode correction that met the S3 override of its block is not on the fetch port by *t+3*. The reference model agrees with the design, so the rule that both follow is at odds with :doc:`interface`, and the cause is not yet found.
+The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness clocks the design once in reset before the first cycle.
 
-Nine tests stop on a difference between the design and the reference model (see :doc:`reference_model` for how to read one). Value-store row read counts differ after a write-back buffer slot is reused (``top_random_1``, ``top_random_4``, and through ``SRAM_RD_TOTAL`` the lockstep twins ``top_power_reads_ref`` and ``top_redirect_latency_ref``), the update engine's busy output differs by a few cycles in ``GATED_UPD`` (``top_redirects``, ``top_sweep``), and three rename answers are not yet attributed (``top_latency_full``, ``top_random_2``, and ``top_gating_ubtb_overflow`` after its own failure). ``top_random_3`` stops on a counter that the power-on state leaves unreset in simulation (see below). A test that stops on a difference compares nothing after it, so the faults that these tests would find later in their runs are not checked.
+``test-top_tage_useful`` reads the candidate rows when a victim record enters the update engine, not in the cycle its operation is applied a few cycles later, and it counts every one-step fall of usefulness in those rows outside an ageing pass, whichever branch's failed allocation caused it.
 
-The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness clocks the design once in reset before the first cycle, so flops on ungated clocks are reset, but flops behind a clock gate that stays closed during reset, such as the performance counters, keep their random value until their first enabled clock (seen with the random initial state of ``test-top_random_3``).
-
-Two bounds are taken from sources other than :doc:`interface`. The retire bound of a second full-queue redirect comes from the FTQ unit document (retire in the cycle after the last commit, allocation in the cycle after the retire), because :doc:`interface` says only that the block waits for a retire. When a correction meets an override and the block sent again waits on a stalled fetch port, the model moves the *t+3* bound by one cycle per stalled cycle, which :doc:`interface` does not state.
-
-The requirements' corner case of allocation when every candidate TAGE entry is useful has no top-level test. The candidates are not visible at the ports, and the tagged-table state needed to force the case can only be set up from the index and tag functions, which the reference model computes. The per-program read ratio is reported but no longer checked, because the requirement applies to the whole set.
+The per-program read ratio is reported but no longer checked, because the requirement applies to the whole set.

@@ -11,6 +11,8 @@
 #include <memory>
 #include <random>
 
+#include "ref_compare.h"
+#include "ref_top.h"
 #include "sbp_apb.h"
 #include "sbp_regs.h"
 
@@ -75,6 +77,18 @@ namespace {
 const char *const kIdleCounters[] = {"sram_rd_total", "lookup",   "idle",     "gated_pipe",
                                      "gated_table",   "gated_upd", "gated_vp", "gated_vpv"};
 
+// The reference model behind a device, when the run has one
+const ref::RefTop *reference_of(Dut &dut) {
+  if (auto *compare = dynamic_cast<ref::RefCompare *>(&dut)) return &compare->model();
+  return dynamic_cast<ref::RefTop *>(&dut);
+}
+
+// Index i is younger than the redirected index r, by the age rule of the pipeline
+bool younger_than(int i, int r, int tail) {
+  int span = (tail - r + kFtqDepth) % kFtqDepth;
+  return i != r && (span == 0 || (i - r + kFtqDepth) % kFtqDepth < span);
+}
+
 class Phase {
  public:
   Phase(Dut &dut, const Trace &trace, const TestSpec &spec, Log &log, const RegMap &regs,
@@ -88,8 +102,11 @@ class Phase {
         model_(log),
         core_(trace, spec.core, seed, log, model_),
         apb_(log),
-        rng_(seed ^ 0x9e3779b97f4a7c15ull) {
+        rng_(seed ^ 0x9e3779b97f4a7c15ull),
+        reference_(reference_of(dut)) {
     model_.next_line_only = spec.predictors_off;
+    auto victim = trace.marks.find("victim");
+    if (victim != trace.marks.end() && !victim->second.empty()) victim_pc_ = victim->second.front();
   }
 
   PhaseResult run();
@@ -106,6 +123,9 @@ class Phase {
   void idle_step(uint64_t now);
   void sweep_step(uint64_t now);
   void random_access();
+  void watch_reference();
+  void watch_tage(const ref::TopWires &wires);
+  uint64_t tage_line(const ref::TopWires &wires, unsigned table, uint16_t idx) const;
 
   // A register value and the cycle that captured it
   struct Sample {
@@ -154,6 +174,15 @@ class Phase {
   std::map<std::string, Sample> sweep_samples_;
   bool verbose_ = getenv("SBP_VERBOSE") != nullptr;
   void print_cycle(const PortsIn &in, const PortsOut &out);
+
+  // Reference model state followed by the run
+  const ref::RefTop *reference_;
+  uint64_t young_redirects_ = 0;
+  uint64_t victim_pc_ = 0;
+  TageWatch tage_;
+  std::map<std::pair<unsigned, uint16_t>, uint64_t> candidate_rows_;  // last contents of each candidate row
+  std::map<std::pair<unsigned, uint16_t>, uint16_t> victim_tags_;
+  bool ageing_before_ = false;
 };
 
 void Phase::print_cycle(const PortsIn &in, const PortsOut &out) {
@@ -345,6 +374,7 @@ void Phase::tick() {
     }
   }
   if (verbose_) print_cycle(in, out);
+  if (reference_) watch_reference();
   model_.step(cycle_, in, out);
   core_.observe(cycle_, in, out);
   apb_.sample(cycle_, out.apb);
@@ -505,6 +535,111 @@ void Phase::sweep_step(uint64_t now) {
     default:
       break;
   }
+}
+
+// Count the redirects that reach the pipeline while an older block is in S4 or
+// S5, and follow the victim of a TAGE allocation test
+void Phase::watch_reference() {
+  const ref::TopWires &wires = reference_->wires();
+  if (wires.redirect.redirect_valid) {
+    const ref::PipeCtrl &ctrl = wires.pipe.ctrl;
+    int redirected = wires.redirect.redirect.ftq_idx;
+    int tail = wires.pipe_in.ftq_tail;
+    auto older = [redirected, tail](bool valid, int idx) {
+      return valid && idx != redirected && !younger_than(idx, redirected, tail);
+    };
+    if (older(ctrl.s4_valid, ctrl.s4_idx) || older(ctrl.s5_valid, ctrl.s5_idx)) young_redirects_++;
+  }
+  if (spec_.watch_tage && victim_pc_) watch_tage(wires);
+}
+
+// A tagged row as the next lookup would see it: the update engine's buffered copy, else the macro
+uint64_t Phase::tage_line(const ref::TopWires &wires, unsigned table, uint16_t idx) const {
+  for (const ref::TageFwd &row : wires.upd.fwd.tage[table]) {
+    if (row.valid && row.idx == idx) return row.line;
+  }
+  return reference_->tage().tage_row(table, idx % ref::TageBanks, idx / ref::TageBanks);
+}
+
+void Phase::watch_tage(const ref::TopWires &wires) {
+  const ref::RefUpd &engine = reference_->upd();
+  tage_.model = true;
+  bool ageing = false;
+  for (unsigned table = 0; table < ref::TageTables; table++) ageing = ageing || engine.ageing(table);
+  if (engine.stats().ageing_starts > 0 && tage_.ageing_cycle == 0) {
+    tage_.ageing_cycle = cycle_;
+    printf("  usefulness ageing started at cycle %" PRIu64 " after %" PRIu64 " failed allocations\n", cycle_,
+           engine.stats().failed_allocs);
+  }
+  tage_.failed_allocs = engine.stats().failed_allocs;
+  tage_.ageing_starts = engine.stats().ageing_starts;
+
+  // Victim records: the known conditional at the victim's offset
+  const ref::UpdRecord &record = wires.upd_in.record;
+  bool victim_block = window_base(record.start_pc) == window_base(victim_pc_) && record.start_pc <= victim_pc_;
+  if (wires.upd_in.record_valid && record.meta_valid && victim_block) {
+    unsigned offset = static_cast<unsigned>((victim_pc_ - window_base(victim_pc_)) >> 1);
+    int pred_slot = -1;
+    for (unsigned j = 0; j < ref::NumSlots && pred_slot < 0; j++) {
+      const ref::SlotPred &slot = record.pred_slot[j];
+      if (slot.valid && slot.kind == Kind::Cond && slot.offset == offset) pred_slot = static_cast<int>(j);
+    }
+    int taken = -1;
+    for (const ref::SlotPred &slot : record.slot) {
+      if (slot.valid && slot.kind == Kind::Cond && slot.offset == offset) taken = slot.taken ? 1 : 0;
+    }
+    const ref::TageMeta &meta = record.meta.tage;
+    if (pred_slot >= 0 && taken >= 0) {
+      unsigned j = static_cast<unsigned>(pred_slot);
+      bool predicted = (meta.bim_ctr[j] >> 1) & 1;
+      if (meta.provider[j] == 0 && predicted != (taken == 1)) {
+        // Candidates: the first two tables without a hit
+        tage_.victim_requests++;
+        int candidates = 0;
+        bool full = true;
+        for (unsigned table = 0; table < ref::TageTables && candidates < 2; table++) {
+          if ((meta.hit >> table) & 1) continue;
+          candidates++;
+          std::pair<unsigned, uint16_t> key{table, meta.idx[table]};
+          victim_tags_[key] = meta.tag[table];
+          uint64_t line = tage_line(wires, table, meta.idx[table]);
+          if (!candidate_rows_.count(key)) candidate_rows_[key] = line;
+          for (unsigned way = 0; way < ref::TageWays; way++) {
+            ref::TageEntry entry = ref::unpack_tage_entry(line >> (ref::TageEntryBits * way));
+            full = full && entry.valid && entry.useful > 0 && entry.tag != meta.tag[table];
+          }
+        }
+        if (full && candidates > 0) tage_.victim_full++;
+      }
+      if (tage_.ageing_cycle) {
+        for (unsigned table = 0; table < ref::TageTables; table++) {
+          if (((meta.hit >> table) & 1) && candidate_rows_.count({table, meta.idx[table]})) {
+            tage_.victim_hits_after++;
+            break;
+          }
+        }
+      }
+    }
+  }
+
+  // Follow the candidate rows: another branch's useful falling by one outside
+  // an ageing pass is the decay of a failed allocation
+  for (auto &[key, last] : candidate_rows_) {
+    uint64_t line = tage_line(wires, key.first, key.second);
+    uint16_t victim_tag = victim_tags_[key];
+    for (unsigned way = 0; way < ref::TageWays; way++) {
+      ref::TageEntry before = ref::unpack_tage_entry(last >> (ref::TageEntryBits * way));
+      ref::TageEntry now = ref::unpack_tage_entry(line >> (ref::TageEntryBits * way));
+      bool same = before.valid && now.valid && before.tag == now.tag && now.tag != victim_tag;
+      if (same && now.useful + 1 == before.useful && !ageing && !ageing_before_) tage_.decays++;
+      if (now.valid && now.tag == victim_tag && tage_.ageing_cycle && !tage_.victim_entry_cycle) {
+        tage_.victim_entry_cycle = cycle_;
+        printf("  victim entry allocated in table %u set %u at cycle %" PRIu64 "\n", key.first, key.second, cycle_);
+      }
+    }
+    last = line;
+  }
+  ageing_before_ = ageing;
 }
 
 // One random register access whose answer the register map fixes
@@ -714,6 +849,7 @@ PhaseResult Phase::run() {
   s["full_second_checked"] = static_cast<double>(p.full_second_checked);
   s["pd_override_meetings"] = static_cast<double>(p.pd_override_meetings);
   s["meet_latency_max"] = static_cast<double>(p.meet_latency_max);
+  s["meet_full"] = static_cast<double>(p.meet_full);
   s["wb_redirect_meetings"] = static_cast<double>(c.wb_redirect_meetings);
   s["redirects_past_hold"] = static_cast<double>(c.redirects_past_hold);
   s["stray_writebacks"] = static_cast<double>(c.stray_writebacks);
@@ -761,6 +897,11 @@ PhaseResult Phase::run() {
     s["idle_status_first"] = static_cast<double>(idle_first_["status"].value);
     s["idle_status_last"] = static_cast<double>(idle_last_["status"].value);
   }
+  s["young_redirects"] = static_cast<double>(young_redirects_);
+  s["early_resolved"] = static_cast<double>(c.early_resolved);
+  s["fetch_stall_cycles"] = static_cast<double>(c.fetch_stall_cycles);
+  s["commit_stall_cycles"] = static_cast<double>(c.commit_stall_cycles);
+  result.tage = tage_;
   result.counters = counters_;
   result.core = c;
   return result;
@@ -1011,8 +1152,10 @@ int run_test(const TestSpec &spec, Dut &dut, const std::string &trace_dir) {
       printf("    mispredictions seen by the model: cond %.0f, indirect %.0f, return %.0f, unsure %.0f\n",
              s.at("model_mispredict_cond"), s.at("model_mispredict_ind"), s.at("model_mispredict_ret"),
              s.at("model_mispredict_unsure"));
-      printf("    redirect latency: %.0f samples, mean %.2f, max %.0f, exempt %.0f\n", s.at("latency_samples"),
-             s.at("latency_mean"), s.at("latency_max"), s.at("latency_exempt"));
+      printf("    redirect latency: %.0f samples, mean %.2f, max %.0f, exempt %.0f; corrections meeting an override "
+             "with 48 in flight %.0f\n",
+             s.at("latency_samples"), s.at("latency_mean"), s.at("latency_max"), s.at("latency_exempt"),
+             s.at("meet_full"));
       printf("    values: %.0f loads committed, %.0f used (coverage %.2f%%), %.0f validated, %.0f correct "
              "(accuracy %.3f%%), flush requests %.0f\n",
              s.at("committed_loads"), s.at("used_committed"),

@@ -31,8 +31,22 @@ RegMap register_map();
 
 using Stats = std::map<std::string, double>;
 
+// The victim branch of a TAGE allocation test, followed in the reference model
+struct TageWatch {
+  bool model = false;                // the run had the reference model to look at
+  uint64_t victim_requests = 0;      // victim records with no tagged provider and a wrong direction
+  uint64_t victim_full = 0;          // of those, every candidate row held two useful entries of other tags
+  uint64_t decays = 0;               // useful of another branch's entry in a candidate row fell by one, no ageing running
+  uint64_t failed_allocs = 0;
+  uint64_t ageing_starts = 0;
+  uint64_t ageing_cycle = 0;         // first ageing start
+  uint64_t victim_entry_cycle = 0;   // first victim entry in a candidate row after the ageing start
+  uint64_t victim_hits_after = 0;    // victim records after the ageing start that hit in a candidate table
+};
+
 // One run of one program
 struct PhaseResult {
+  TageWatch tage;
   Stats stats;
   std::map<std::string, uint64_t> counters;
   CoreStats core;
@@ -70,6 +84,7 @@ struct TestSpec {
   std::vector<uint64_t> sweeps;            // cycles of the run at which CMD.SWEEP is written
   bool watch_first_sweep = false;          // poll STATUS through the sweep after reset
   double apb_traffic = 0;                  // chance per free APB cycle of a random register access
+  bool watch_tage = false;                 // follow the allocations of the marked victim branch in the model
   Target target = Target::None;
   std::vector<Check> checks;
 

@@ -270,6 +270,11 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
   block.before = cursor_;
   block.pd_due = cycle + static_cast<uint64_t>(rand_range(config_.pd_min, config_.pd_max));
   block.resolve_due = cycle + static_cast<uint64_t>(rand_range(config_.resolve_min, config_.resolve_max));
+  if (chance(config_.early_resolve)) {
+    block.pd_due = cycle + 1;
+    block.resolve_due = cycle + 1;
+    stats_.early_resolved++;
+  }
   if (fb.straddle) stats_.straddle_blocks++;
 
   if (cursor_.on_path && cursor_.tpos >= trace_.insts.size() && cursor_.prev >= 0) {
@@ -366,7 +371,11 @@ void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
 
 void Core::commit(uint64_t cycle, PortsIn &in) {
   in.commit_count = 0;
-  if (hold_commits || chance(config_.commit_stall)) return;
+  if (hold_commits) return;
+  if (chance(config_.commit_stall)) {
+    stats_.commit_stall_cycles++;
+    return;
+  }
   int lanes = 0;
   int count = 0;
   for (size_t pos = 0; pos < blocks_.size(); pos++) {
@@ -687,6 +696,7 @@ bool Core::drained() const {
 
 void Core::decide(uint64_t cycle, PortsIn &in) {
   in.fetch_ready = chance(config_.fetch_ready) && !stall_fetch;
+  if (!in.fetch_ready && !stall_fetch && !quiet) stats_.fetch_stall_cycles++;
   sent_redirect_ = false;
   hold_wb_serial_ = 0;
 

@@ -36,6 +36,7 @@ struct CoreConfig {
   int load_commit_gap = 0;        // least cycles between two committed loads
   uint64_t wb_stall_period = 0;   // writebacks stop for wb_stall_length cycles of every period
   uint64_t wb_stall_length = 0;
+  double early_resolve = 0.0;     // predecode and resolve a block in the cycle after its transfer
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
 };
@@ -72,6 +73,9 @@ struct CoreStats {
   uint64_t stray_writebacks = 0;
   uint64_t offset15_plain = 0;
   uint64_t offset15_continued = 0;
+  uint64_t fetch_stall_cycles = 0;
+  uint64_t commit_stall_cycles = 0;
+  uint64_t early_resolved = 0;
   std::map<uint64_t, uint64_t> target_miss_by_pc;
 
   // Per trace line: mispredicted redirects sent at it (direction for a conditional

@@ -213,6 +213,12 @@ class AlteredModel : public Dut {
 
   void drive(const PortsIn &in, PortsOut &out) override {
     model_.drive(in, out);
+
+    // Change a field of the first valid update record from the given cycle on
+    if (field_ == "upd_record" && cycle_ >= when_ && out.upd_valid && !changed_) {
+      out.upd_record[0] ^= 1;
+      changed_ = true;
+    }
     if (cycle_ != when_) return;
     if (field_ == "fetch_block") out.fetch.end_off ^= 1;
     if (field_ == "fetch_valid") out.fetch_valid = !out.fetch_valid;
@@ -220,6 +226,7 @@ class AlteredModel : public Dut {
     if (field_ == "rename") out.rename[1].hit = !out.rename[1].hit;
     if (field_ == "vflush") out.vflush_valid = !out.vflush_valid;
     if (field_ == "apb") out.apb.pready = !out.apb.pready;
+    if (field_ == "upd_valid") out.upd_valid = !out.upd_valid;
   }
   void clock() override {
     model_.clock();
@@ -231,12 +238,14 @@ class AlteredModel : public Dut {
   std::string field_;
   uint64_t when_;
   uint64_t cycle_ = 0;
+  bool changed_ = false;
 };
 
 // The lockstep comparison must report a changed output and nothing else
 int lockstep_checks() {
   int missed = 0;
-  const char *fields[] = {"", "fetch_block", "fetch_valid", "fetch_flush", "rename", "vflush", "apb"};
+  const char *fields[] = {"",       "fetch_block", "fetch_valid", "fetch_flush", "rename",
+                          "vflush", "apb",         "upd_valid",   "upd_record"};
   for (const char *field : fields) {
     AlteredModel altered(field, 40);
     ref::RefCompare compare(altered);
@@ -248,6 +257,14 @@ int lockstep_checks() {
       in.apb.psel = cycle >= 38;
       in.apb.penable = cycle >= 39;
       in.apb.paddr = 0x000;
+
+      // Commit the first block whole, so that it retires and sends its record
+      if (cycle == 44) {
+        in.commit[0].valid = true;
+        in.commit[0].ftq_idx = 0;
+        in.commit[0].last = true;
+        in.commit_count = 1;
+      }
       PortsOut out;
       compare.drive(in, out);
       compare.clock();

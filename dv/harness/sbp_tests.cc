@@ -175,6 +175,64 @@ Check gating_check() {
   };
 }
 
+// The victim of program tage_useful at the ports and in the reference model
+Check tage_useful_check() {
+  return [](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    auto victim = trace.marks.find("victim");
+    auto holders = trace.marks.find("holder");
+    if (victim == trace.marks.end() || holders == trace.marks.end()) {
+      fail("the program marks no victim or holder");
+      return;
+    }
+    const CoreStats &core = runs[0].core;
+
+    // The holders stop where the victim starts to run alone
+    size_t release = 0;
+    for (size_t pos = 0; pos < trace.insts.size(); pos++) {
+      const std::vector<uint64_t> &pcs = holders->second;
+      if (std::find(pcs.begin(), pcs.end(), trace.insts[pos].pc) != pcs.end()) release = pos + 1;
+    }
+    std::vector<size_t> contended;
+    std::vector<size_t> alone;
+    for (size_t pos = 0; pos < trace.insts.size() && pos < core.misses_at.size(); pos++) {
+      if (trace.insts[pos].pc != victim->second.front()) continue;
+      (pos < release ? contended : alone).push_back(pos);
+    }
+    auto missed = [&core](const std::vector<size_t> &positions, size_t from) {
+      uint64_t count = 0;
+      for (size_t k = from; k < positions.size(); k++) count += core.misses_at[positions[k]] > 0 ? 1 : 0;
+      return count;
+    };
+    uint64_t contended_misses = missed(contended, 0);
+    size_t tail_from = alone.size() > 100 ? alone.size() - 100 : 0;
+    uint64_t tail_misses = missed(alone, tail_from);
+    printf("  victim at the ports: %" PRIu64 " of %zu instances mispredicted while the holders run (at least 3 in 4), "
+           "%" PRIu64 " of %zu alone, %" PRIu64 " of the last %zu (limit 0)\n",
+           contended_misses, contended.size(), missed(alone, 0), alone.size(), tail_misses, alone.size() - tail_from);
+    if (contended.empty() || alone.size() < 100) fail("the victim ran too few times");
+    if (contended_misses * 4 < contended.size() * 3) fail("the victim was predicted while every candidate should be held");
+    if (tail_misses > 0) fail("the victim is still mispredicted after its allocation should have succeeded");
+
+    const TageWatch &tage = runs[0].tage;
+    if (!tage.model) {
+      fail("the reference model did not run (+no_ref), so the allocations were not followed");
+      return;
+    }
+    printf("  victim in the model: %" PRIu64 " allocation requests, %" PRIu64 " with every candidate row full of "
+           "useful entries of other tags (at least 100), %" PRIu64 " single-step decays in those rows (at least 50)\n",
+           tage.victim_requests, tage.victim_full, tage.decays);
+    printf("  update engine: %" PRIu64 " failed allocations, %" PRIu64 " ageing passes, the first at cycle %" PRIu64
+           "; victim entry at cycle %" PRIu64 ", %" PRIu64 " later victim hits in a candidate table\n",
+           tage.failed_allocs, tage.ageing_starts, tage.ageing_cycle, tage.victim_entry_cycle, tage.victim_hits_after);
+    if (tage.victim_full < 100) fail("too few victim allocations met candidate rows full of useful entries");
+    if (tage.decays < 50) fail("too few useful counters of the candidates decayed");
+    if (tage.ageing_starts == 0) fail("the failed allocations did not start an ageing pass");
+    if (tage.victim_entry_cycle == 0 || tage.victim_hits_after == 0) {
+      fail("no victim allocation succeeded after the ageing pass started");
+    }
+  };
+}
+
 // A random but fixed core for one seed
 void random_core(uint64_t seed, TestSpec &spec) {
   std::mt19937_64 rng(seed * 0x2545f4914f6cdd1dull);
@@ -209,6 +267,7 @@ std::vector<std::string> test_names() {
           "top_rvc_edge",         "top_value_cross",       "top_value_inflight",   "top_value_cycle3",
           "top_value_ring",       "top_value_stride_cycle", "top_value_cycle_cross", "top_value_two_per_cycle",
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
+          "top_tage_useful",
           "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4"};
 }
 
@@ -445,7 +504,8 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.extra_redirect = 0.05;
     core.wb_min = 4;
     core.wb_max = 20;
-    spec.covers = {{"max_inflight_at_flush", 3}};
+    core.early_resolve = 0.2;
+    spec.covers = {{"max_inflight_at_flush", 3}, {"young_redirects", 20}};
     spec.checks.push_back(value_check({{kValueWarmup, 12000}}, 0.5));
   } else if (name == "top_value_cycle3") {
     spec.programs = {"cycle3"};
@@ -511,6 +571,15 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.max_insts = 50000;
     spec.watch_first_sweep = true;
     spec.sweeps = {9000, 21000};
+  } else if (name == "top_tage_useful") {
+    spec.programs = {"tage_useful"};
+    spec.seed = 52;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0.05;
+    core.extra_redirect = 0;
+    core.resolve_max = 5;
+    spec.watch_tage = true;
+    spec.checks.push_back(tage_useful_check());
   } else if (name.rfind("top_random_", 0) == 0 && name.size() == 12 && name[11] >= '1' && name[11] <= '4') {
     spec.programs = {"random"};
     spec.seed = 60 + static_cast<uint64_t>(name[11] - '0');
@@ -518,7 +587,12 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.first_cycle = true;
     spec.junk_in_reset = true;
     spec.apb_traffic = 0.05;
-    spec.covers = {{"cycles", 50000}, {"resets", 2}, {"apb_random", 200}, {"wrong_path_blocks", 100}};
+    spec.covers = {{"cycles", 50000},          {"resets", 2},
+                   {"first_cycle_ok", 3},       {"apb_random", 200},
+                   {"wrong_path_blocks", 100},  {"be_sent", 500},
+                   {"extra_redirects", 100},    {"pd_sent", 100},
+                   {"replays", 1},              {"validated", 500},
+                   {"fetch_stall_cycles", 500}, {"commit_stall_cycles", 1000}};
   } else {
     return false;
   }

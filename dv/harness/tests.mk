@@ -25,7 +25,7 @@ HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top
                  top_bimodal_bias top_ittage_dispatch top_new_branch top_ras_edges top_rvc_edge \
                  top_value_cross top_value_inflight top_value_cycle3 top_value_ring top_value_stride_cycle \
                  top_value_cycle_cross top_value_two_per_cycle top_gating_loop_exit top_gating_ubtb_overflow \
-                 top_idle top_idle_forced top_sweep top_random_1 top_random_2 top_random_3 top_random_4
+                 top_idle top_idle_forced top_sweep top_tage_useful top_random_1 top_random_2 top_random_3 top_random_4
 
 # The tests that measure a stated target judge the design alone, so that a
 # met target keeps failing CI on its own when it regresses. Each runs again in

@@ -192,7 +192,8 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
       // Retire follows in the next cycle and the waiting block is allocated after it
       if (block.idx == wait_idx_ && !pending_.empty() && pending_.front().exempt && block.hold_offset < 0) {
         Redirect &waiting = pending_.front();
-        waiting.deadline = std::max(waiting.sent + 2, cycle + 2);
+        uint64_t own_bound = waiting.meet ? waiting.sent + 3 + waiting.stalls : waiting.sent + 2;
+        waiting.deadline = std::max(own_bound, cycle + 2);
         wait_idx_ = -1;
       }
     }
@@ -253,6 +254,20 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
     stats_.pd_override_meetings++;
     redirect.meet = true;
     redirect.deadline = cycle + 3;
+
+    // The override squashed every younger block, so the correction names the youngest entry.
+    // With 48 in flight it also waits for the first retire and takes the later bound.
+    if (in_flight() + 1 == kFtqDepth) {
+      stats_.meet_full++;
+      redirect.exempt = true;
+      redirect.deadline = 0;
+      for (const Block &block : blocks_) {
+        if (!block.complete) {
+          wait_idx_ = block.idx;
+          break;
+        }
+      }
+    }
     if (!in.pd.cfi_valid) {
       redirect.target_known = true;
       redirect.target = window_base(overridden_start_) + 32;
@@ -615,7 +630,7 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
     uint64_t latency = cycle - redirect.sent;
     if (redirect.exempt) {
       stats_.latency_exempt++;
-      if (redirect.deadline && cycle <= redirect.deadline) stats_.full_second_checked++;
+      if (redirect.deadline && cycle <= redirect.deadline && !redirect.meet) stats_.full_second_checked++;
     } else if (redirect.meet) {
       stats_.meet_latency_max = std::max(stats_.meet_latency_max, latency);
     } else {
@@ -632,13 +647,18 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
 
   // Redirect deadline: two cycles, three after meeting an override, and
   // for a second full-queue redirect two cycles after the oldest block completes
+  // (or the meeting bound, when that is later)
   if (!pending_.empty()) {
     Redirect &redirect = pending_.front();
 
     // Extend the bound by every stalled cycle of the block sent again, which must move first
     if (redirect.meet && !redirect.arrived && out.fetch_valid && !in.fetch_ready &&
         out.fetch.ftq_idx == redirect.idx) {
-      redirect.deadline++;
+      if (redirect.deadline) {
+        redirect.deadline++;
+      } else {
+        redirect.stalls++;
+      }
       stats_.meet_stalls++;
     }
     uint64_t due = redirect.deadline ? redirect.deadline : redirect.sent + 2;

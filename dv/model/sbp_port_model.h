@@ -59,6 +59,7 @@ struct PortStats {
   uint64_t pd_override_meetings = 0;
   uint64_t meet_latency_max = 0;
   uint64_t meet_stalls = 0;
+  uint64_t meet_full = 0;  // meeting corrections with 48 blocks in flight, bound from the first retire
 };
 
 // Follows the FTQ's in-flight set, index order, flushes, redirect latency and
@@ -108,6 +109,7 @@ class PortModel {
     int mispredict = 0;  // 0 none, 1 cond, 2 indirect, 3 return, -1 unsure
     uint64_t deadline = 0;
     bool meet = false;  // predecode correction that met an S3 override of its block
+    uint64_t stalls = 0;  // cycles the block sent again waited on a stalled port before the bound was set
     bool flushed = false;
     bool late_reported = false;
     bool arrived = false;

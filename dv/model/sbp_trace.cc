@@ -769,8 +769,87 @@ void program_block_ring(Emitter &e, std::mt19937_64 &) {
   }
 }
 
+// Five branches whose windows differ only in bits that the tagged-table index
+// ignores, so that with the same history they share every tagged set. Each runs
+// after the same ten history bits, newest first: a, 1, 0, 1, 0, b, 1, 0, 1, 0.
+// The holders follow a (seen by table 0) or b (seen by table 1 only) and the
+// victim follows a. The bit a branch follows is set against its bimodal counter,
+// which the generator tracks, so the bimodal base never predicts it and every
+// tagged provider that does becomes useful. The holders run alone first, then
+// with the victim, whose allocations meet sets full of useful holders, and last
+// the victim runs alone.
+void program_tage_useful(Emitter &e, std::mt19937_64 &rng) {
+  const uint64_t loop = kBoot + 0x1000;
+  const uint64_t window = 0x4800000 | 0x152a5;
+  struct Branch {
+    const char *role;
+    bool flip;      // every index bit of the window inverted, so a second BTB set
+    uint64_t high;  // window bits 20:18, which change only the tag
+    int entry;      // halfword offset of the block start, for distinct path history
+    bool follows_b;
+    int bimodal;
+  };
+  Branch holder_a0{"holder", false, 0, 0, false, 1};
+  Branch holder_b0{"holder", false, 1, 1, true, 1};
+  Branch holder_a1{"holder", true, 0, 3, false, 1};
+  Branch holder_b1{"holder", true, 1, 0, true, 1};
+  Branch victim{"victim", false, 2, 2, false, 1};
+  Branch *const holders[] = {&holder_a0, &holder_b0, &holder_a1, &holder_b1};
+  const int warmup = 400;
+  const int contention = 1500;
+  const int release = 300;
+  const int period = 9;
+
+  // Push 0 then 1 and go to the next window
+  auto pair = [&e](uint64_t next) {
+    e.cond(false, 0, 4);
+    e.cond(true, next, 4);
+  };
+  // Push one bit and go to the next window either way
+  auto bit = [&e](bool taken, uint64_t next) {
+    e.cond(taken, next, 4);
+    if (!taken) e.jump(next, 4);
+  };
+
+  e.jump(loop, 4);
+  for (int i = 0; i < warmup + contention + release; i++) {
+    // The holders of a start alone, so that they own the table 0 sets before
+    // the holders of b allocate there too
+    Branch *branch = &victim;
+    if (i < warmup / 4) {
+      branch = holders[2 * (i % 2)];
+    } else if (i < warmup) {
+      branch = holders[i % 4];
+    } else if (i < warmup + contention && (i - warmup) % period != period - 1) {
+      branch = holders[(i - warmup) % period % 4];
+    }
+
+    // Set the followed bit against the branch's bimodal counter
+    bool a = rng() & 1;
+    bool b = rng() & 1;
+    bool taken = branch->bimodal < 2;
+    (branch->follows_b ? b : a) = taken;
+    branch->bimodal = std::clamp(branch->bimodal + (taken ? 1 : -1), 0, 3);
+
+    pair(loop + 0x40);
+    pair(loop + 0x80);
+    bit(b, loop + 0xc0);
+    pair(loop + 0x100);
+    pair(loop + 0x140);
+    bit(a, loop + 0x180);
+    e.plain(4);
+    uint64_t start = ((window ^ (branch->flip ? 0x3ffffull : 0)) | branch->high << 18) << 5;
+    start += 2 * static_cast<uint64_t>(branch->entry);
+    e.ind(start, 4);
+    e.plain(4);
+    e.mark(branch->role);
+    bit(taken, loop);
+  }
+}
+
 // Random code: four layers of four functions made of straight code, loads,
-// forward branches, one inner loop and direct and indirect calls into the next layer
+// forward branches, one inner loop and direct and indirect calls into the next
+// layer. Stride loads jump once in 250 instances.
 void program_random(Emitter &e, std::mt19937_64 &rng) {
   enum class Op { Plain, Load, Skip, Loop, Call, ICall };
   struct Step {
@@ -780,6 +859,7 @@ void program_random(Emitter &e, std::mt19937_64 &rng) {
     int arg = 0;        // skip length, loop start or callee
     int bias = 0;       // branch behaviour, trip count or load pattern
     int64_t state = 0;  // load value
+    int runs = 0;       // instances of a stride load
   };
   struct Function {
     uint64_t entry = 0;
@@ -838,7 +918,9 @@ void program_random(Emitter &e, std::mt19937_64 &rng) {
           break;
         case Op::Load: {
           uint64_t value = static_cast<uint64_t>(step.state);
-          if (step.bias == 0) step.state += 8;
+
+          // Break the stride now and then, so that a used value is wrong and replays
+          if (step.bias == 0) step.state += ++step.runs % 250 == 0 ? 4096 : 8;
           if (step.bias == 1) step.state = step.state == 11 ? -7 : 11;
           if (step.bias == 2) value = rng();
           e.load(value, step.size);
@@ -889,7 +971,8 @@ std::vector<std::string> synthetic_programs() {
   return {"loop",      "calls",       "recursion",    "jumptable",    "stride",       "straddle",
           "mixed",     "pairs",       "breaks",       "bias",         "dispatch",     "hot_loop",
           "ras_edges", "rvc_edge",    "cycle3",       "ring",         "stride_cycle", "cycle_cross",
-          "stride_cross", "stride_one", "pairs_long", "loop_exit",    "block_ring",   "random"};
+          "stride_cross", "stride_one", "pairs_long", "loop_exit",    "block_ring",   "tage_useful",
+          "random"};
 }
 
 bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
@@ -913,6 +996,7 @@ bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
       {"pairs_long", program_pairs_long},
       {"loop_exit", program_loop_exit},
       {"block_ring", program_block_ring},
+      {"tage_useful", program_tage_useful},
       {"random", program_random},
   };
   auto found = table.find(program);
