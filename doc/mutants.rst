@@ -368,14 +368,14 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - unit_pipe
      - killed
    * - 33
-     - ftq
-     - ``sbp_ftq.sv:298``
+     - pipe
+     - ``sbp_pipe.sv:153``
      - data
      - reset_value
-     - ``redirect_pred.push = redirect_push;``
-     - ``redirect_pred.push = '0;``
-     - unit_ftq
-     - survived
+     - ``to_idx  = ftq_age(idx, redirect_idx);``
+     - ``to_idx  = '0;``
+     - unit_pipe
+     - killed
 
 
 Survivors
@@ -389,11 +389,11 @@ Mutant 20 sets ``mask_owner_valid`` in every cycle. That signal only forms ``tag
 
 Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset, and mutant 32 clears the S1 size of the predicted CFI in the micro-BTB answer. Both survived earlier runs. In this run ``unit_vp`` killed mutant 24 and ``unit_pipe`` killed mutant 32, so they are no longer listed as known failures.
 
-Mutant 33, drawn in this run, clears ``redirect_pred.push`` in ``sbp_ftq``. It survived ``unit_ftq``, and no test or equivalence proof covers it yet.
+Mutant 33 takes the age of a value-stage block as zero when a redirect kills blocks in ``sbp_pipe``. It survived while the pipe testbench did not check the S4 and S5 kills. The testbench now models both stages and checks their kills in every cycle, and its ``value_kills`` test redirects to the entries in S2 to S5, to older entries and to the tail of a full queue. It kills the mutant.
 
 Mutant 30 is waived. It resets ``pending_off_q`` to all ones. The flop is read only while ``pending_q`` is set, and ``pending_q`` is set only in the cycle that loads a new ``pending_off_d``, so the reset value is never seen. ``equiv_induct`` cannot prove this because the two copies of the flop are unmatched state.
 
-Mutants 30 and 33 are listed in ``dv/mutants/known_failures.txt`` with their reasons.
+Mutant 30 is listed in ``dv/mutants/known_failures.txt`` with its reason.
 
 Removed rows
 ------------
