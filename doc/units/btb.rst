@@ -84,7 +84,7 @@ A slot (``btb_slot_t``) is ``valid`` (21), ``offset`` (20:17), ``kind`` (16:14, 
 Tag match and answer
 ~~~~~~~~~~~~~~~~~~~~
 
-A way matches when the block was read, its ``valid`` bit is set and its tag equals ``btb_tag(pc)``. At most one way should match. If several do, the lowest way is used and the assertion ``WayMatchOneHot_A`` fires. The answer is formed from the matching way.
+A way matches when the block was read, no sweep is running, its ``valid`` bit is set and its tag equals ``btb_tag(pc)``. At most one way should match. If several do, the lowest way is used and the assertion ``WayMatchOneHot_A`` fires. The answer is formed from the matching way.
 
 .. list-table::
    :header-rows: 1
@@ -93,7 +93,7 @@ A way matches when the block was read, its ``valid`` bit is set and its tag equa
    * - Field
      - Value
    * - ``rsp_o.hit``, ``meta_o.hit``
-     - A way matched and no sweep is running.
+     - A way matched.
    * - ``rsp_o.way``, ``meta_o.way``
      - Matching way (0 on a miss).
    * - ``rsp_o.hints``
@@ -221,7 +221,7 @@ Ports
 Assertions
 ----------
 
-The unit checks with concurrent assertions (``+define+SBP_ASSERT_ON``) that at most one way matches, that no macro is read for a lookup while ``cfg_i.en_btb`` is clear, that no grant is given on a bank that a lookup reads or during a sweep, that no hit is answered during a sweep, and that the sweep advances by one row a cycle and ends after row 255.
+The unit checks with concurrent assertions (``+define+SBP_ASSERT_ON``) that at most one way matches, that a miss answers way 0 and all-zero slots, that no macro is read for a lookup while ``cfg_i.en_btb`` is clear, that no grant is given on a bank or target-table bank that a lookup reads or during a sweep, that the update engine never offers one set in two buffer entries, that no hit is answered during a sweep, and that the sweep advances by one row a cycle and ends after row 255.
 
 Buffered rows
 -------------

@@ -160,9 +160,9 @@ Ports
 Assertions
 ----------
 
-The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is clear, that no grant is given in a lookup cycle or during a sweep, that no hit is answered during a sweep, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
+The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is clear, that no grant is given in a lookup cycle or during a sweep, that no hit is answered during a sweep, that the update engine never offers one index in two buffer entries of a table, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
 
 Verification
 ------------
 
-The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered entries are not checked there.
+The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. It also offers buffered entries on ``fwd_i`` in every cycle, half of them for the index of the block in S2 and never one index twice in a table. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. A seed fails when fewer than 1,000 buffered entries were taken by lookups.

@@ -214,7 +214,7 @@ Ports
 Assertions
 ----------
 
-The unit checks that a lookup reads at most one bank per tagged table, that no tagged table is read while ``cfg_i.en_tage`` is clear or for a table missing from ``lookup_i.en.tage``, that no grant is given on a macro a lookup reads or during a sweep, that no table hits during a sweep, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
+The unit checks that a lookup reads at most one bank per tagged table, that no tagged table is read while ``cfg_i.en_tage`` is clear or for a table missing from ``lookup_i.en.tage``, that no grant is given on a macro a lookup reads or during a sweep, that no table hits during a sweep, that the update engine never offers one key in two buffer entries, that the alternate is always shorter than the provider, and that the sweep advances one row a cycle and ends after row 255.
 
 Buffered rows
 -------------
@@ -226,4 +226,4 @@ A row that the update engine is filling is not offered yet, so a lookup of that 
 Verification
 ------------
 
-The testbench in ``dv/unit/tage`` (``make test-unit_tage``) runs on seeds 1, 2 and 3. It writes bimodal and tagged rows through the bank ports, aimed at a set of lookup contexts so that providers, tagged alternates and the use-alt rule all occur, and it kills blocks, masks tables and requests a sweep under traffic. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. It keeps ``fwd_i`` idle, so buffered rows are not checked there.
+The testbench in ``dv/unit/tage`` (``make test-unit_tage``) runs on seeds 1, 2 and 3. It writes bimodal and tagged rows through the bank ports, aimed at a set of lookup contexts so that providers, tagged alternates and the use-alt rule all occur, and it kills blocks, masks tables and requests a sweep under traffic. It also offers buffered rows on ``fwd_i`` in every cycle, half of them keyed to the block in S2 and never one key twice. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. A seed fails when fewer than 2,000 buffered rows were taken by lookups that read the table.

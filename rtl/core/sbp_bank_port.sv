@@ -63,5 +63,9 @@ module sbp_bank_port #(
 
   `SBP_ASSERT_NEVER(LookupDuringSweep_A, lookup_i && sweep_i)
   `SBP_ASSERT_NEVER(SweepWriteOutsideSweep_A, sweep_write_i && !sweep_i)
+  `SBP_ASSERT_NEVER(GrantWithoutRequest_A, gnt_o && !req_valid_i)
+  `SBP_ASSERT_NEVER(GrantOnLookup_A, gnt_o && (lookup_i || sweep_i))
+  `SBP_ASSERT_KNOWN(RequestKnown_A, req_valid_i)
+  `SBP_ASSERT(GrantedRequestKnown_A, gnt_o |-> !$isunknown({req_write_i, req_row_i}))
 
 endmodule

@@ -30,6 +30,7 @@ module sbp_btb
   localparam int unsigned LowWidth = BtbNearWidth;
   localparam int unsigned TgtMacroBits = 64;
   localparam int unsigned TgtEntryBits = $bits(tgt_entry_t);
+  localparam int unsigned WayIdxWidth = $clog2(BtbWays);
 
   typedef logic [UpperWidth-1:0] upper_t;
   typedef logic [LowWidth-1:0] low_t;
@@ -277,9 +278,11 @@ module sbp_btb
 
   assign window_low = s3_pc_q[UpperLsb-1:WindowLsb];
 
-  // Match tags and add the low target bits in every way
+  // Match tags and add the low target bits in every way. A sweep masks the
+  // match itself, so a block read before the sweep answers an all-zero miss.
   for (genvar w = 0; w < BtbWays; w++) begin : g_way
-    assign way_match[w] = s3_read_q && s3_line_q[w].valid && (s3_line_q[w].tag == s3_tag_q);
+    assign way_match[w] = s3_read_q && !sweep_busy_q && s3_line_q[w].valid &&
+        (s3_line_q[w].tag == s3_tag_q);
 
     for (genvar s = 0; s < NumSlots; s++) begin : g_slot
       btb_near_t              near;
@@ -303,14 +306,14 @@ module sbp_btb
   // Keep the lowest matching way
   assign way_first = way_match & ~(way_match - 1'b1);
 
-  btb_slot_t  [NumSlots-1:0] hit_slot;
-  hints_t                    hit_hints;
-  low_t       [NumSlots-1:0] hit_low;
-  upper_sel_e [NumSlots-1:0] hit_upper_sel;
-  logic       [         1:0] hit_way_idx;
-  logic                      hit;
+  btb_slot_t  [   NumSlots-1:0] hit_slot;
+  hints_t                       hit_hints;
+  low_t       [   NumSlots-1:0] hit_low;
+  upper_sel_e [   NumSlots-1:0] hit_upper_sel;
+  logic       [WayIdxWidth-1:0] hit_way_idx;
+  logic                         hit;
 
-  assign hit = (|way_match) && !sweep_busy_q;
+  assign hit = |way_match;
 
   // Mux the matching way
   always_comb begin
@@ -325,7 +328,7 @@ module sbp_btb
         hit_hints     = s3_line_q[w].hints;
         hit_low       = way_low[w];
         hit_upper_sel = way_upper_sel[w];
-        hit_way_idx   = 2'(w);
+        hit_way_idx   = WayIdxWidth'(w);
       end
     end
   end
@@ -375,6 +378,7 @@ module sbp_btb
   `SBP_ASSERT(WayMatchOneHot_A, $onehot0(way_match))
   `SBP_ASSERT_NEVER(ReadWhenDisabled_A, !cfg_i.en_btb && ((|lookup_rd) || tgt_lookup_ce))
   `SBP_ASSERT_NEVER(GrantOnLookupBank_A, |(bank_gnt_o & lookup_rd))
+  `SBP_ASSERT_NEVER(TgtGrantOnLookup_A, tgt_lookup_ce && (|tgt_bank_gnt_o))
   `SBP_ASSERT(SnoopOneBank_A, $onehot0(snoop_valid_q))
   `SBP_ASSERT_NEVER(GrantDuringSweep_A, sweep_busy_q && ((|bank_gnt_o) || (|tgt_bank_gnt_o)))
   `SBP_ASSERT_NEVER(HitDuringSweep_A, sweep_busy_q && rsp_o.hit)
@@ -384,6 +388,21 @@ module sbp_btb
   `SBP_ASSERT_KNOWN(RspHitKnown_A, rsp_o.hit)
   `SBP_ASSERT_KNOWN(GntKnown_A, {bank_gnt_o, tgt_bank_gnt_o})
   `SBP_ASSERT(TargetKnown_A, rsp_o.target_valid[0] |-> !$isunknown(rsp_o.target[0]))
+  `SBP_ASSERT(MissAnswersZero_A, !rsp_o.hit |-> rsp_o.way == '0 && rsp_o.slot == '0)
+
+`ifdef SBP_ASSERT_ON
+  // Check that the update engine offers a set in at most one buffer entry
+  for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd_assert
+    for (genvar f = e + 1; f < UpdWbbEntries; f++) begin : g_pair
+      logic same;
+
+      assign same = fwd_i.btb[e].valid && fwd_i.btb[f].valid &&
+          fwd_i.btb[e].set == fwd_i.btb[f].set;
+
+      `SBP_ASSERT_NEVER(FwdSetUnique_A, same)
+    end
+  end
+`endif
 
   `SBP_COVER(FarTargetHit_C, rsp_o.target_valid[0] && rsp_o.slot[0].far)
   `SBP_COVER(SweepRestart_C, sweep_busy_q && sweep_req_i)

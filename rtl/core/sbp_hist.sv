@@ -29,18 +29,20 @@ module sbp_hist
 
   localparam int unsigned HistWindow = TageHistLen[TageTables-1];
   localparam int unsigned PathOutBits = $bits(path_hist_t);
+  localparam int unsigned FoldPosWidth = $clog2(TageTagWidth + 1);
 
   // Fold bit that the oldest history bit of each length occupies
   function automatic int unsigned out_position(int unsigned length, int unsigned width);
     return length % width;
   endfunction
 
-  typedef logic [3:0] pos_table_t[TageTables];
+  typedef logic [FoldPosWidth-1:0] fold_pos_t;
+  typedef fold_pos_t pos_table_t[TageTables];
 
   function automatic pos_table_t out_positions(int unsigned width);
     pos_table_t positions;
     for (int t = 0; t < TageTables; t++) begin
-      positions[t] = 4'(out_position(TageHistLen[t], width));
+      positions[t] = FoldPosWidth'(out_position(TageHistLen[t], width));
     end
     return positions;
   endfunction
@@ -142,7 +144,7 @@ module sbp_hist
 
   // Shift one bit into a fold and cancel the bit that leaves its length
   function automatic logic [TageTagWidth-1:0] fold_step(logic [TageTagWidth-1:0] fold,
-                                                        logic [3:0] width, logic [3:0] out_pos,
+                                                        fold_pos_t width, fold_pos_t out_pos,
                                                         logic in_bit, logic out_bit);
     logic [TageTagWidth-1:0] result;
     result = '0;
@@ -157,7 +159,7 @@ module sbp_hist
   endfunction
 
   function automatic logic [TageTagWidth-1:0] fold_push(logic [TageTagWidth-1:0] fold,
-                                                        logic [3:0] width, logic [3:0] out_pos,
+                                                        fold_pos_t width, fold_pos_t out_pos,
                                                         hist_push_t push, logic [1:0] leave);
     logic [TageTagWidth-1:0] result;
     result = fold;
@@ -178,10 +180,11 @@ module sbp_hist
     logic [TageTagWidth-1:0] widened;
     /* verilator lint_on UNUSEDSIGNAL */
     for (int t = 0; t < TageTables; t++) begin
-      widened =
-          fold_push(TageTagWidth'(folds.idx[t]), 4'(TageIdxWidth), IdxOutPos[t], push, leave[t]);
+      widened = fold_push(TageTagWidth'(folds.idx[t]), FoldPosWidth'(TageIdxWidth), IdxOutPos[t],
+                          push, leave[t]);
       result.idx[t] = widened[TageIdxWidth-1:0];
-      result.tag[t] = fold_push(folds.tag[t], 4'(TageTagWidth), TagOutPos[t], push, leave[t]);
+      result.tag[t] =
+          fold_push(folds.tag[t], FoldPosWidth'(TageTagWidth), TagOutPos[t], push, leave[t]);
     end
     return result;
   endfunction

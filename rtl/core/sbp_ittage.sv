@@ -26,8 +26,9 @@ module sbp_ittage
   localparam int unsigned SweepRows = 256;
   localparam int unsigned SweepRowWidth = 8;
   localparam int unsigned IttRows[IttTables] = '{128, 128, 256};
+  localparam int unsigned TableIdWidth = $clog2(IttTables + 1);
 
-  typedef logic [1:0] table_id_t;
+  typedef logic [TableIdWidth-1:0] table_id_t;
 
   // Only the kill bits of the stage control and the ITTAGE enable matter here
   logic unused_inputs;
@@ -263,6 +264,22 @@ module sbp_ittage
   `SBP_ASSERT(AltBelowProvider_A, alt_valid |-> provider_valid && alt_id < provider_id)
   `SBP_ASSERT_KNOWN(HitKnown_A, rsp_o.hit)
   `SBP_ASSERT(TargetKnown_A, rsp_o.hit |-> !$isunknown(rsp_o.target))
+
+`ifdef SBP_ASSERT_ON
+  // Check that the update engine offers an entry in at most one buffer entry
+  for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd_assert
+    for (genvar f = e + 1; f < UpdWbbEntries; f++) begin : g_pair
+      logic [IttTables-1:0] same;
+
+      for (genvar t = 0; t < IttTables; t++) begin : g_table
+        assign same[t] = fwd_i.itt[t][e].valid && fwd_i.itt[t][f].valid &&
+            fwd_i.itt[t][e].idx == fwd_i.itt[t][f].idx;
+      end
+
+      `SBP_ASSERT_NEVER(FwdIdxUnique_A, |same)
+    end
+  end
+`endif
 
   `SBP_COVER(AltTarget_C, rsp_o.hit && alt_valid && provider_conf == '0)
 

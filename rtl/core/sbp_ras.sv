@@ -49,18 +49,23 @@ module sbp_ras
   } spec_entry_t;
 
   // Speculative pointers
-  ras_ckpt_t ptr_q, ptr_d;
+  ras_ckpt_t   ptr_q;
+  ras_ckpt_t   ptr_d;
 
   // Queue occupancy, oldest live entry first
-  spec_ptr_t bottom_q, bottom_d;
-  spec_count_t live_q, live_d;
+  spec_ptr_t   bottom_q;
+  spec_ptr_t   bottom_d;
+  spec_count_t live_q;
+  spec_count_t live_d;
 
   // Committed stack pointers
-  commit_ptr_t commit_ptr_q, commit_ptr_d;
-  depth_t commit_depth_q, commit_depth_d;
+  commit_ptr_t commit_ptr_q;
+  commit_ptr_t commit_ptr_d;
+  depth_t      commit_depth_q;
+  depth_t      commit_depth_d;
 
-  spec_entry_t spec_q [  RasSpecDepth];
-  pc_t         stack_q[RasCommitDepth];
+  spec_entry_t spec_q         [  RasSpecDepth];
+  pc_t         stack_q        [RasCommitDepth];
 
   function automatic spec_ptr_t spec_inc(spec_ptr_t ptr);
     return (ptr == spec_ptr_t'(RasSpecDepth - 1)) ? '0 : ptr + 1'b1;

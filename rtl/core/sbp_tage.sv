@@ -32,11 +32,14 @@ module sbp_tage
   localparam int unsigned SweepRows = 256;
   localparam int unsigned SweepRowWidth = 8;
   localparam int unsigned UseAltWidth = 4;
-  localparam logic [1:0] BimWeakNotTaken = 2'b01;
-  localparam logic [BimLineBits-1:0] BimSweepLine = {(BimLineBits / 2) {BimWeakNotTaken}};
+  localparam int unsigned BimCtrWidth = 2;
 
+  typedef logic [BimCtrWidth-1:0] bim_ctr_t;
   typedef logic [TageCtrWidth-1:0] tage_ctr_t;
   typedef logic [TageTableIdWidth-1:0] table_id_t;
+
+  localparam bim_ctr_t BimWeakNotTaken = 2'b01;
+  localparam logic [BimLineBits-1:0] BimSweepLine = {(BimLineBits / BimCtrWidth) {BimWeakNotTaken}};
 
   // Only the kill bits of the stage control and the TAGE enable matter here
   logic unused_inputs;
@@ -302,7 +305,7 @@ module sbp_tage
   // S3 bimodal counters
   //--------------------------------------------------------------------------
 
-  logic [NumSlots-1:0][1:0] bim_ctr;
+  bim_ctr_t [NumSlots-1:0] bim_ctr;
 
   // Read a weak not-taken counter when the row was not read or is being swept
   for (genvar s = 0; s < NumSlots; s++) begin : g_bim_slot
@@ -391,11 +394,11 @@ module sbp_tage
     assign provider_new[s] = provider_valid && (provider_useful == '0) &&
         ((provider_ctr == tage_ctr_t'(3)) || (provider_ctr == tage_ctr_t'(4)));
     assign use_alt[s] = provider_new[s] && use_alt_ctr[UseAltWidth-1];
-    assign alt_taken[s] = alt_valid ? alt_ctr[s][TageCtrWidth-1] : bim_ctr[s][1];
+    assign alt_taken[s] = alt_valid ? alt_ctr[s][TageCtrWidth-1] : bim_ctr[s][BimCtrWidth-1];
 
     always_comb begin
       if (!provider_valid) begin
-        rsp_o.taken[s] = bim_ctr[s][1];
+        rsp_o.taken[s] = bim_ctr[s][BimCtrWidth-1];
       end else if (use_alt[s]) begin
         rsp_o.taken[s] = alt_taken[s];
       end else begin
@@ -440,6 +443,26 @@ module sbp_tage
   `SBP_ASSERT(AltBelowProvider_A, alt_valid |-> provider_valid && alt_id < provider_id)
   `SBP_ASSERT_KNOWN(TakenKnown_A, rsp_o.taken)
   `SBP_ASSERT_KNOWN(GntKnown_A, {bim_bank_gnt_o, tage_bank_gnt_o})
+
+`ifdef SBP_ASSERT_ON
+  // Check that the update engine offers a row in at most one buffer entry
+  for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd_assert
+    for (genvar f = e + 1; f < UpdWbbEntries; f++) begin : g_pair
+      logic                  bim_same;
+      logic [TageTables-1:0] tage_same;
+
+      assign bim_same = fwd_i.bim[e].valid && fwd_i.bim[f].valid &&
+          fwd_i.bim[e].key == fwd_i.bim[f].key;
+      for (genvar t = 0; t < TageTables; t++) begin : g_table
+        assign tage_same[t] = fwd_i.tage[t][e].valid && fwd_i.tage[t][f].valid &&
+            fwd_i.tage[t][e].idx == fwd_i.tage[t][f].idx;
+      end
+
+      `SBP_ASSERT_NEVER(BimFwdKeyUnique_A, bim_same)
+      `SBP_ASSERT_NEVER(TageFwdIdxUnique_A, |tage_same)
+    end
+  end
+`endif
 
   `SBP_COVER(UseAlt_C, |use_alt)
   `SBP_COVER(LongestTableHit_C, table_hit[TageTables-1])

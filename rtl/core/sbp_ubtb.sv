@@ -173,7 +173,7 @@ module sbp_ubtb
       .write_hints_i(train_i.hints)
   );
 
-  // Answer, with the next window as the fallback
+  // Fall through to the next window
   assign fall_through = {
     lookup_i.pc[VaWidth-1:WindowLsb] + 1'b1, 3'b000, lookup_hit && hit_entry.straddle, 1'b0
   };

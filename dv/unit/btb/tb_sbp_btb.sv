@@ -172,6 +172,9 @@ module tb_sbp_btb;
     if (!hit) begin
       check("rsp.hints on miss", 64'(rsp.hints), 64'(0));
       check("rsp.slot valid on miss", 64'({rsp.slot[1].valid, rsp.slot[0].valid}), 64'(0));
+      check("rsp.slot on miss", 64'(rsp.slot), 64'(0));
+      check("rsp.way on miss", 64'(rsp.way), 64'(0));
+      check("meta.way on miss", 64'(meta.way), 64'(0));
       check("rsp.target_valid on miss", 64'(rsp.target_valid), 64'(0));
       return;
     end
@@ -391,13 +394,13 @@ module tb_sbp_btb;
   logic       [TgtBanks-1:0]                  tgt_read_due;
   tgt_entry_t [TgtBanks-1:0]                  tgt_read_expect;
 
-  // Check grants, counters and read data, then apply this cycle's writes
   // Lookup reads of last cycle, reported with their row
   logic       [BtbBanks-1:0]                  snoop_due;
   logic       [BtbBanks-1:0][BtbRowWidth-1:0] snoop_row;
   logic       [BtbBanks-1:0][BtbLineBits-1:0] snoop_expect;
   int                                         snoops_checked;
 
+  // Check grants, counters and read data, then apply this cycle's writes
   task automatic check_cycle(logic sweep_now);
     logic [BtbBanks-1:0] lookup_banks;
     logic                btb_ce;

@@ -318,17 +318,17 @@ module tb_sbp_hist;
     $display("unit_hist: %0d checks, %0d redirect checks, %0d full-queue cycles", checks,
              redirect_checks, full_cycles);
     if (errors != 0) begin
-      $display("unit_hist: FAIL with %0d errors", errors);
+      $display("unit_hist: FAILED with %0d errors", errors);
       $fatal(1);
     end
-    $display("unit_hist: PASS");
+    $display("unit_hist: PASSED");
     $finish;
   end
 
   // Stop a hung run
   initial begin
     #(10 * (Cycles + 100) * 2);
-    $display("unit_hist: FAIL, cycle watchdog expired");
+    $display("unit_hist: FAILED, cycle watchdog expired");
     $fatal(1);
   end
 

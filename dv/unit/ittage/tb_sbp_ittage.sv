@@ -109,6 +109,7 @@ module tb_sbp_ittage;
   int         hits_seen;
   int         alt_used_seen;
   int         reads_checked;
+  int         forwarded;
 
   task automatic check(string what, logic [63:0] actual, logic [63:0] expected);
     checks++;
@@ -264,9 +265,44 @@ module tb_sbp_ittage;
     end
   endtask
 
+  // Offer buffered entries, half of them for the block in S2, never one index twice
+  task automatic drive_forwarding();
+    fwd = '0;
+    for (int t = 0; t < IttTables; t++) begin
+      for (int e = 0; e < UpdWbbEntries; e++) begin
+        logic [7:0] idx;
+        logic       fresh_idx;
+        idx = ($urandom_range(1) == 0) ? s2_exp.idx[t] : 8'($urandom_range(Rows[t] - 1));
+        fresh_idx = 1'b1;
+        for (int other = 0; other < e; other++) begin
+          if (fwd.itt[t][other].valid && fwd.itt[t][other].idx == idx) fresh_idx = 1'b0;
+        end
+        if (fresh_idx && $urandom_range(2) == 0) begin
+          fwd.itt[t][e].valid = 1'b1;
+          fwd.itt[t][e].idx = idx;
+          fwd.itt[t][e].entry = itt_entry_t'({$urandom, $urandom});
+          fwd.itt[t][e].entry.valid = ($urandom_range(7) != 0);
+          if ($urandom_range(3) != 0) fwd.itt[t][e].entry.tag = s2_exp.tag[t];
+          fwd.itt[t][e].entry.pad = '0;
+        end
+      end
+    end
+
+    // Take the buffered copies for the block in S2
+    for (int t = 0; t < IttTables; t++) begin
+      for (int e = 0; e < UpdWbbEntries; e++) begin
+        if (fwd.itt[t][e].valid && fwd.itt[t][e].idx == s2_exp.idx[t]) begin
+          s2_exp.entry[t] = fwd.itt[t][e].entry;
+          if (s2_exp.valid && s2_exp.read) forwarded++;
+        end
+      end
+    end
+  endtask
+
   task automatic run_cycle(bit sweep_now);
     cycles++;
     drive_lookup();
+    drive_forwarding();
     drive_requests();
     sweep_req = sweep_now;
     @(negedge clk);
@@ -287,6 +323,7 @@ module tb_sbp_ittage;
     $display("tb_sbp_ittage: seed %0d", seed);
 
     errors = 0;
+    forwarded = 0;
     checks = 0;
     cycles = 0;
     cfg = '1;
@@ -336,10 +373,11 @@ module tb_sbp_ittage;
     for (int i = 0; i < 200; i++) run_cycle(1'b0);
 
     $display("tb_sbp_ittage: %0d lookup reads reported with their entry", snoops_checked);
-    if (hits_seen < 1000 || alt_used_seen < 50 || reads_checked < 1000 || snoops_checked < 1000)
-    begin
-      $display("ERROR: too little coverage: %0d hits, %0d alternates, %0d reads", hits_seen,
-               alt_used_seen, reads_checked);
+    $display("tb_sbp_ittage: %0d buffered entries taken by lookups", forwarded);
+    if (hits_seen < 1000 || alt_used_seen < 50 || reads_checked < 1000 || snoops_checked < 1000 ||
+        forwarded < 1000) begin
+      $display("ERROR: too little coverage: %0d hits, %0d alternates, %0d reads, %0d buffered",
+               hits_seen, alt_used_seen, reads_checked, forwarded);
       errors++;
     end
     $display("tb_sbp_ittage: %0d checks, %0d errors, %0d hits, %0d alternates, %0d reads", checks,

@@ -73,6 +73,7 @@ module tb_sbp_tage;
   typedef struct {
     logic                    valid;
     logic                    bim_read;
+    logic [BimKeyWidth-1:0]  bim_key;
     logic [TageTables-1:0]   read;
     logic [BimLineBits-1:0]  bim_line;
     logic [TageLineBits-1:0] row[TageTables];
@@ -123,6 +124,7 @@ module tb_sbp_tage;
   int errors;
   int checks;
   int provider_seen;
+  int forwarded;
   int alt_tagged_seen;
   int use_alt_seen;
   int reads_checked;
@@ -255,6 +257,7 @@ module tb_sbp_tage;
 
     fresh.valid = lookup.valid && !ctrl.kill_s1;
     fresh.bim_read = lookup.valid && lookup.en.bim && sweep_left == 0;
+    fresh.bim_key = pc[14:5];
     fresh.bim_line = bim_mem[pc[6:5]][pc[14:7]];
     for (int t = 0; t < TageTables; t++) begin
       fresh.idx[t]  = ref_idx(t, pc, folds.idx[t]);
@@ -469,10 +472,62 @@ module tb_sbp_tage;
     end
   endtask
 
+  // Offer buffered rows, half of them keyed to the block in S2, never one key twice
+  task automatic drive_forwarding();
+    fwd = '0;
+    for (int e = 0; e < UpdWbbEntries; e++) begin
+      logic [BimKeyWidth-1:0] key;
+      logic                   fresh_key;
+      key = ($urandom_range(1) == 0) ? s2_exp.bim_key : BimKeyWidth'($urandom);
+      fresh_key = 1'b1;
+      for (int other = 0; other < e; other++) begin
+        if (fwd.bim[other].valid && fwd.bim[other].key == key) fresh_key = 1'b0;
+      end
+      if (fresh_key && $urandom_range(2) == 0) begin
+        fwd.bim[e].valid = 1'b1;
+        fwd.bim[e].key   = key;
+        fwd.bim[e].line  = $urandom;
+      end
+      for (int t = 0; t < TageTables; t++) begin
+        logic [8:0] idx;
+        tage_entry_t entry;
+        idx = ($urandom_range(1) == 0) ? s2_exp.idx[t] : 9'($urandom);
+        fresh_key = 1'b1;
+        for (int other = 0; other < e; other++) begin
+          if (fwd.tage[t][other].valid && fwd.tage[t][other].idx == idx) fresh_key = 1'b0;
+        end
+        if (fresh_key && $urandom_range(2) == 0) begin
+          entry = tage_entry_t'($urandom);
+          entry.valid = ($urandom_range(7) != 0);
+          if ($urandom_range(3) != 0) entry.tag = s2_exp.tag[t];
+          fwd.tage[t][e].valid = 1'b1;
+          fwd.tage[t][e].idx   = idx;
+          fwd.tage[t][e].line  = {$urandom, $urandom};
+          fwd.tage[t][e].line[$urandom_range(1)*32+:32] = entry;
+        end
+      end
+    end
+
+    // Take the buffered copies for the block in S2
+    for (int e = 0; e < UpdWbbEntries; e++) begin
+      if (fwd.bim[e].valid && fwd.bim[e].key == s2_exp.bim_key) begin
+        s2_exp.bim_line = fwd.bim[e].line;
+        if (s2_exp.valid && s2_exp.bim_read) forwarded++;
+      end
+      for (int t = 0; t < TageTables; t++) begin
+        if (fwd.tage[t][e].valid && fwd.tage[t][e].idx == s2_exp.idx[t]) begin
+          s2_exp.row[t] = fwd.tage[t][e].line;
+          if (s2_exp.valid && s2_exp.read[t]) forwarded++;
+        end
+      end
+    end
+  endtask
+
   task automatic run_cycle(bit requests, bit sweep_now);
     cycles++;
     withdraw_granted();
     drive_lookup();
+    drive_forwarding();
     if (requests) drive_requests();
     sweep_req = sweep_now;
     @(negedge clk);
@@ -493,6 +548,7 @@ module tb_sbp_tage;
     $display("tb_sbp_tage: seed %0d", seed);
 
     errors = 0;
+    forwarded = 0;
     checks = 0;
     cycles = 0;
     cfg = '1;
@@ -545,10 +601,12 @@ module tb_sbp_tage;
     for (int i = 0; i < 300; i++) run_cycle(1'b0, 1'b0);
 
     $display("tb_sbp_tage: %0d lookup reads reported with their row", snoops_checked);
+    $display("tb_sbp_tage: %0d buffered rows taken by lookups", forwarded);
     if (provider_seen < 1000 || alt_tagged_seen < 300 || use_alt_seen < 50 ||
-        reads_checked < 2000 || snoops_checked < 2000) begin
-      $display("ERROR: too little coverage: %0d providers, %0d alternates, %0d use-alt, %0d reads",
-               provider_seen, alt_tagged_seen, use_alt_seen, reads_checked);
+        reads_checked < 2000 || snoops_checked < 2000 || forwarded < 2000) begin
+      $display(
+          "ERROR: too little coverage: %0d providers, %0d alternates, %0d use-alt, %0d reads, %0d buffered",
+          provider_seen, alt_tagged_seen, use_alt_seen, reads_checked, forwarded);
       errors++;
     end
     $display("tb_sbp_tage: %0d checks, %0d errors, %0d providers, %0d alternates, %0d use-alt",
