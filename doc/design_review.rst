@@ -48,7 +48,7 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - The update engine's bank arbitration is specified cycle by cycle in the update engine document. The reference model computes it from the harness inputs alone and is compared with the design at every port in every cycle.
      - ``unit_upd``, every top-level test in lockstep with the reference model (see the reference model chapter)
-     - fixed. The update engine's drops and discards match the model in every test that reaches its counter read. Tests that still stop on a model mismatch are listed with the known issues
+     - fixed. Every top-level test that runs in lockstep finishes with no difference, and the comparison covers every update record, drop and discard
    * - DR-7
      - A replay redirect after the load commits cuts the block below its last instruction, so the block never retires, or the block retires first and the replay is ignored.
      - high
@@ -108,7 +108,7 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - On a micro-BTB miss the chip enables come from a 1,024 x 4-bit array of window kind hints, reset to all ones and written from the BTB answer in S3.
      - ``unit_pipe`` (``many_windows``), ``top_gating_ubtb_overflow``, ``top_power_reads``
-     - reads fixed (``many_functions`` reads 0.24 of its ungated reads). ``top_gating_ubtb_overflow`` still has 4.15% more conditional mispredictions gated than ungated (listed)
+     - fixed. ``many_functions`` reads 0.26 of its ungated reads, and ``top_gating_ubtb_overflow`` has as many conditional mispredictions gated as ungated (316), since the FTQ leaves predicted slots past an entry's end out of its update record
    * - DR-17
      - A loop window and a straight-line window 32 KiB away share a window hint entry. Every S3 of the straight-line window writes 0, so the loop window, missing the micro-BTB, reads no direction table and predicts its conditional weakly not taken.
      - medium

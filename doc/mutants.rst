@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (two mutants at a time), which ended with ``28 passed, 1 failed``. The failure is mutant 33, which was listed as a known failure after the run. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1

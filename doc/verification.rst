@@ -391,16 +391,14 @@ Each target has its own test, so a target that is met keeps failing CI when it r
 Results
 -------
 
-One run of the harness self-test and all 45 top-level tests, two at a time with ``dv/run_tests.py`` (the lockstep comparison on, except for the five target tests, which judge the design alone), passed 44 of the 46 in 737 s of wall time. The two others, ``test-top_gating_ubtb_overflow`` and ``test-top_value_two_per_cycle``, fail on their own checks with no lockstep difference (see `Known issues`_). The unit tests were not part of that run. The figures of the targets, each from its own test, are given in the README's table of measured results.
+One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 44 of the 45 top-level tests, and every lockstep run finished with no difference. ``test-top_value_two_per_cycle`` fails on its own check (see `Known issues`_) and is listed in ``dv/known_failures.txt``. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Known issues
 ------------
 
-``test-top_gating_ubtb_overflow`` fails: on code that cycles through more blocks than the micro-BTB holds, gating costs 21.19% more conditional mispredictions than the ungated run (612 against 505 over the program).
-
 ``test-top_value_two_per_cycle`` fails. The harness commits two wide loads of one window every cycle, and their trainings share the single wide way of the set, so only one lands a cycle and the rest are dropped.
 
-The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness clocks the design once in reset before the first cycle.
+The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness therefore clocks the design once in reset before the first cycle. Every clock gate is open while the synchronized reset is asserted, so that clock edge resets the flops behind the gates too.
 
 ``test-top_tage_useful`` reads the candidate rows when a victim record enters the update engine, not in the cycle its operation is applied a few cycles later, and it counts every one-step fall of usefulness in those rows outside an ageing pass, whichever branch's failed allocation caused it.
 

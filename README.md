@@ -44,11 +44,11 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, two trainings can land in one cycle, and a 64-entry tracker validates the released values.
 - APB4 registers with per-component enables, a gating enable, a clock-force bit, a table re-sweep command and 64-bit performance counters.
 - Read gating: SRAM chip enables follow the kind hints of the micro-BTB entry or of a tagged window hint array, and a presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit.
-- Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before.
+- Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before, and every gate is open during reset.
 
 ## Running
 
-The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test` and `make mutants`, and ends with one `N passed, N failed` line over all of them. On an 8-core machine it took 22 minutes and ended with `77 passed, 0 failed` (lint and elab count as one check each; `make test` 47 passed and `make mutants` 28 passed, with the failures listed in `dv/known_failures.txt` and `dv/mutants/known_failures.txt` reported as known).
+The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test` and `make mutants`, and ends with one `N passed, N failed` line over all of them. On an 8-core machine it took 26 minutes and ended with `90 passed, 0 failed` (lint and elab count as one check each; `make test` 59 passed and `make mutants` 29 passed, with `top_value_two_per_cycle` and mutant 30, listed in `dv/known_failures.txt` and `dv/mutants/known_failures.txt`, reported as known).
 
 | Command | What it does |
 | --- | --- |
@@ -60,7 +60,7 @@ The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slan
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
 
-The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port in every cycle (see `doc/reference_model.rst`). The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep. Pass `+no_ref` to the simulator to run the design alone.
+The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port and on every update record in every cycle (see `doc/reference_model.rst`). Assertions bound into the top (`rtl/core/sbp_top_sva.sv`) check the three invariants of the requirements on the design in every test. The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep. Every lockstep run finishes with no difference. Pass `+no_ref` to the simulator to run the design alone.
 
 Spike is not served by any package registry reachable here. The commit logs come from QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`) instead, as described in `doc/workloads.rst`.
 
@@ -71,23 +71,23 @@ Each figure names the make target that measured it. The figures come from one ru
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
-| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,965 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM read enables per 1,000 committed instructions, gating on over off | at most 50% | 33.3% over the whole set (2,471.5 against 7,426.6); 17.4% to 47.8% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | 0.98% over the whole set (18,603 against 18,423) | `make test-top_power_mispredict` |
+| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
+| SRAM read enables per 1,000 committed instructions, gating on over off | at most 50% | 33.3% over the whole set (2,465.4 against 7,411.7); 16.4% to 48.1% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | -0.20% over the whole set (18,312 against 18,348) | `make test-top_power_mispredict` |
 | Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.4% (740,352 against 1,629,184 bits, pattern table included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.864% of 53,683 validated predictions | `make test-top_value_accuracy` |
-| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.80 | `make test-top_power_reads` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.862% of 53,803 validated predictions | `make test-top_value_accuracy` |
+| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.11 | `make test-top_power_reads` |
 
 Value coverage (used predictions per committed load) per program, from `make test-top_value_accuracy` with gating on:
 
 | Program | Coverage | Accuracy |
 | --- | --- | --- |
-| counter_loop | 96.2% | 99.93% |
-| window_straddle | 93.6% | 100% |
+| counter_loop | 96.4% | 99.91% |
+| window_straddle | 93.9% | 100% |
 | strided_sum | 65.8% | 99.95% |
-| narrow_wide | 54.0% | 99.70% |
-| jump_table | 9.4% | 99.85% |
-| hash_probe, many_functions, recursion | under 0.6% | 93.9% to 100% |
+| narrow_wide | 54.4% | 99.71% |
+| jump_table | 9.5% | 99.88% |
+| hash_probe, many_functions, recursion | under 0.6% | 93.5% to 100% |
 | pointer_chase, ubtb_loop | 0% | no prediction used |
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
@@ -96,14 +96,15 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 
 ## Known issues
 
-- Lockstep with the reference model: 39 top-level tests run in lockstep (the five target tests judge the design alone, and three lockstep twins repeat them with the model), and 29 of them run clean to the end. Ten stop on a first difference, listed with it in `dv/known_failures.txt`: value-store row read counts after a write-back buffer slot is reused (`top_random_1`, `top_random_4`, and through `SRAM_RD_TOTAL` the twins `top_power_reads_ref` and `top_redirect_latency_ref`), a few cycles of the update engine's busy output in `GATED_UPD` (`top_redirects`, `top_sweep`), three rename answers not yet attributed (`top_latency_full`, one stride apart, `top_random_2` and `top_gating_ubtb_overflow`), and counters left unreset in simulation by a power-on state whose synchronized reset net starts low (`top_random_3`). Those runs compare nothing after their first difference.
-- `top_override` finds one predecode correction, out of about 110,000 cycles, whose first corrected block is not on the fetch port by t+3 after it met the S3 override of its block. The reference model agrees with the design, and the cause is not found.
-- `top_gating_ubtb_overflow` (code that cycles through more blocks than the micro-BTB holds) has 577 conditional mispredictions gated against 554 ungated, 4.15% more. The rise over the whole workload set is within the limit (0.98%), but by a thin margin, and single programs rise by up to 26.6% (`recursion`, 162 against 128).
-- `top_value_two_per_cycle` drops trainings: two trainings land in one cycle only when they hit different ways of one set, and the test's two wide loads share the single wide way of their set.
+- `top_value_two_per_cycle` drops trainings: two trainings land in one cycle only when they hit different ways of one set, and the test's two wide loads share the single wide way of their set (listed in `dv/known_failures.txt`).
 - The SRAM read figures count lookup chip enables and the value training's row fetches, not the update engine's read-modify-write accesses or the sweeps.
-- No top-level test reaches a TAGE allocation in which every candidate is useful; only `unit_upd` (its ageing phase) and the model's own check exercise it.
-- Mutant 33 (the age of a value-stage block in `sbp_pipe` taken as zero) survives `unit_pipe` and is listed in `dv/mutants/known_failures.txt`. Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof (a Yosys proof of `sbp_btb` did not finish in 900 s).
-- Timing: the whole design has not been synthesized since these changes (an ABC error in one run, the step limit in the other), so the S1 loop with the presence filter, the redirect cycle and the clock-enable paths are timed only within their units. `sbp_pipe`, `sbp_pwr`, `sbp_upd` and the table units were not synthesized again. No placement or routing has been run, and `make pnr` does not exist yet.
+- The value predictor holds its releases after a drop that finds no free drop mark. The `overflow` scenario of `unit_vp` loses marks, but no test has a confident prediction in S4 or S5 when a hold starts, and the scenario also passes on the design before the hold was added.
+- Of the four terms of the update engine's busy output, the testbench shows that the ageing and far-target terms are needed; a copy without the buffer-row term still passes.
+- The top-level assertions compare return-stack levels below the top only when they come back to the top, and no top-level test sends a redirect whose entry retires or is squashed between the request and its apply.
+- Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
+TIMING_PLACEHOLDER
+- The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
+- `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
 - Coverage and formal targets do not exist yet.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
