@@ -127,14 +127,34 @@ module sbp_vp_store
   // Read the macro only when the buffer does not hold the set
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
+  typedef struct packed {
+    logic                      found;
+    logic [VpWbbSlotWidth-1:0] slot;
+  } slot_pick_t;
+
+  // Find the lowest slot of a mask
+  function automatic slot_pick_t lowest_slot(logic [VpWbbSlots-1:0] mask);
+    slot_pick_t pick;
+    pick = '0;
+    for (int i = VpWbbSlots - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        pick.found = 1'b1;
+        pick.slot  = VpWbbSlotWidth'(i);
+      end
+    end
+    return pick;
+  endfunction
+
   // Pick a slot to fill
-  logic                      free_found;
-  logic [VpWbbSlotWidth-1:0] free_slot;
-  logic                      clean_found;
-  logic [VpWbbSlotWidth-1:0] clean_slot;
-  logic [       VpBanks-1:0] bank_taken;
-  logic [    VpWbbSlots-1:0] reusable;
-  logic [    VpWbbSlots-1:0] installing;
+  slot_pick_t                      free_pick;
+  slot_pick_t                      clean_pick;
+  logic                            free_found;
+  logic       [VpWbbSlotWidth-1:0] free_slot;
+  logic                            clean_found;
+  logic       [VpWbbSlotWidth-1:0] clean_slot;
+  logic       [       VpBanks-1:0] bank_taken;
+  logic       [    VpWbbSlots-1:0] reusable;
+  logic       [    VpWbbSlots-1:0] installing;
 
   always_comb begin
     bank_taken = '0;
@@ -152,27 +172,18 @@ module sbp_vp_store
           (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !pinned[i]));
     end
 
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && reusable[i] && !wbb_valid_q[i]) begin
-        free_found = 1'b1;
-        free_slot  = VpWbbSlotWidth'(i);
-      end
+    // Prefer an invalid slot, then one not recently used, then any
+    free_pick = lowest_slot(reusable & ~wbb_valid_q);
+    if (!free_pick.found) begin
+      free_pick = lowest_slot(reusable & ~wbb_used_q);
     end
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && reusable[i] && !wbb_used_q[i]) begin
-        free_found = 1'b1;
-        free_slot  = VpWbbSlotWidth'(i);
-      end
-    end
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!free_found && reusable[i]) begin
-        free_found = 1'b1;
-        free_slot  = VpWbbSlotWidth'(i);
-      end
+    if (!free_pick.found) begin
+      free_pick = lowest_slot(reusable);
     end
   end
+
+  assign free_found = free_pick.found;
+  assign free_slot  = free_pick.slot;
 
   // Fetch for the head, else for the entry behind it when the head cannot start
   logic        second_hit;
@@ -216,21 +227,15 @@ module sbp_vp_store
           !(fetch_reads && bank_of(fetch_set) == bank_of(wbb_set_q[i]));
     end
 
-    clean_found = 1'b0;
-    clean_slot  = '0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && cleanable[i] && !wbb_used_q[i]) begin
-        clean_found = 1'b1;
-        clean_slot  = VpWbbSlotWidth'(i);
-      end
-    end
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      if (!clean_found && cleanable[i]) begin
-        clean_found = 1'b1;
-        clean_slot  = VpWbbSlotWidth'(i);
-      end
+    // Prefer a slot not recently used
+    clean_pick = lowest_slot(cleanable & ~wbb_used_q);
+    if (!clean_pick.found) begin
+      clean_pick = lowest_slot(cleanable);
     end
   end
+
+  assign clean_found = clean_pick.found;
+  assign clean_slot  = clean_pick.slot;
 
   // Land the head, and the second with it when both stay in their own ways of one set
   vp_row_t      land_row;
