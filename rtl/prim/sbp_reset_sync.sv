@@ -24,12 +24,13 @@ module sbp_reset_sync #(
   end
 
   // Copy the last stage for logic that needs reset as data, so the reset net
-  // itself only reaches asynchronous pins
+  // itself only reaches asynchronous pins. The copy holds itself set, so its input
+  // differs from the last stage's and synthesis cannot merge the two flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= sync_q[Stages-2];
+      ready_q <= ready_q | sync_q[Stages-2];
     end
   end
 
