@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutant 34 was drawn after that run, and its result comes from its own run of ``make test-mutant_34``. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -304,15 +304,6 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``s4_lane_d[l].offset > redirect_i.offset);``
      - unit_vp
      - killed
-   * - 25
-     - vp
-     - ``sbp_vp_record.sv:59``
-     - control
-     - flip_constant_bit
-     - ``query_count_o[w] = '0;``
-     - ``query_count_o[w] = '1;``
-     - unit_vp
-     - killed
    * - 26
      - vp
      - ``sbp_vp_store.sv:209``
@@ -376,6 +367,15 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``to_idx  = '0;``
      - unit_pipe
      - killed
+   * - 34
+     - vp
+     - ``sbp_vp.sv:526``
+     - control
+     - reset_value
+     - ``assign sweep_busy_o = sweep_busy;``
+     - ``assign sweep_busy_o = '0;``
+     - unit_vp
+     - killed
 
 
 Survivors
@@ -403,6 +403,8 @@ Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && .
 Mutant 29 (``sbp_vpv.sv:149``, ``!(redirect_valid_i &&``) was killed by ``unit_vp`` in the first run. Its line is gone since the replay hold was changed to treat the redirect of the request's own cycle apart, so the row was removed, and mutant 32 was drawn with seed ``starboard-mutants-3`` as one data line.
 
 Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``) had survived and was waived, because the dropped term is low only for a load that commits without a valid record, which the interface does not allow. Its line is no longer in ``sbp_vp.sv``, so the row was removed, and mutant 33 was drawn with seed ``starboard-mutants-4`` as one data line.
+
+Mutant 25 (``sbp_vp_record.sv``, ``flip_constant_bit``, ``query_count_o[w] = '0;``) was killed by ``unit_vp``. Its line is gone since the record adds its in-flight counts in a tree of pairs, so the row was removed, and mutant 34 was drawn with seed ``starboard-mutants-6`` as one control line.
 
 The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file.
 

@@ -78,15 +78,30 @@ module sbp_vp_record
     end
   end
 
+  // Add the bits of an entry mask in pairs, level by level, so the adder depth grows with the
+  // logarithm of the queue depth rather than with the depth itself
+  function automatic vp_count_t count_entries(logic [FtqDepth-1:0] mask);
+    vp_count_t partial[FtqDepth];
+    for (int e = 0; e < FtqDepth; e++) begin
+      partial[e] = vp_count_t'(mask[e]);
+    end
+    for (int step = 1; step < FtqDepth; step = step * 2) begin
+      for (int e = 0; e + step < FtqDepth; e = e + 2 * step) begin
+        partial[e] = partial[e] + partial[e+step];
+      end
+    end
+    return partial[0];
+  endfunction
+
   // Count older instances of each way and find uncounted ones
   logic [FtqDepth-1:0] same_window;
+  logic [FtqDepth-1:0] counted[VpWays];
 
   always_comb begin
     for (int e = 0; e < FtqDepth; e++) begin
       same_window[e] = rec_q[e].valid && rec_q[e].set == query_set_i && rec_q[e].tag == query_tag_i;
     end
     for (int w = 0; w < VpWays; w++) begin
-      query_count_o[w] = '0;
       query_uncounted_o[w] = 1'b0;
       for (int e = 0; e < FtqDepth; e++) begin
         logic owned;
@@ -96,14 +111,13 @@ module sbp_vp_record
             owned = 1'b1;
           end
         end
-        if (same_window[e] && owned) begin
-          query_count_o[w] = query_count_o[w] + 1'b1;
-        end
+        counted[w][e] = same_window[e] && owned;
         if (same_window[e] && !owned && query_off_i[w] >= rec_q[e].start_off &&
             query_off_i[w] <= rec_q[e].end_off) begin
           query_uncounted_o[w] = 1'b1;
         end
       end
+      query_count_o[w] = count_entries(counted[w]);
     end
   end
 
