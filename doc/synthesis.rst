@@ -20,7 +20,7 @@ You need the OpenROAD flow scripts with ``FLOW_HOME`` pointing at their ``flow``
      - The whole design, with one module kept per unit
    * - ``make synth-<unit>``
      - ``sbp_<unit>``
-     - One unit as its own top, from the same configuration and constraints (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``)
+     - One unit as its own top, from the same configuration and constraints (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``, ``pwr_filter``)
 
 The script reads the sources from ``rtl/sbp.f`` each time it runs and starts from an empty work directory. You can change its inputs with make variables.
 
@@ -40,8 +40,11 @@ The script reads the sources from ``rtl/sbp.f`` each time it runs and starts fro
    * - ``SYNTH_WORK``
      - ``build/synth``
      - Work directory. Each top gets its own subdirectory.
+   * - ``SYNTH_CORES``
+     - ``nproc``
+     - Cores the flow may use, at most 4. Set it lower when other jobs share the machine.
 
-The script prints each step as it starts and ends and keeps its log as ``build/synth/<top>/<step>.log``.
+The script prints each step as it starts and ends and keeps its log as ``build/synth/<top>/<step>.log``. It sets ``TMPDIR`` to ``/tmp``, and ``TERM`` to ``xterm`` when it is unset or ``dumb``, because ABC can hang under a dumb terminal with a long temporary path.
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +80,8 @@ Flow settings
      - ``slang``
    * - ``SYNTH_ARGS``
      - ``-noabc`` (the flow maps with ABC once, after its own generic synthesis)
+   * - ``ABC_AREA``
+     - 1, so ABC maps with the flow's area script (see `Mapping script`_)
    * - ``SYNTH_HIERARCHICAL``
      - 1, so every unit above the platform's size threshold stays a module and is reported on its own
    * - ``VERILOG_DEFINES``
@@ -94,9 +99,31 @@ Flow settings
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
    * - ``NUM_CORES``
-     - ``nproc``, at most 4
+     - ``SYNTH_CORES``, at most 4
 
 The fakeram macros have no write mask and the fakeregfile macros have separate read and write clocks. The wrappers tie the register-file mask to all ones and both of its clocks to ``clk_i``.
+
+Mapping script
+~~~~~~~~~~~~~~
+
+ABC maps the kept modules one after another on one core, so the Yosys step takes the sum of their times. The flow's speed script repeats its structural synthesis and mapping five times on every module, and on this design it fails in two ways. ABC stops on an internal assertion (``Gia_ManAppendAnd``) in the SOP balancing (``&if -g``) of the value record's netlist from the first whole-design run, and on the value store it had finished only two of its five rounds after 1,742 s. The area script computes choices once, maps once and then sizes the gates. The table gives the ABC time of each script on the ABC input that Yosys wrote for each module (its node count in brackets), run again with ``yosys-abc`` on a machine that was busy with other jobs. The record's and the tracker's inputs are from the two whole-design runs that did not finish (the record before it was rewritten), and the store's input is from ``make synth-vp`` on commit ``d35da27``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Module
+     - Speed script
+     - Area script
+   * - ``u_vp.u_record`` (38,160 nodes)
+     - Stops on the assertion after 134 s, in its second round
+     - 176 s
+   * - ``u_vp.u_store`` (59,551 nodes)
+     - 1,742 s for the first two of five rounds (``&synch2`` 627 s and 461 s), not run to the end
+     - 1,484 s
+   * - ``u_vpv`` (65,871 nodes)
+     - Not run
+     - 530 s
 
 Constraints
 -----------
@@ -283,46 +310,287 @@ Every register variable and every memory that Yosys infers must hold at most 4,0
 Runs of the current design
 --------------------------
 
-The whole design has not been synthesized since the context component, the presence filter and the clock groups were added. Two runs of ``make synth`` were made on the current RTL and neither finished. In the first, ABC failed with an internal assertion (``Gia_ManAppendAnd``) while it mapped ``u_vp.u_record`` after 45 minutes, although the same module maps cleanly when it is synthesized alone. The record was rewritten afterwards. In the second, the Yosys step reached the 5,400 s step limit of ``syn/orfs/run.sh`` while ABC mapped ``u_vp.u_store``, on a machine that was running simulations at the same time. No figure of the whole design in this chapter is therefore current, and the per-unit flop arrays below were not measured on the whole design.
+Before the change to the area script, two runs of ``make synth`` on the design with the context component, the presence filter and the clock groups did not finish. In the first, ABC stopped on an internal assertion (``Gia_ManAppendAnd``) while it mapped ``u_vp.u_record``, after 45 minutes. The ABC input saved from that run stops in the same way when it is mapped again (see `Mapping script`_). In the second, the Yosys step reached the 5,400 s step limit of ``syn/orfs/run.sh`` after ABC had mapped ``u_vp.u_store`` and ``u_vp.u_trainq``, while it mapped ``u_vpv``, on a machine that was running simulations at the same time.
 
-The units below were synthesized alone with ``make synth-<unit>`` from the same configuration and constraints, with the 600 ps input and output delays on every port. Each figure is the netlist as synthesized (step ``timing_synth``, slow corner, before placement). The reset synchronizer class does not apply to a unit.
+``make synth`` was then run on commit ``d35da27`` with the area script (see `Mapping script`_), with ``SYNTH_TIME_LIMIT=14400`` because the Yosys step had not fitted before, on a machine shared with other jobs. The Yosys step took 3,278 s, inside the default limit of 5,400 s. The floorplan step's repair resized 18 cells in 1,514 s and ended with a worst setup slack of -11,039.7 ps and 30,625 failing endpoints, still led by the reset net described below. The run was stopped while the floorplan step wrote its final metrics, after 58 minutes in that step, so ``timing_floorplan`` did not run, the target did not pass, and no class figure after the floorplan is given. The design has 89,388 registers and 46 macros, and no flop array is over 4,096 bits (``u_ubtb/u_hints`` ``hints_q`` and ``tag_q`` and ``u_vpv`` ``value_q`` hold exactly 4,096).
+
+The timing of the netlist as synthesized (step ``timing_synth``, slow corner) is given below. The worst setup slack is -218,124.4 ps, the total negative slack -6,503,684,006.5 ps, and 30,776 endpoints fail. The worst hold slack at the fast corner, with ideal clocks, is 8.4 ps. In the run, the report script left the reset synchronizer out by a ``-from`` false path on its register outputs, which OpenSTA does not accept as start points, so the classes without it still showed the reset path. The script now uses ``-through`` those outputs, and the class figures below come from it, run again on the same netlist.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 14 14 36
+   :widths: 22 12 8 29 29
+
+   * - Class
+     - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - ``reset_as_data``
+     - -218,124.4
+     - 10
+     - ``u_reset_sync.ready_o``
+     - ``u_pwr/g_counter[21].value_q[48]``
+   * - ``without_reset_sync``
+     - -1,230.5
+     - 54
+     - ``u_ftq/count_q[0]``
+     - ``u_vp/u_store/g_bank[1].g_macro[0].u_macro``
+   * - ``s1_loop_pc``
+     - 1,609.7
+     - 31
+     - ``u_pipe/s1_pc_q[13]``
+     - ``u_pipe/s1_pc_q[37]``
+   * - ``s1_loop_ubtb``
+     - 1,964.7
+     - 25
+     - ``u_ubtb/valid_q[49]``
+     - ``u_pipe/s1_pc_q[37]``
+   * - ``s1_fold_advance``
+     - 61.4
+     - 21
+     - ``u_ftq/count_q[0]``
+     - ``u_hist/folds_o[18]``
+   * - ``s1_index_hash``
+     - 179.2
+     - 69
+     - ``u_pipe/s1_pc_q[13]``
+     - ``u_vp/u_store/g_bank[1].g_macro[0].u_macro``
+   * - ``s1_index_hash_folds``
+     - 1,834.2
+     - 29
+     - ``u_hist/folds_o[96]``
+     - ``u_tage/g_table[0].g_bank[0].u_port.u_sram``
+   * - ``redirect_to_folds``
+     - 61.4
+     - 21
+     - ``u_ftq/count_q[0]``
+     - ``u_hist/folds_o[18]``
+   * - ``redirect_to_pc``
+     - 481.2
+     - 11
+     - ``u_ftq/count_q[0]``
+     - ``u_pipe/s1_pc_q[31]``
+   * - ``s3_override_pc``
+     - 1,817.5
+     - 25
+     - ``u_pipe/s3_q[79]``
+     - ``u_pipe/s1_pc_q[31]``
+   * - ``s3_tables_to_pc``
+     - 1,323.6
+     - 38
+     - ``u_tage/s3_row_q[141]``
+     - ``u_pipe/s1_pc_q[31]``
+   * - ``s3_to_ftq``
+     - 1,355.3
+     - 36
+     - ``u_pipe/s3_q[79]``
+     - ``u_ftq/issued_q[36]``
+   * - ``value_s3``
+     - -658.6
+     - 86
+     - ``u_vp/u_store/s3_slot_q[0]``
+     - ``u_vp/s4_lane_q[664]``
+   * - ``value_s4``
+     - 1,586.8
+     - 34
+     - ``u_vp/s4_lane_q[662]``
+     - ``u_vp/s5_lane_q[263]``
+   * - ``value_s5``
+     - 842.3
+     - 56
+     - ``u_vp/s5_idx_q[0]``
+     - ``u_vpv/tag_q[1221]``
+   * - ``unit_u_btb``
+     - 98.8
+     - 18
+     - ``u_ftq/count_q[0]``
+     - ``u_btb/g_btb_bank[1].u_port.u_sram``
+   * - ``unit_u_ftq``
+     - 19.0
+     - 22
+     - ``u_ftq/count_q[0]``
+     - ``u_ftq/issued_q[36]``
+   * - ``unit_u_hist``
+     - -74.5
+     - 24
+     - ``u_ftq/count_q[0]``
+     - ``u_hist/ghist_q[708]``
+   * - ``unit_u_ittage``
+     - 57.5
+     - 18
+     - ``u_ftq/count_q[0]``
+     - ``u_ittage/g_table[1].u_port.u_sram``
+   * - ``unit_u_pipe``
+     - 457.0
+     - 12
+     - ``u_ftq/count_q[0]``
+     - ``u_pipe/s2_q[121]``
+   * - ``unit_u_pwr``
+     - -742.8
+     - 40
+     - ``u_ftq/count_q[0]``
+     - ``u_pwr/g_counter[13].value_q[48]``
+   * - ``unit_u_pwr_filter``
+     - -227.0
+     - 26
+     - ``u_ftq/count_q[0]``
+     - ``u_pwr_filter/g_table[7].set_q[400]``
+   * - ``unit_u_ras``
+     - 1,039.3
+     - 48
+     - ``u_ftq/head_o[0]``
+     - ``u_ras/ckpt_o[23]``
+   * - ``unit_u_tage``
+     - -47.0
+     - 21
+     - ``u_ftq/count_q[0]``
+     - ``u_tage/g_table[7].g_bank[0].u_port.u_sram``
+   * - ``unit_u_ubtb``
+     - 168.5
+     - 19
+     - ``u_ftq/count_q[0]``
+     - ``u_ubtb/plru_q[40]``
+   * - ``unit_u_upd``
+     - -168.9
+     - 26
+     - ``u_ftq/count_q[0]``
+     - ``u_upd/g_tage[6].u_tage_wbb/state_q[1]``
+   * - ``unit_u_vp``
+     - -1,230.5
+     - 54
+     - ``u_ftq/count_q[0]``
+     - ``u_vp/u_store/g_bank[1].g_macro[0].u_macro``
+   * - ``unit_u_vpv``
+     - 188.7
+     - 65
+     - ``u_ftq/head_o[1]``
+     - ``u_vpv/pending_off_q[0]``
+
+Three findings account for the failing paths.
+
+- The synchronized reset is used as data again. The reset synchronizer keeps a copy of its last stage for ``ready_o``, but the copy has the same input, clock and reset as the last stage, and Yosys merges the two flops. The remaining flop drives the reset net (37,403 loads through one inverter, 176,598 ps before placement) and the pipeline's S1 qualification (``ready_i``), so the ``reset_as_data`` class fails by 218,124.4 ps. A ``(* keep *)`` attribute does not stop the merge in this Yosys. Giving the copy its own next state (``ready_q <= ready_q | sync_q[Stages-2]``, the same value in every cycle) keeps it separate.
+- The same net also slows paths that do not start at the synchronizer. ``ready_i`` and the FTQ's allocation ready meet in one gate of the S1 advance logic in ``u_pipe``, and the reset net's slew makes the next gate 1,829.8 ps. The worst path without the synchronizer (from the FTQ's count register to the write enable of a value-store macro, -1,230.5 ps) and the failing unit classes (``u_pwr``, ``u_pwr_filter``, ``u_upd``, ``u_hist``, ``u_tage``) cross that gate, so these figures are not yet a measure of the logic.
+- The value predictor's S3 path (``value_s3``) fails by 658.6 ps over 86 cells, with no slow gate on it. It runs from the value store's S3 buffer slot register (``u_vp/u_store/s3_slot_q``) to the S4 lane registers. ``make synth-vp`` on commit ``cd2f2be`` shows the same path at -514.8 ps (see below).
+
+Two changes were made after these runs and have not been synthesized. The reset synchronizer's copy now holds itself set as described above, and a small Yosys run of ``sbp_reset_sync`` alone keeps its three flops. The value record now adds the in-flight counts of each way in a tree of pairs, six adder levels deep, where the path of ``value_s3`` went through 48 additions in series.
+
+The record's commit lanes, redirect, retire and S3 write were written as variable-index writes into the whole 1,680-bit record array. Yosys builds each one as a mux over the whole array, so the record held 32 muxes and 21 masked muxes of 1,680 bits in series. A rewrite that updates each entry from its own conditions leaves no mux wider than one entry. It was checked sequentially equivalent to the old record with ``yosys-abc dsec`` from the reset state, and it is part of commit ``6000926`` (not of ``d35da27``). In ``make synth-vp`` on commit ``cd2f2be``, ABC mapped the rewritten record in under a minute with the area script.
+
+The units below were synthesized alone with ``make synth-<unit>`` from the same configuration and constraints, with the 600 ps input and output delays on every port. The reset synchronizer class does not apply to a unit. The first slack is the netlist as synthesized (step ``timing_synth``) and the second is after the floorplan repair (step ``timing_floorplan``), both at the slow corner. In a unit alone, the worst path is often a path from an input port straight to an output port, which spends both port delays (1,200 ps) and runs between units in the whole design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 11 8 14 10 10 34
 
    * - Unit
-     - Setup worst slack (ps)
+     - Commit
+     - ABC script
+     - Setup worst slack (ps), synthesis and floorplan
      - Registers
      - Largest flop array (bits)
      - Worst path
+   * - ``sbp_pipe``
+     - ``d35da27``
+     - area
+     - 972.8 and 972.8
+     - 321
+     - 140
+     - BTB response to the pipeline control output, through the S3 override (port to port): ``btb_rsp_i[115]`` to ``ctrl_o[41]``, 23 cells
+   * - ``sbp_ubtb``
+     - ``d35da27``
+     - area
+     - 738.6 and 738.6
+     - 11,327
+     - 4,096
+     - Lookup PC to the micro-BTB response (port to port, the S1 loop): ``lookup_i[52]`` to ``rsp_o[55]``, 24 cells
+   * - ``sbp_btb``
+     - ``d35da27``
+     - area
+     - 1,513.2 and 1,513.2
+     - 591
+     - 256
+     - Lookup request to the bank grant of the update port (port to port): ``lookup_i[67]`` to ``bank_gnt_o[3]``, 7 cells
+   * - ``sbp_tage``
+     - ``d35da27``
+     - area
+     - 1,214.2 and 1,214.2
+     - 853
+     - 512
+     - Lookup request to the SRAM read count (port to port): ``lookup_i[67]`` to ``perf_sram_rd_tage_o[2]``, 15 cells
+   * - ``sbp_ittage``
+     - ``d35da27``
+     - area
+     - 1,494.7 and 1,494.7
+     - 315
+     - 192
+     - Lookup request to the bank grant of the update port (port to port): ``lookup_i[67]`` to ``bank_gnt_o[0]``, 7 cells
+   * - ``sbp_pwr``
+     - ``d35da27``
+     - area
+     - 1,568.1 and 1,568.1
+     - 1,878
+     - 64
+     - Work inputs to the clock enables (port to port): ``work_i[11]`` to ``clock_en_o[4]``, 7 cells
+   * - ``sbp_upd``
+     - ``d35da27``
+     - area
+     - 336.8 and 336.8
+     - 16,063
+     - 3,120
+     - Sweep busy input through a TAGE write-back buffer to the ageing set register (input to register): ``sweep_busy_i[2]`` to ``age_set_q[10]``, 51 cells
+   * - ``sbp_vpv``
+     - ``d35da27``
+     - area
+     - 77.6 and 77.6
+     - 5,958
+     - 4,096
+     - Redirect input through lane 0's release squash, lane 1's first-free-slot search over 64 entries and the slot decode to a tracker tag register (input to register): ``redirect_i[152]`` to ``tag_q[1660]``, 61 cells
    * - ``sbp_vp``
-     - 264.7
+     - ``cd2f2be``
+     - area
+     - -514.8 and -335.4 (14 failing endpoints)
      - 14,935
      - 3,168
-     - Training queue head register through the buffer set match, the pattern-table read and the training into a narrow buffer row. The commit port now ends in registers and meets 3,000 ps with the input delay (1,279.0 ps into the record).
+     - Value store's S3 buffer slot register through the S3 row select (11 cells) and the record's query count (79 cells) to the S4 lane registers: ``u_store/s3_slot_q[0]`` to ``s4_lane_q[287]``, 98 cells after the floorplan repair
+   * - ``sbp_vp``
+     - ``8577746``
+     - speed
+     - 264.7, floorplan not run
+     - 14,935
+     - 3,168
+     - Training queue head register through the buffer set match, the pattern-table read and the training into a narrow buffer row. The commit port ends in registers and meets 3,000 ps with the input delay (1,279.0 ps into the record).
    * - ``sbp_pwr_filter``
-     - 1,066.1
+     - ``0537536``
+     - speed
+     - 1,066.1, floorplan not run
      - 16,384
      - 2,048
-     - Lookup PC through the index hash, the set read and the tag compare to ``present_o``, which feeds the S1 chip enables (16 cells).
+     - Lookup PC through the index hash, the set read and the tag compare to ``present_o``, which feeds the S1 chip enables (16 cells)
    * - ``sbp_ftq``
-     - 1,037.0
+     - before ``0537536``
+     - speed
+     - 1,037.0, floorplan not run
      - 14,747
      - 2,256
-     - S3 write to the redirect output.
+     - S3 write to the redirect output
    * - ``sbp_hist``
-     - 1,217.8
+     - before ``0537536``
+     - speed
+     - 1,217.8, floorplan not run
      - 1,870
      - 1,024
-     - Redirect to the folded registers.
+     - Redirect to the folded registers
    * - ``sbp_ras``
-     - 1,246.6
+     - before ``0537536``
+     - speed
+     - 1,246.6, floorplan not run
      - 4,144
      - 2,592
-     - Redirect to the restored top.
+     - Redirect to the restored top
 
-``sbp_vp`` was run on the RTL of commit ``8577746``, ``sbp_pwr_filter`` on the RTL of this commit, and ``sbp_ftq``, ``sbp_hist`` and ``sbp_ras`` on the RTL before the FTQ's return-target and unread-field changes, which touch no timing path named here. ``sbp_pipe``, ``sbp_pwr``, ``sbp_upd`` and the table units were not synthesized again. The full-design figures that follow are from the last complete run, on an older commit.
+``sbp_vp`` on commit ``cd2f2be`` fails, and the failing path is the ``value_s3`` class of the whole design. Its depth is mostly the record's count of older instances of each way, which adds 48 entries one after another. A run of make synth-vp with the speed script on the same commit, to measure how much of the failure comes from the area script, lost its work directory before it ended and gave no figure. Every other unit above meets 3,000 ps, and no unit has a flop array over 4,096 bits. ``sbp_vpv`` meets by 77.6 ps, through the second lane's search for a free slot, which waits for the first lane's redirect check.
+
+The runs marked "speed" used the flow's speed script, before the change to the area script, and were not repeated. ``sbp_ftq``, ``sbp_hist`` and ``sbp_ras`` were run on the RTL before the FTQ's return-target and unread-field changes, which touch no timing path named here. Of the units that changed between ``d35da27`` and ``cd2f2be`` (``sbp_pipe``, ``sbp_ftq``, ``sbp_pwr``, ``sbp_pwr_filter``, ``sbp_upd`` and ``sbp_vp``), only ``sbp_vp`` was synthesized again on ``cd2f2be``.
 
 Results of commit 9239645
 -------------------------
@@ -657,4 +925,4 @@ After the floorplan step (``timing_floorplan``), the worst setup slack is -3,385
 What was not run
 ----------------
 
-Placement, clock tree synthesis, routing and the gate-level simulation are not part of ``make synth`` and were not run. Unit runs (``make synth-<unit>``) were run only for ``sbp_ras`` (as a check of the flow itself), so no unit figures from them are given here.
+Placement, clock tree synthesis, routing and the gate-level simulation are not part of ``make synth`` and were not run. The units that were synthesized alone are listed in `Runs of the current design`_, each with its commit.

@@ -14,6 +14,12 @@ export SDC_FILE             = $(SBP_ORFS_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Map with the flow's area script
+# The speed script's SOP balancing (&if -g) stops ABC on an internal assertion
+# on the value record, and its five mapping rounds per module do not fit the
+# whole design into the step limit.
+export ABC_AREA = 1
+
 # Keep every unit as its own module so the cell report splits by unit
 export SYNTH_HIERARCHICAL = 1
 

@@ -51,9 +51,7 @@ proc match_pins { table pattern } {
 proc path_class { name from_pattern to_pattern } {
   global report_file
   set args [list -path_delay max -group_path_count 1 -format full -fields {fanout} -digits 1]
-  if { $from_pattern == "" } {
-    lappend args -from $::data_starts
-  } else {
+  if { $from_pattern != "" } {
     set from [match_pins $::start_table $from_pattern]
     if { [llength $from] == 0 } {
       say "class $name: no startpoints match $from_pattern"
@@ -93,23 +91,26 @@ report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -format summary -digits 1 >> $report_file
 set report [open $report_file a]
 
-# List the worst endpoints again without the reset synchronizer as a start
+# Report the reset synchronizer as a start, then leave it out of every later report
 # A unit that uses the synchronized reset as data sees the whole unbuffered
 # reset net on that path, which hides every other failure in the list above.
-set data_starts [all_inputs -no_clocks]
-foreach entry $start_table {
-  if { ![string match u_reset_sync* [lindex $entry 0]] } {
-    lappend data_starts [lindex $entry 1]
-  }
+# A false path through the synchronizer outputs is used instead of a -from
+# list of every other start, which makes each report search the whole design
+# again. Register outputs are not valid -from points, so it goes -through.
+path_class reset_as_data u_reset_sync* *
+set reset_starts [match_pins $start_table u_reset_sync*]
+if { [llength $reset_starts] > 0 } {
+  set_false_path -through $reset_starts
 }
+
+# List the worst endpoints again without the reset synchronizer
 say "class without_reset_sync: from {} to {*}"
 close $report
-report_checks -path_delay max -from $data_starts -group_path_count 40 -endpoint_path_count 1 \
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
   -format summary -digits 1 >> $report_file
-report_checks -path_delay max -from $data_starts -group_path_count 1 -format full \
+report_checks -path_delay max -group_path_count 1 -format full \
   -fields {fanout} -digits 1 >> $report_file
 set report [open $report_file a]
-path_class reset_as_data u_reset_sync* *
 
 # Report the known risks and the worst path into each unit
 if { $top == "sbp_top" } {
@@ -138,7 +139,8 @@ foreach entry $end_table {
   }
 }
 foreach unit [lsort -unique $units] {
-  path_class unit_$unit "" $unit/*
+  # Match generate block indices literally, not as glob brackets
+  path_class unit_$unit "" [string map {[ \\[ ] \\]} $unit]/*
 }
 
 close $report

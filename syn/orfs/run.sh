@@ -8,7 +8,7 @@ limit=${SYNTH_TIME_LIMIT:-5400}
 root=$(pwd)
 work=$root/${SYNTH_WORK:-build/synth}/$top
 orfs_dir=$root/syn/orfs
-cores=$(nproc)
+cores=${SYNTH_CORES:-$(nproc)}
 ((cores > 4)) && cores=4
 
 if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
@@ -24,7 +24,9 @@ export SBP_ORFS_DIR=$orfs_dir
 SBP_VERILOG_FILES=$(python3 "$orfs_dir/filelist.py" --files "$filelist")
 SBP_INCLUDE_DIRS=$(python3 "$orfs_dir/filelist.py" --incdirs "$filelist")
 export SBP_VERILOG_FILES SBP_INCLUDE_DIRS
+# Keep ABC from hanging on a dumb terminal or a long temporary path
 export TMPDIR=/tmp
+[[ -z ${TERM:-} || $TERM == dumb ]] && export TERM=xterm
 
 rm -rf "$work"
 mkdir -p "$work"
