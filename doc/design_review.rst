@@ -72,19 +72,19 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - A write-back buffer of hot rows per table with forwarding to lookups, and updates that prediction-time metadata proves silent are skipped.
      - ``unit_upd`` (hot-bank stream and a row that lookups read every cycle), ``top_zero_bubble`` and ``top_power_mispredict`` (dropped updates per 1,000 blocks)
-     - passes in the unit. At the top level a few drops remain when every buffered row of a lane is dirty on a bank that the loop reads every cycle (8.3 per 1,000 blocks on ``counter_loop``).
+     - passes in the unit. At the top level a few drops remain when every buffered row of a lane is dirty on a bank that the loop reads every cycle (0.76 per 1,000 blocks on ``counter_loop`` in ``top_power_reads``).
    * - DR-11
      - The value arithmetic of the plan needs about 4.1 ns in one stage.
      - high
      - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
      - ``make synth`` (path classes ``value_s3``, ``value_s4``, ``value_s5``)
-     - met in the last whole-design run (599 ps, 2,688 ps and 1,498 ps of slack), and in ``make synth-vp`` on the current value predictor with the context component (264.7 ps worst, before placement)
+     - open. The whole-design run on commit ``d35da27`` fails ``value_s3`` by 658.6 ps (``value_s4`` 1,586.8 ps and ``value_s5`` 842.3 ps of slack), through the record's in-flight count, which now adds in a tree and has not been synthesized again
    * - DR-12
      - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
      - medium
      - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
      - ``make synth`` flop-array step (fails above 4,096 bits)
-     - open: the units synthesized alone in the current design (value predictor, presence filter, FTQ, history, return stack) keep every array at or under 3,168 bits, but the update engine, split by table after the last whole-design run found a 4,992-bit array, has not been measured again
+     - fixed. The whole-design run of ``make synth`` on commit ``d35da27`` finds no flop array over 4,096 bits (the largest hold exactly 4,096)
    * - DR-13
      - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
      - high

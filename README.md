@@ -92,7 +92,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): the whole design was not synthesized again after this work's changes. Of two runs of `make synth`, one stopped on an ABC internal error in the value predictor's record and the other reached the 5,400 s step limit of `syn/orfs/run.sh` in the value store. The units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement) all meet 3,000 ps: `sbp_vp` with 264.7 ps of slack (its commit port is now registered), the presence filter 1,066.1 ps, `sbp_ftq` 1,037.0 ps, `sbp_hist` 1,217.8 ps and `sbp_ras` 1,246.6 ps, and none has a flop array over 4,096 bits. The last complete run of the whole design (an older commit) had 649,161 standard cells and 46 macros. Placement, routing and `make pnr` were not run.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design (commit `d35da27`, ABC area script) finished its Yosys step in 3,278 s with 89,388 registers, 46 macros and no flop array over 4,096 bits, but fails timing as synthesized by 218,124.4 ps, and the run was stopped in the floorplan step. Yosys had merged the reset synchronizer's data copy into its last stage, so the 37,403-load reset net also fed the S1 logic; its slew spoils most other paths too (worst path without the synchronizer -1,230.5 ps). The value predictor's S3 path fails by 658.6 ps through the record's 48-entry count. Both causes were changed afterwards (a self-holding copy in `sbp_reset_sync`, a tree of pairs for the count) and not synthesized again. Units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement): `sbp_pipe` 972.8 ps, `sbp_ubtb` 738.6, `sbp_btb` 1,513.2, `sbp_tage` 1,214.2, `sbp_ittage` 1,494.7, `sbp_pwr` 1,568.1, `sbp_upd` 336.8 and `sbp_vpv` 77.6 ps of slack on `d35da27`; `sbp_vp` fails by 514.8 ps on a later commit, on the count path above. Placement, routing and `make pnr` were not run.
 
 ## Known issues
 
@@ -102,7 +102,7 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 - Of the four terms of the update engine's busy output, the testbench shows that the ageing and far-target terms are needed; a copy without the buffer-row term still passes.
 - The top-level assertions compare return-stack levels below the top only when they come back to the top, and no top-level test sends a redirect whose entry retires or is squashed between the request and its apply.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
-TIMING_PLACEHOLDER
+- Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. No placement or routing has been run, and `make pnr` does not exist yet.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
 - Coverage and formal targets do not exist yet.
