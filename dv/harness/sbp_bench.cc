@@ -551,6 +551,7 @@ void Phase::watch_reference() {
     if (older(ctrl.s4_valid, ctrl.s4_idx) || older(ctrl.s5_valid, ctrl.s5_idx)) young_redirects_++;
   }
   if (spec_.watch_tage && victim_pc_) watch_tage(wires);
+  if (spec_.watch) spec_.watch(trace_, *reference_, cycle_);
 }
 
 // A tagged row as the next lookup would see it: the update engine's buffered copy, else the macro

@@ -11,6 +11,10 @@
 #include "sbp_core.h"
 #include "sbp_ports.h"
 
+namespace sbp::ref {
+class RefTop;
+}
+
 namespace sbp {
 
 // Register map from the software header
@@ -87,6 +91,8 @@ struct TestSpec {
   bool watch_tage = false;                 // follow the allocations of the marked victim branch in the model
   Target target = Target::None;
   std::vector<Check> checks;
+  // The reference model in every cycle, before the clock edge
+  std::function<void(const Trace &, const ref::RefTop &, uint64_t)> watch;
 
   double min_throughput = 0;
   bool check_latency = false;
@@ -97,6 +103,10 @@ struct TestSpec {
 
 bool find_test(const std::string &name, TestSpec &spec);
 std::vector<std::string> test_names();
+
+// Tests of the value predictor's wide way and set holds
+bool find_value_test(const std::string &name, TestSpec &spec);
+std::vector<std::string> value_test_names();
 
 // Figures of marked instructions after a warm-up, taken from the trace and the run
 struct BranchFigures {

@@ -695,7 +695,7 @@ bool Core::drained() const {
 }
 
 void Core::decide(uint64_t cycle, PortsIn &in) {
-  in.fetch_ready = chance(config_.fetch_ready) && !stall_fetch;
+  in.fetch_ready = chance(config_.fetch_ready) && !stall_fetch && cycle >= config_.fetch_from;
   if (!in.fetch_ready && !stall_fetch && !quiet) stats_.fetch_stall_cycles++;
   sent_redirect_ = false;
   hold_wb_serial_ = 0;

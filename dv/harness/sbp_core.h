@@ -39,6 +39,7 @@ struct CoreConfig {
   double early_resolve = 0.0;     // predecode and resolve a block in the cycle after its transfer
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
+  uint64_t fetch_from = 0;        // first cycle in which fetch takes a block
 };
 
 struct CoreStats {

@@ -251,6 +251,7 @@ int main(int argc, char **argv) {
   if (!find_test(test, spec)) {
     printf("FAIL unknown test '%s'; tests:", test.c_str());
     for (const std::string &name : test_names()) printf(" %s", name.c_str());
+    for (const std::string &name : value_test_names()) printf(" %s", name.c_str());
     printf("\n");
     return 2;
   }

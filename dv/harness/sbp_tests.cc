@@ -274,6 +274,7 @@ std::vector<std::string> test_names() {
 bool find_test(const std::string &name, TestSpec &spec) {
   spec = TestSpec{};
   spec.name = name;
+  if (find_value_test(name, spec)) return true;
   CoreConfig &core = spec.core;
   if (name == "top_zero_bubble") {
     spec.programs = {"loop", "trace:ubtb_loop"};
@@ -539,14 +540,34 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.rename_min = core.rename_max = 2;
     core.wb_min = core.wb_max = 1;
     core.measure_from = 2000;
+
+    // Fetch nothing before the sweep after reset has ended, because a training
+    // offered during a sweep is counted as dropped
+    core.fetch_from = 300;
     spec.covers = {{"window_commit_cycles", 10000}};
-    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
       double rate = runs[0].stats.at("window_load_rate");
       double drops = counter_of(runs[0], "train_drop");
       printf("  %.3f committed loads per cycle over %.0f cycles (at least 1.9), TRAIN_DROP %.0f (limit 0)\n", rate,
              runs[0].stats.at("window_commit_cycles"), drops);
       if (rate < 1.9) fail("fewer than 1.9 committed loads per cycle, so two loads a cycle were not sustained");
       if (drops != 0) fail("value trainings were dropped");
+
+      // Both loads are wide from instance 2,049 on, and one of them holds the wide way
+      const uint32_t both_wide = 2049 + kValueWarmup;
+      double best = 0;
+      for (uint64_t pc : trace.marks.at("load")) {
+        LoadFigures whole = load_figures(trace, runs[0].core, pc, 0, ~0u);
+        LoadFigures wide = load_figures(trace, runs[0].core, pc, both_wide, ~0u);
+        printf("  load %s: coverage %s of %" PRIu64 " committed, %s of %" PRIu64 " from instance %u, %" PRIu64
+               " wrong\n",
+               hex(pc).c_str(), percent(static_cast<double>(whole.used), static_cast<double>(whole.committed)).c_str(),
+               whole.committed, percent(static_cast<double>(wide.used), static_cast<double>(wide.committed)).c_str(),
+               wide.committed, both_wide, whole.wrong);
+        if (whole.wrong_late > 0) fail("load " + hex(pc) + " used a wrong value");
+        best = std::max(best, wide.coverage());
+      }
+      if (best < 0.5) fail("neither wide load was used for half of its instances while both were wide");
     });
   } else if (name == "top_gating_loop_exit") {
     spec.programs = {"loop_exit"};

@@ -965,6 +965,134 @@ void program_random(Emitter &e, std::mt19937_64 &rng) {
   }
 }
 
+// Two wide loads of one window. The first owns the wide way while both run,
+// then the loop enters the window past it, so that only the second keeps running.
+void program_wide_swap(Emitter &e, std::mt19937_64 &) {
+  const uint64_t window = kBoot + 0x200;
+  const int together = 3000;
+  const int alone = 5000;
+  e.jump(window, 4);
+  for (int i = 0; i < together; i++) {
+    e.mark("resident");
+    e.mark("load");
+    e.load(0x123400000000ull + 8ull * static_cast<uint64_t>(i), 4);
+    e.mark("newcomer");
+    e.mark("load");
+    e.load(0x567800000000ull + 24ull * static_cast<uint64_t>(i), 4);
+    e.cond(i < together - 1, window, 2);
+  }
+
+  // Loop from the second load alone
+  e.cond(true, window + 4, 2);
+  for (int i = together; i < together + alone; i++) {
+    e.load(0x567800000000ull + 24ull * static_cast<uint64_t>(i), 4);
+    e.cond(false, window, 2);
+    e.cond(i < together + alone - 1, window + 4, 2);
+  }
+}
+
+// Two narrow loads of one window that turn wide in the same iteration, and
+// narrow again, in segments of 500 iterations. The narrow values are random,
+// so that no used prediction holds the second load's commit back from the
+// first's.
+void program_wide_pair(Emitter &e, std::mt19937_64 &rng) {
+  const uint64_t window = kBoot + 0x200;
+  const int segment = 500;
+  const int count = 6000;
+  auto narrow = [&rng] { return static_cast<uint64_t>(static_cast<int64_t>(rng() % 60001) - 30000); };
+  e.jump(window, 4);
+  for (int i = 0; i < count; i++) {
+    const bool wide = (i / segment) % 2 == 1;
+    const uint64_t step = static_cast<uint64_t>(i);
+    if (i > 0 && i % segment == 0) e.value_break();
+    e.mark("load");
+    e.load(wide ? 0x1000000000ull + 4 * step : narrow(), 4);
+    if (i > 0 && i % segment == 0) e.value_break();
+    e.mark("load");
+    e.load(wide ? 0x2000000000ull - 2 * step : narrow(), 4);
+    e.plain(2);
+    e.cond(i < count - 1, window, 2);
+  }
+}
+
+// Sixteen windows, each with a stride or constant load and then a pointer
+// load. The first loads warm up alone, each window left for a filler block
+// before its pointer load, then every window runs both loads at one block a
+// cycle, more sets than the value buffer holds, then the first loads run alone
+// again. A separate window holds a stride load that runs only in the quiet
+// phases.
+void program_mark_burst(Emitter &e, std::mt19937_64 &rng) {
+  const int windows = 16;
+  const uint64_t base = kBoot + 0x1000;
+  const uint64_t fillers = kBoot + 0x2000;
+  const uint64_t quiet = kBoot + 0x3000;
+  // Windows 0 and 9, 2 and 11, 4 and 13, and 6 and 15 share a set each, with
+  // tags 0 and 1, so that a block in flight about nine blocks after a committed
+  // one often belongs to its set. The other windows have a set each.
+  auto paired = [](int w) { return w < 8 ? w % 2 == 0 : w % 2 == 1; };
+  auto window = [&](int w) {
+    if (!paired(w)) return base + 0x20 * static_cast<uint64_t>(w);
+    return base + 0x200 + 0x20 * static_cast<uint64_t>((w % 8) / 2) + 0x8000 * static_cast<uint64_t>(w / 8);
+  };
+  auto filler = [&](int w) { return fillers + 0x20 * static_cast<uint64_t>(w); };
+  uint64_t visits = 0;
+  uint64_t quiet_visits = 0;
+
+  // Paired and even windows load a constant, which a lost training does not break
+  auto stride = [&](int w) {
+    e.mark("stride");
+    e.mark("load");
+    const bool constant = paired(w) || w % 2 == 0;
+    e.load(0x100 + (constant ? 0 : 8 * visits) + 0x400 * static_cast<uint64_t>(w), 4);
+  };
+  auto quiet_block = [&] {
+    e.mark("quiet");
+    e.mark("load");
+    e.load(0x5000 + 12 * quiet_visits++, 4);
+    e.plain(2);
+    e.jump(window(0), 4);
+  };
+
+  // One pass of the stride loads, each window left before its pointer load
+  auto warm_pass = [&](bool into_burst) {
+    for (int w = 0; w < windows; w++) {
+      stride(w);
+      const bool leave = into_burst && w == windows - 1;
+      e.cond(!leave, filler(w), 2);
+      if (leave) break;
+      e.plain(4);
+      e.jump(w + 1 < windows ? window(w + 1) : quiet, 4);
+    }
+    visits++;
+    if (!into_burst) quiet_block();
+  };
+
+  // Both loads of every window, entered from the pointer load of the last window
+  auto pointer = [&](int w) {
+    e.mark("pointer");
+    e.load(0x3fc000000000ull | (rng() & 0xfffffff8ull), 4);
+    e.jump(w + 1 < windows ? window(w + 1) : window(0), 2);
+  };
+
+  e.jump(window(0), 4);
+  for (int pass = 0; pass < 150; pass++) warm_pass(pass == 149);
+  pointer(windows - 1);
+  for (int pass = 0; pass < 40; pass++) {
+    for (int w = 0; w < windows; w++) {
+      stride(w);
+      const bool leave = pass == 39 && w == windows - 1;
+      e.cond(leave, filler(w), 2);
+      if (leave) break;
+      pointer(w);
+    }
+    visits++;
+  }
+  e.plain(4);
+  e.jump(quiet, 4);
+  quiet_block();
+  for (int pass = 0; pass < 100; pass++) warm_pass(false);
+}
+
 }  // namespace
 
 std::vector<std::string> synthetic_programs() {
@@ -972,7 +1100,8 @@ std::vector<std::string> synthetic_programs() {
           "mixed",     "pairs",       "breaks",       "bias",         "dispatch",     "hot_loop",
           "ras_edges", "rvc_edge",    "cycle3",       "ring",         "stride_cycle", "cycle_cross",
           "stride_cross", "stride_one", "pairs_long", "loop_exit",    "block_ring",   "tage_useful",
-          "random"};
+          "random",
+          "wide_swap", "wide_pair",   "mark_burst"};
 }
 
 bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
@@ -998,6 +1127,9 @@ bool make_synthetic(const std::string &program, uint64_t seed, Trace &trace) {
       {"block_ring", program_block_ring},
       {"tage_useful", program_tage_useful},
       {"random", program_random},
+      {"wide_swap", program_wide_swap},
+      {"wide_pair", program_wide_pair},
+      {"mark_burst", program_mark_burst},
   };
   auto found = table.find(program);
   if (found == table.end()) return false;

@@ -732,6 +732,7 @@ struct VpWide {
 };
 
 struct VpRow {
+  uint8_t keep = 0;
   VpWide wide;
   std::array<VpNarrow, VpNarrowWays> narrow{};
 };
@@ -749,6 +750,7 @@ struct VpTrain {
   Value value = 0;
   bool owned = false;
   bool mark = false;
+  bool unhold = false;
 };
 
 struct VpRecord {

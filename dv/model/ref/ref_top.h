@@ -60,6 +60,7 @@ class RefTop : public Dut {
   const RefFtq &ftq() const { return ftq_; }
   const RefUpd &upd() const { return upd_; }
   const RefTage &tage() const { return tage_; }
+  const RefVp &vp() const { return vp_; }
   uint64_t cycle() const { return cycle_; }
 
  private:

@@ -36,6 +36,9 @@ void RefVp::reset() {
   s5_ = {};
   sweep_ = {};
   sweep_.busy = true;
+  held_ = {};
+  becoming_.clear();
+  unheld_.clear();
   lfsr_ = VpLfsrSeed;
   drop_backlog_ = 0;
   sram_rd_q_ = 0;
@@ -47,7 +50,7 @@ VpEntry RefVp::entry(VpSetIdx set, unsigned way) const { return way_entry(curren
 
 void RefVp::evaluate(const VpIn &in, VpOut &out) const {
   out = {};
-  if (s5_.valid && !in.ctrl.kill_s5 && !sweep_.hold_releases) {
+  if (s5_.valid && !in.ctrl.kill_s5 && !held_[s5_.set]) {
     for (unsigned lane = 0; lane < VpLoadsPerBlock; lane++) {
       const Pick &pick = s5_.pick[lane];
       if (!pick.valid || !pick.eligible || redirect_cuts(in, s5_.ftq_idx, pick.offset)) continue;
@@ -66,10 +69,14 @@ void RefVp::evaluate(const VpIn &in, VpOut &out) const {
 }
 
 void RefVp::clock(const VpIn &in) {
+  landed_.clear();
+  unheld_.clear();
+  lost_.clear();
+
   // Advance the value stages
   ValueStage s5_next = predict(in);
   ValueStage s4_next = form_picks(in);
-  const bool s5_goes = s5_.valid && !in.ctrl.kill_s5 && !sweep_.hold_releases;
+  const bool s5_goes = s5_.valid && !in.ctrl.kill_s5 && !held_[s5_.set];
   for (const Pick &pick : s5_.pick) {
     if (s5_goes && pick.valid && pick.eligible && !redirect_cuts(in, s5_.ftq_idx, pick.offset)) totals_.released++;
   }
@@ -80,15 +87,36 @@ void RefVp::clock(const VpIn &in) {
 
   // Offer to the queue and step the buffer
   std::vector<VpTrain> accepted;
-  bool overflow = false;
-  const unsigned losses = offer(accepted, overflow);
-  const bool lost_mark = sweep_.overflow;
-  const bool sweep_start = in.sweep_req || lost_mark || (in.cfg.en_vp && sweep_.discarded_while_off);
+  std::vector<VpSetIdx> lost;
+  const unsigned losses = offer(accepted, lost);
+  const bool sweep_start = in.sweep_req || (in.cfg.en_vp && sweep_.discarded_while_off);
   const BufferPlan plan = plan_buffer(in, sweep_start);
   step_buffer(plan);
+
+  // Trainings older than a lost one cannot end its hold
+  for (VpTrain &train : queue_) {
+    if (std::find(becoming_.begin(), becoming_.end(), train.set) != becoming_.end()) train.unhold = false;
+  }
   queue_.insert(queue_.end(), accepted.begin(), accepted.end());
-  sweep_.overflow = overflow && !sweep_start;
+  accepted_ = accepted;
   if (plan.discard_head && !en_vp_q_ && !sweep_.busy && !sweep_start) sweep_.discarded_while_off = true;
+
+  // End holds at flagged landings, then hold the sets that lost a mark a cycle ago
+  for (VpSetIdx set : unheld_) {
+    if (held_[set] && std::find(becoming_.begin(), becoming_.end(), set) == becoming_.end()) totals_.unholds++;
+    held_[set] = false;
+  }
+  for (VpSetIdx set : becoming_) {
+    if (!held_[set] && !sweep_start) totals_.holds++;
+    held_[set] = true;
+  }
+  if (sweep_start) held_ = {};
+  becoming_.clear();
+  if (!sweep_start) {
+    for (VpSetIdx set : lost) {
+      if (std::find(becoming_.begin(), becoming_.end(), set) == becoming_.end()) becoming_.push_back(set);
+    }
+  }
 
   // Register the confidence resets of this cycle's mismatches
   for (unsigned port = 0; port < WritebackPorts; port++) {
@@ -130,17 +158,12 @@ void RefVp::clock(const VpIn &in) {
     s3_next.slot = slot >= 0 ? static_cast<unsigned>(slot) : 0;
   }
 
-  // Clear a row per bank, then start a new sweep. The release hold of a lost
-  // drop mark ends one cycle after the last row.
-  if (!sweep_.busy) sweep_.hold_releases = false;
+  // Clear a row per bank, then start a new sweep
   if (sweep_.busy) {
     for (unsigned bank = 0; bank < VpBanks; bank++) macro_[sweep_.row * VpBanks + bank] = VpRow{};
     if (++sweep_.row == VpRows) sweep_.busy = false;
   }
-  if (sweep_start) {
-    start_sweep();
-    sweep_.hold_releases = sweep_.hold_releases || lost_mark;
-  }
+  if (sweep_start) start_sweep();
   if (s2_next.valid) s2_next.macro_row = macro_[s2_next.set];
 
   s2_ = s2_next;
@@ -152,6 +175,27 @@ void RefVp::clock(const VpIn &in) {
   retire_q_ = in.retire_valid;
   retire_idx_q_ = in.retire_idx;
   en_vp_q_ = in.cfg.en_vp;
+}
+
+// Picks of the blocks in S4 and S5
+std::vector<VpStagePick> RefVp::late_picks() const {
+  std::vector<VpStagePick> picks;
+  for (const ValueStage *stage : {&s4_, &s5_}) {
+    if (!stage->valid) continue;
+    for (const Pick &pick : stage->pick) {
+      if (!pick.valid) continue;
+      VpStagePick note;
+      note.valid = true;
+      note.ftq_idx = stage->ftq_idx;
+      note.set = stage->set;
+      note.tag = stage->tag;
+      note.offset = pick.offset;
+      note.conf = pick.entry.meta.conf;
+      note.eligible = pick.eligible;
+      picks.push_back(note);
+    }
+  }
+  return picks;
 }
 
 // Request the clock while registered work remains
@@ -167,7 +211,7 @@ bool RefVp::busy(bool en_vp) const {
   for (const StageLane &reset : resets_) {
     if (reset.valid) return true;
   }
-  if (sweep_.overflow || sweep_.hold_releases || (sweep_.discarded_while_off && en_vp)) return true;
+  if (!becoming_.empty() || (sweep_.discarded_while_off && en_vp)) return true;
   unsigned dirty = 0;
   for (const BufferSlot &slot : buffer_) dirty += slot.valid && slot.dirty ? 1 : 0;
   return dirty >= VpWbbSlots - 1 || sram_rd_q_ != 0 || drop_backlog_ != 0;
@@ -222,7 +266,7 @@ RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
     pick.offset = pick.entry.meta.offset;
     pick.count = inflight_count(s3_.set, s3_.tag, pick.offset);
     pick.eligible = pick.entry.meta.conf == VpConfMax && !uncounted(s3_.set, s3_.tag, pick.offset) &&
-                    !sweep_.hold_releases && !sweep_.busy;
+                    !held_[s3_.set] && !sweep_.busy;
   }
   stage.valid = !in.ctrl.kill_s3;
   return stage;
@@ -293,7 +337,7 @@ RefVp::ValueStage RefVp::predict(const VpIn &in) const {
     const bool context_usable = context_value(pick, s4_.set, s4_.tag, context);
     const bool choose_context = meta.chooser >= 2;
     pick.value = choose_context ? context : stride_value;
-    pick.eligible = pick.eligible && (choose_context ? context_usable : stride_usable);
+    pick.eligible = pick.eligible && !held_[s4_.set] && (choose_context ? context_usable : stride_usable);
   }
   return stage;
 }

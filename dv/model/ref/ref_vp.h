@@ -49,6 +49,27 @@ struct VpOut {
   bool perf_train_drop = false;
 };
 
+// One operation that left the queue in the last clock, for test reports
+struct VpLanded {
+  VpTrain op;
+  bool hit = false;
+  int from_way = -1;  // way of the entry before the landing, -1 on a miss
+  int to_way = -1;    // way that holds the entry afterwards, -1 when none
+  bool lost_wide = false;
+  bool second = false;  // landed as the second entry beside the head
+};
+
+// A pick in S4 or S5, for test reports
+struct VpStagePick {
+  bool valid = false;
+  FtqIdx ftq_idx = 0;
+  VpSetIdx set = 0;
+  VpTag tag = 0;
+  Offset offset = 0;
+  uint8_t conf = 0;
+  bool eligible = false;
+};
+
 // Running totals, for test reports
 struct VpTotals {
   uint64_t lookups = 0;
@@ -59,6 +80,12 @@ struct VpTotals {
   uint64_t dropped = 0;
   uint64_t sweep_losses = 0;
   uint64_t sweeps = 0;
+  uint64_t lost_marks = 0;
+  uint64_t holds = 0;
+  uint64_t unholds = 0;
+  uint64_t wide_losses = 0;
+  uint64_t wide_takes = 0;
+  uint64_t paired_losses = 0;
 };
 
 class RefVp {
@@ -67,11 +94,17 @@ class RefVp {
 
   void reset();
   bool sweep_busy() const { return sweep_.busy; }
+  bool held(VpSetIdx set) const { return held_[set]; }
+  const std::vector<VpSetIdx> &becoming_held() const { return becoming_; }
   bool busy(bool en_vp) const;
   void evaluate(const VpIn &in, VpOut &out) const;
   void clock(const VpIn &in);
 
   const VpTotals &totals() const { return totals_; }
+  const std::vector<VpLanded> &landed() const { return landed_; }
+  const std::vector<VpTrain> &accepted() const { return accepted_; }
+  const std::vector<VpTrain> &lost() const { return lost_; }
+  std::vector<VpStagePick> late_picks() const;
 
   // Entry of a set and way as the design would read it now
   VpEntry entry(VpSetIdx set, unsigned way) const;
@@ -142,8 +175,6 @@ class RefVp {
     bool busy = false;
     unsigned row = 0;
     bool discarded_while_off = false;
-    bool overflow = false;
-    bool hold_releases = false;
   };
 
   // Decisions of the buffer in one cycle
@@ -166,6 +197,9 @@ class RefVp {
     bool hit = false;
     unsigned way = 0;
     bool keeps_table = false;
+    bool wants_wide = false;
+    bool lost_wide = false;
+    int to_way = -1;
     bool pattern_update = false;
     uint8_t pattern_index = 0;
     PatternEntry pattern_entry{};
@@ -203,11 +237,11 @@ class RefVp {
   void update_records(const VpIn &in, const ValueStage &s4_next);
 
   // Training queue and buffer
-  unsigned offer(std::vector<VpTrain> &accepted, bool &overflow);
+  unsigned offer(std::vector<VpTrain> &accepted, std::vector<VpSetIdx> &lost);
   BufferPlan plan_buffer(const VpIn &in, bool sweep_start) const;
   bool pinned(unsigned slot, const VpIn &in) const;
   void step_buffer(const BufferPlan &plan);
-  void land(unsigned slot, const VpTrain &op);
+  void land(unsigned slot, const VpTrain &op, bool second);
   void start_sweep();
 
   std::array<VpRow, VpSets> macro_{};
@@ -228,10 +262,16 @@ class RefVp {
   ValueStage s4_;
   ValueStage s5_;
   Sweep sweep_;
+  std::array<bool, VpSets> held_{};
+  std::vector<VpSetIdx> becoming_;
+  std::vector<VpSetIdx> unheld_;
   uint16_t lfsr_ = VpLfsrSeed;
   unsigned drop_backlog_ = 0;
   uint8_t sram_rd_q_ = 0;
   VpTotals totals_;
+  std::vector<VpLanded> landed_;
+  std::vector<VpTrain> accepted_;
+  std::vector<VpTrain> lost_;
   std::string error_;
 };
 

@@ -12,6 +12,7 @@ namespace {
 constexpr uint8_t kCtrMax = (1u << VpPatternCtrWidth) - 1;
 constexpr uint16_t kRunMax = (1u << VpRunWidth) - 1;
 constexpr uint8_t kChooserMax = (1u << VpChooserWidth) - 1;
+constexpr uint8_t kKeepMax = 3;
 
 unsigned bank_of(VpSetIdx set) { return set & (VpBanks - 1); }
 
@@ -192,18 +193,42 @@ RefVp::Landing RefVp::train(const VpRow &row, const VpTrain &op, uint16_t lfsr) 
   // Write the table that fits the values
   const bool narrow = entry_is_narrow(entry);
   const bool was_narrow = landing.hit && landing.way != VpWideWay;
+  const bool was_wide = landing.hit && landing.way == VpWideWay;
   landing.keeps_table = landing.hit && narrow == was_narrow;
   if (narrow) {
     const unsigned dest = was_narrow ? landing.way : narrow_victim(row);
+    landing.to_way = static_cast<int>(dest);
     VpNarrow &way = landing.row.narrow[dest];
     way.meta = entry.meta;
     for (unsigned i = 0; i < VpHistValues; i++) way.values[i] = static_cast<uint16_t>(entry.values[i]);
-    if (landing.hit && !was_narrow) landing.row.wide.meta.valid = false;
-  } else {
+    if (was_wide) landing.row.wide.meta.valid = false;
+    return landing;
+  }
+  if (was_wide) {
+    landing.to_way = static_cast<int>(VpWideWay);
     landing.row.wide.meta = entry.meta;
     landing.row.wide.values = entry.values;
-    if (was_narrow) landing.row.narrow[landing.way].meta.valid = false;
+    landing.row.keep = kKeepMax;
+    return landing;
   }
+
+  // Take the wide way, or lose it and age the resident
+  landing.wants_wide = true;
+  const VpMeta &resident = row.wide.meta;
+  if (!resident.valid || (resident.conf < VpConfMax && row.keep == 0)) {
+    landing.to_way = static_cast<int>(VpWideWay);
+    landing.row.wide.meta = entry.meta;
+    landing.row.wide.values = entry.values;
+    landing.row.keep = kKeepMax;
+  } else {
+    landing.lost_wide = true;
+    if (row.keep > 0) {
+      landing.row.keep = static_cast<uint8_t>(row.keep - 1);
+    } else if (resident.conf > 0) {
+      landing.row.wide.meta.conf = static_cast<uint8_t>(resident.conf - 1);
+    }
+  }
+  if (was_narrow) landing.row.narrow[landing.way].meta.valid = false;
   return landing;
 }
 
@@ -252,7 +277,7 @@ bool RefVp::pinned(unsigned slot, const VpIn &in) const {
 }
 
 // Offer the commit stage, then the registered confidence resets
-unsigned RefVp::offer(std::vector<VpTrain> &accepted, bool &overflow) {
+unsigned RefVp::offer(std::vector<VpTrain> &accepted, std::vector<VpSetIdx> &lost) {
   unsigned losses = 0;
   std::vector<VpTrain> offered;
   for (const StageLane &lane : stage_) {
@@ -275,6 +300,8 @@ unsigned RefVp::offer(std::vector<VpTrain> &accepted, bool &overflow) {
   for (size_t i = 0; i < offered.size() && i < room; i++) {
     VpTrain train = offered[i];
     if (train.op == VpOp::Train) {
+      train.unhold =
+          held_[train.set] || std::find(becoming_.begin(), becoming_.end(), train.set) != becoming_.end();
       for (unsigned mark = 0; mark < VpDropMarks; mark++) {
         if (marks_[mark].valid && same_load(train, marks_[mark].set, marks_[mark].tag, marks_[mark].offset)) {
           train.mark = true;
@@ -301,7 +328,9 @@ unsigned RefVp::offer(std::vector<VpTrain> &accepted, bool &overflow) {
     if (marked) continue;
     auto free_mark = std::find_if(marks_.begin(), marks_.end(), [](const DropMark &mark) { return !mark.valid; });
     if (free_mark == marks_.end()) {
-      overflow = true;
+      lost.push_back(train.set);
+      lost_.push_back(train);
+      totals_.lost_marks++;
       continue;
     }
     free_mark->valid = true;
@@ -340,8 +369,10 @@ RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
       const VpRow &row = plan.install && fetch_.set == head.set ? fetch_.row : buffer_[plan.land_slot].row;
       if (head.op == VpOp::Train && second.op == VpOp::Train && second.set == head.set) {
         const Landing first = train(row, head, lfsr_);
-        const Landing next = train(row, second, lfsr_next(lfsr_));
-        if (first.hit && next.hit && first.way != next.way && first.keeps_table && next.keeps_table) {
+        const Landing next = train(first.row, second, lfsr_next(lfsr_));
+        const bool other_load = second.tag != head.tag || second.offset != head.offset;
+        const bool both_keep = next.hit && next.keeps_table && next.way != first.way;
+        if (first.hit && first.keeps_table && (both_keep || (other_load && next.lost_wide))) {
           plan.landings = 2;
         }
       }
@@ -411,17 +442,30 @@ RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
   return plan;
 }
 
-void RefVp::land(unsigned slot, const VpTrain &op) {
+void RefVp::land(unsigned slot, const VpTrain &op, bool second) {
   BufferSlot &entry = buffer_[slot];
+  VpLanded note;
+  note.op = op;
+  note.from_way = find_way(entry.row, op.tag, op.offset);
+  note.hit = note.from_way >= 0;
+  note.to_way = note.from_way;
+  note.second = second;
+  if (op.op == VpOp::Train && op.unhold) unheld_.push_back(op.set);
   if (op.op == VpOp::Reset) {
     entry.row = reset_conf(entry.row, op);
   } else {
     const Landing landing = train(entry.row, op, lfsr_);
+    note.to_way = landing.to_way;
+    note.lost_wide = landing.lost_wide;
+    if (landing.lost_wide) totals_.wide_losses++;
+    if (landing.lost_wide && second) totals_.paired_losses++;
+    if (landing.wants_wide && !landing.lost_wide) totals_.wide_takes++;
     entry.row = landing.row;
     if (landing.pattern_update) pattern_[landing.pattern_index] = landing.pattern_entry;
     lfsr_ = lfsr_next(lfsr_);
     check_row(entry.set, entry.row);
   }
+  landed_.push_back(note);
   totals_.landed++;
   entry.dirty = true;
   entry.recent = true;
@@ -445,7 +489,7 @@ void RefVp::step_buffer(const BufferPlan &plan) {
     entry.row = fetch_.row;
   }
   for (unsigned i = 0; i < plan.landings; i++) {
-    land(plan.land_slot, queue_.front());
+    land(plan.land_slot, queue_.front(), i == 1);
     queue_.erase(queue_.begin());
   }
 

@@ -1,0 +1,594 @@
+// Value predictor tests on the wide way and the set holds
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <memory>
+
+#include "ref_top.h"
+#include "sbp_bench.h"
+
+namespace sbp {
+
+namespace {
+
+// Instances before a coverage window starts: enough for the confidence rule
+// to reach 7 (43 correct trainings on average)
+constexpr uint32_t kWarmup = 500;
+
+// A wrong value is forgiven this many instances after a change of the pattern
+constexpr uint32_t kSettle = 64;
+
+// A resident at full confidence loses the wide way to the fifth training of
+// other loads that want it, one below full confidence to the fourth
+constexpr uint64_t kTakeAtFull = 5;
+constexpr uint64_t kTakeBelowFull = 4;
+
+// Ahead of the first training accepted after a lost mark, at most 15
+// operations land; the hold ends in the cycle after that training lands
+constexpr uint64_t kHoldLandings = 16;
+
+// A load of a program as the value predictor names it
+struct LoadId {
+  uint64_t pc = 0;
+  ref::VpSetIdx set = 0;
+  ref::VpTag tag = 0;
+  ref::Offset offset = 0;
+
+  bool is(const ref::VpTrain &op) const { return op.set == set && op.tag == tag && op.offset == offset; }
+  bool is(const ref::VpRelease &release) const {
+    return release.entry.set == set && release.entry.tag == tag && release.offset == offset;
+  }
+  bool in(const ref::VpEntry &entry) const {
+    return entry.meta.valid && entry.meta.tag == tag && entry.meta.offset == offset;
+  }
+};
+
+LoadId load_id(uint64_t pc) { return LoadId{pc, ref::vp_set_of(pc), ref::vp_tag_of(pc), ref::offset_of(pc)}; }
+
+// The one marked instruction of a role
+bool marked(const Trace &trace, const std::string &role, uint64_t &pc) {
+  auto found = trace.marks.find(role);
+  if (found == trace.marks.end() || found->second.empty()) return false;
+  pc = found->second.front();
+  return true;
+}
+
+// Way of a load in its set, -1 when it has none
+int way_of(const ref::RefVp &vp, const LoadId &load) {
+  for (unsigned way = 0; way < ref::VpWays; way++) {
+    if (load.in(vp.entry(load.set, way))) return static_cast<int>(way);
+  }
+  return -1;
+}
+
+std::string percent(double part, double whole) {
+  char text[32];
+  snprintf(text, sizeof(text), "%.2f%%", whole > 0 ? 100.0 * part / whole : 0.0);
+  return text;
+}
+
+// Used values of every marked load must be right away from a change
+void check_wrong_values(const Trace &trace, const CoreStats &core, const Fail &fail) {
+  auto found = trace.marks.find("load");
+  if (found == trace.marks.end()) {
+    fail("no marked load");
+    return;
+  }
+  for (uint64_t pc : found->second) {
+    LoadFigures whole = load_figures(trace, core, pc, 0, ~0u);
+    printf("  load %s: %" PRIu64 " committed, %" PRIu64 " used, %" PRIu64 " wrong, %" PRIu64
+           " wrong outside a change\n",
+           hex(pc).c_str(), whole.committed, whole.used, whole.wrong, whole.wrong_late);
+    if (whole.wrong_late > 0) fail("load " + hex(pc) + " used a wrong value away from any change of its pattern");
+  }
+}
+
+// Coverage of one load over an instance range against a floor
+double coverage_of(const Trace &trace, const CoreStats &core, const std::string &what, uint64_t pc, uint32_t from,
+                   uint32_t to) {
+  LoadFigures part = load_figures(trace, core, pc, from, to);
+  printf("  %s %s instances %u to %u: %" PRIu64 " used of %" PRIu64 " committed, coverage %s\n", what.c_str(),
+         hex(pc).c_str(), from, to, part.used, part.committed,
+         percent(static_cast<double>(part.used), static_cast<double>(part.committed)).c_str());
+  return part.committed ? part.coverage() : -1;
+}
+
+// Roles swap on the wide way
+
+struct SwapWatch {
+  bool model = false;
+  bool ready = false;
+  LoadId resident;
+  LoadId newcomer;
+  uint64_t resident_landings = 0;
+  uint8_t resident_conf = 0;        // in the wide way after its latest landing
+  uint64_t since_resident = 0;      // newcomer trainings wanting the wide way since then
+  uint64_t takes = 0;               // the newcomer took the wide way
+  uint64_t take_cycle = 0;
+  uint64_t take_after = 0;          // its trainings since the resident's last landing, at the take
+  uint64_t take_expected = 0;
+  uint64_t takes_before_stop = 0;   // the resident landed again after a take
+  uint64_t newcomer_released_before = 0;
+  uint64_t newcomer_released_after = 0;
+  uint64_t resident_released = 0;
+  uint64_t paired_losses = 0;
+  bool wide_is_newcomer_at_end = false;
+};
+
+void swap_watch(SwapWatch &watch, const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+  if (!watch.ready) {
+    uint64_t resident = 0, newcomer = 0;
+    if (!marked(trace, "resident", resident) || !marked(trace, "newcomer", newcomer)) return;
+    watch.resident = load_id(resident);
+    watch.newcomer = load_id(newcomer);
+    watch.ready = true;
+  }
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (note.op.op != ref::VpOp::Train) continue;
+    if (watch.resident.is(note.op)) {
+      watch.resident_landings++;
+      if (watch.takes > 0) watch.takes_before_stop++;
+      watch.since_resident = 0;
+      if (note.to_way == static_cast<int>(ref::VpWideWay)) watch.resident_conf = vp.entry(watch.resident.set, ref::VpWideWay).meta.conf;
+    } else if (watch.newcomer.is(note.op) && note.from_way != static_cast<int>(ref::VpWideWay)) {
+      watch.since_resident++;
+      if (note.lost_wide && note.second) watch.paired_losses++;
+      if (note.to_way == static_cast<int>(ref::VpWideWay) && watch.resident_landings > 0) {
+        watch.takes++;
+        watch.take_cycle = cycle;
+        watch.take_after = watch.since_resident;
+        watch.take_expected = watch.resident_conf == ref::VpConfMax ? kTakeAtFull : kTakeBelowFull;
+        printf("  model: the newcomer took the wide way at cycle %" PRIu64 " with its training %" PRIu64
+               " after the resident's last (resident conf %u, expected at training %" PRIu64 ")\n",
+               cycle, watch.take_after, watch.resident_conf, watch.take_expected);
+      }
+    }
+  }
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (!release.valid) continue;
+    if (watch.newcomer.is(release)) (watch.takes ? watch.newcomer_released_after : watch.newcomer_released_before)++;
+    if (watch.resident.is(release)) watch.resident_released++;
+  }
+  watch.wide_is_newcomer_at_end = watch.newcomer.in(vp.entry(watch.newcomer.set, ref::VpWideWay));
+}
+
+void add_wide_swap(TestSpec &spec) {
+  spec.programs = {"wide_swap"};
+  spec.seed = 71;
+  spec.core.fetch_ready = 1.0;
+  spec.core.commit_stall = 0.02;
+  spec.core.extra_redirect = 0.01;
+  spec.core.wb_min = 1;
+  spec.core.wb_max = 4;
+  auto watch = std::make_shared<SwapWatch>();
+  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+    swap_watch(*watch, trace, top, cycle);
+  };
+  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    const CoreStats &core = runs[0].core;
+    uint64_t resident = 0, newcomer = 0;
+    if (!marked(trace, "resident", resident) || !marked(trace, "newcomer", newcomer)) {
+      fail("the program marks no resident or newcomer");
+      return;
+    }
+    check_wrong_values(trace, core, fail);
+
+    // The resident is predicted while both run, the newcomer once it has the way
+    const uint32_t together = 3000;
+    double first = coverage_of(trace, core, "resident", resident, kWarmup, together);
+    double second = coverage_of(trace, core, "newcomer", newcomer, together + kWarmup, ~0u);
+    double early = coverage_of(trace, core, "newcomer", newcomer, 0, together);
+    if (first < 0.5) fail("the resident was used for less than half of its instances while both loads ran");
+    if (early != 0) fail("the newcomer was used while the resident held the wide way");
+    if (second < 0.5) fail("the newcomer was used for less than half of its instances after it ran alone");
+
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so the wide way was not followed");
+      return;
+    }
+    printf("  model: resident landed %" PRIu64 " times and was released %" PRIu64 " times; newcomer released %" PRIu64
+           " times before the take and %" PRIu64 " after, %" PRIu64 " losing trainings landed beside the head\n",
+           watch->resident_landings, watch->resident_released, watch->newcomer_released_before,
+           watch->newcomer_released_after, watch->paired_losses);
+    if (watch->takes != 1) fail("the newcomer took the wide way " + std::to_string(watch->takes) + " times, expected once");
+    if (watch->takes_before_stop > 0) fail("the newcomer took the wide way while the resident still trained");
+    if (watch->takes == 1 && watch->take_after != watch->take_expected) {
+      fail("the newcomer took the wide way at its training " + std::to_string(watch->take_after) +
+           " after the resident's last, expected " + std::to_string(watch->take_expected));
+    }
+    if (watch->newcomer_released_before > 0) fail("the newcomer was released before it held the wide way");
+    if (watch->newcomer_released_after < 100) fail("the newcomer was released fewer than 100 times after the take");
+    if (watch->paired_losses < 1000) fail("fewer than 1,000 losing trainings landed beside the head");
+    if (!watch->wide_is_newcomer_at_end) fail("the newcomer is not in the wide way at the end");
+  });
+}
+
+// Two narrow entries of one set turning wide together
+
+struct PairWatch {
+  bool model = false;
+  bool ready = false;
+  LoadId first;
+  LoadId second;
+  uint64_t together = 0;       // cycles in which both committed with wide values
+  bool armed = false;          // both committed wide together, their landings are awaited
+  int turned = 0;              // of those, narrow entries that wanted the wide way and landed
+  int turned_ways[2] = {-1, -1};
+  uint64_t events = 0;         // pairs that landed, each checked
+  uint64_t distinct_ways = 0;
+  uint64_t one_wide = 0;       // exactly one of the two in the wide way afterwards
+  uint64_t other_gone = 0;     // and the other in no way of the set
+  uint64_t first_released = 0;
+  uint64_t second_released = 0;
+  std::vector<std::string> problems;
+};
+
+bool wide_value(uint64_t value) {
+  const uint64_t top = value >> 15;
+  return top != 0 && top != (~uint64_t{0} >> 15);
+}
+
+void pair_watch(PairWatch &watch, const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+  if (!watch.ready) {
+    auto found = trace.marks.find("load");
+    if (found == trace.marks.end() || found->second.size() != 2) return;
+    watch.first = load_id(found->second[0]);
+    watch.second = load_id(found->second[1]);
+    watch.ready = true;
+  }
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+
+  // Follow the landings of the two trainings that turn wide
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (!watch.armed || note.op.op != ref::VpOp::Train || note.op.set != watch.first.set) continue;
+    bool mine = watch.first.is(note.op) || watch.second.is(note.op);
+    bool narrow_hit = note.from_way >= 0 && note.from_way != static_cast<int>(ref::VpWideWay);
+    if (!mine || !wide_value(note.op.value)) continue;
+    if (!narrow_hit) {
+      watch.problems.push_back("cycle " + std::to_string(cycle) + ": a load that turned wide was not a narrow hit");
+      watch.armed = false;
+      continue;
+    }
+    watch.turned_ways[watch.turned++] = note.from_way;
+  }
+  if (watch.armed && watch.turned == 2) {
+    watch.armed = false;
+    watch.events++;
+    if (watch.turned_ways[0] != watch.turned_ways[1]) watch.distinct_ways++;
+    int first_way = way_of(vp, watch.first);
+    int second_way = way_of(vp, watch.second);
+    const int wide = static_cast<int>(ref::VpWideWay);
+    bool one = (first_way == wide) != (second_way == wide);
+    bool gone = one && (first_way == wide ? second_way : first_way) < 0;
+    watch.one_wide += one ? 1 : 0;
+    watch.other_gone += gone ? 1 : 0;
+    printf("  model: cycle %" PRIu64 ", both entries turned wide from narrow ways %d and %d; now in ways %d and %d\n",
+           cycle, watch.turned_ways[0], watch.turned_ways[1], first_way, second_way);
+  }
+
+  // Both loads committed with wide values in one cycle
+  const ref::VpIn &in = top.wires().vp_in;
+  bool first_wide = false, second_wide = false;
+  for (const ref::CommitLane &lane : in.commit) {
+    if (!lane.valid || !lane.is_load || !wide_value(lane.value)) continue;
+    first_wide = first_wide || lane.offset == watch.first.offset;
+    second_wide = second_wide || lane.offset == watch.second.offset;
+  }
+  if (first_wide && second_wide && !watch.armed) {
+    bool both_narrow = true;
+    for (const LoadId &load : {watch.first, watch.second}) {
+      int way = way_of(vp, load);
+      both_narrow = both_narrow && way >= 0 && way != static_cast<int>(ref::VpWideWay);
+    }
+    if (both_narrow) {
+      watch.together++;
+      watch.armed = true;
+      watch.turned = 0;
+    }
+  }
+
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (!release.valid) continue;
+    if (watch.first.is(release)) watch.first_released++;
+    if (watch.second.is(release)) watch.second_released++;
+  }
+}
+
+void add_wide_pair(TestSpec &spec) {
+  spec.programs = {"wide_pair"};
+  spec.seed = 72;
+  spec.core.fetch_ready = 1.0;
+  spec.core.commit_stall = 0.02;
+  spec.core.extra_redirect = 0.01;
+  spec.core.wb_min = 1;
+  spec.core.wb_max = 4;
+  auto watch = std::make_shared<PairWatch>();
+  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+    pair_watch(*watch, trace, top, cycle);
+  };
+  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    const CoreStats &core = runs[0].core;
+    check_wrong_values(trace, core, fail);
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so the wide moves were not followed");
+      return;
+    }
+    printf("  model: %" PRIu64 " cycles with both loads committing wide values from narrow entries, %" PRIu64
+           " pairs landed, %" PRIu64 " from different narrow ways, %" PRIu64 " with exactly one in the wide way, %" PRIu64
+           " with the other in no way (all must match, at least 6)\n",
+           watch->together, watch->events, watch->distinct_ways, watch->one_wide, watch->other_gone);
+    printf("  model: first load released %" PRIu64 " times, second %" PRIu64 " times\n", watch->first_released,
+           watch->second_released);
+    for (const std::string &problem : watch->problems) fail(problem);
+    if (watch->events < 6) fail("fewer than 6 pairs of narrow entries turned wide together");
+    if (watch->events != watch->together) fail("not every pair that committed together was seen to land");
+    if (watch->distinct_ways != watch->events) fail("a pair did not come from two different narrow ways");
+    if (watch->one_wide != watch->events) fail("a pair did not leave exactly one entry in the wide way");
+    if (watch->other_gone != watch->events) fail("the entry that lost the wide way kept a way");
+    if (watch->first_released < 200) fail("the load in the wide way was released fewer than 200 times");
+  });
+}
+
+// Lost drop marks under a burst of pointer loads
+
+struct BurstWatch {
+  bool model = false;
+  bool ready = false;
+  LoadId quiet;
+  std::vector<uint64_t> quiet_pcs;
+  bool quiet_confident = false;    // reached full confidence once
+  uint64_t quiet_lost = 0;         // cycles in which a confident quiet entry lost its way or its confidence untrained
+  uint64_t quiet_checked = 0;
+  uint64_t lost_marks = 0;
+  uint64_t sweeps_seen = 0;
+  bool sweep_before = true;        // the sweep after reset is running
+  std::map<ref::VpSetIdx, uint64_t> held_since;
+  std::map<ref::VpSetIdx, uint64_t> last_loss;  // clock cycle of the last lost mark of each set
+  struct Wait {
+    ref::VpTrain train;
+    uint64_t landings = 0;  // operations landed since its acceptance
+  };
+  std::map<ref::VpSetIdx, Wait> waiting;
+  uint64_t holds = 0;
+  uint64_t holds_ended = 0;
+  uint64_t longest = 0;
+  uint64_t most_landings = 0;
+  uint64_t released_while_held = 0;
+  uint64_t hold_meets_confident = 0;
+  uint64_t hold_meets_eligible = 0;
+
+  // Loads whose training lost its mark, until their own next training lands,
+  // and those of them whose hold another load's training ended
+  std::map<ref::VpSetIdx, std::vector<ref::VpTrain>> pending_lost;
+  std::vector<ref::VpTrain> exposed;
+  uint64_t exposed_loads = 0;
+  uint64_t exposed_releases = 0;
+  std::vector<std::string> problems;
+};
+
+void burst_watch(BurstWatch &watch, const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+  if (!watch.ready) {
+    uint64_t quiet = 0;
+    if (!marked(trace, "quiet", quiet)) return;
+    watch.quiet = load_id(quiet);
+    watch.ready = true;
+  }
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+
+  // No sweep after the one that follows reset
+  if (!vp.sweep_busy()) watch.sweep_before = false;
+  if (vp.sweep_busy() && !watch.sweep_before) {
+    watch.sweeps_seen++;
+    watch.sweep_before = true;
+  }
+
+  // The confident quiet entry keeps its way and confidence whatever the burst does
+  bool quiet_trained = false;
+  for (const ref::VpLanded &note : vp.landed()) quiet_trained = quiet_trained || watch.quiet.is(note.op);
+  int way = way_of(vp, watch.quiet);
+  uint8_t conf = way >= 0 ? vp.entry(watch.quiet.set, static_cast<unsigned>(way)).meta.conf : 0;
+  if (watch.quiet_confident && !quiet_trained) {
+    watch.quiet_checked++;
+    if (conf != ref::VpConfMax) watch.quiet_lost++;
+  }
+  if (!quiet_trained || conf == ref::VpConfMax) watch.quiet_confident = conf == ref::VpConfMax;
+
+  // Follow the loads whose training lost its mark
+  auto same = [](const ref::VpTrain &a, const ref::VpTrain &b) {
+    return a.set == b.set && a.tag == b.tag && a.offset == b.offset;
+  };
+  for (const ref::VpTrain &train : vp.lost()) {
+    std::vector<ref::VpTrain> &pending = watch.pending_lost[train.set];
+    if (std::none_of(pending.begin(), pending.end(), [&](const ref::VpTrain &other) { return same(other, train); })) {
+      pending.push_back(train);
+    }
+  }
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (note.op.op != ref::VpOp::Train) continue;
+    if (note.op.unhold && watch.held_since.count(note.op.set) && !vp.held(note.op.set)) {
+      for (const ref::VpTrain &train : watch.pending_lost[note.op.set]) {
+        if (same(train, note.op)) continue;
+        watch.exposed.push_back(train);
+        watch.exposed_loads++;
+      }
+    }
+    std::vector<ref::VpTrain> &pending = watch.pending_lost[note.op.set];
+    pending.erase(std::remove_if(pending.begin(), pending.end(),
+                                 [&](const ref::VpTrain &other) { return same(other, note.op); }),
+                  pending.end());
+    watch.exposed.erase(std::remove_if(watch.exposed.begin(), watch.exposed.end(),
+                                       [&](const ref::VpTrain &other) { return same(other, note.op); }),
+                        watch.exposed.end());
+  }
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (!release.valid) continue;
+    for (const ref::VpTrain &train : watch.exposed) {
+      if (train.set == release.entry.set && train.tag == release.entry.tag && train.offset == release.offset) {
+        watch.exposed_releases++;
+      }
+    }
+  }
+
+  // The training that must end a hold: the first of its set accepted after the last lost mark
+  std::map<ref::VpSetIdx, bool> awaited_now;
+  for (auto &[set, wait] : watch.waiting) {
+    wait.landings += vp.landed().size();
+    for (const ref::VpLanded &note : vp.landed()) {
+      const ref::VpTrain &op = note.op;
+      if (op.op == ref::VpOp::Train && same(op, wait.train) && op.value == wait.train.value) awaited_now[set] = true;
+    }
+  }
+
+  // A hold ends exactly in the cycle after that training lands
+  std::vector<ref::VpSetIdx> ended;
+  for (const auto &[set, since] : watch.held_since) {
+    if (vp.held(set)) continue;
+    ended.push_back(set);
+    watch.longest = std::max(watch.longest, cycle - since);
+    watch.holds_ended++;
+    auto wait = watch.waiting.find(set);
+    if (!awaited_now[set]) {
+      watch.problems.push_back("cycle " + std::to_string(cycle) + ": the hold of set " + std::to_string(set) +
+                               " ended without the landing of the first training accepted after its last lost mark");
+    } else {
+      watch.most_landings = std::max(watch.most_landings, wait->second.landings);
+      if (wait->second.landings > kHoldLandings) {
+        watch.problems.push_back("cycle " + std::to_string(cycle) + ": the hold of set " + std::to_string(set) +
+                                 " lasted " + std::to_string(wait->second.landings) +
+                                 " landings past the acceptance of its first training");
+      }
+    }
+  }
+  for (ref::VpSetIdx set : ended) watch.held_since.erase(set);
+  for (const auto &[set, landed] : awaited_now) {
+    if (!landed) continue;
+    if (vp.held(set)) {
+      watch.problems.push_back("cycle " + std::to_string(cycle) + ": set " + std::to_string(set) +
+                               " is still held after the first training accepted after its last lost mark landed");
+    }
+    watch.waiting.erase(set);
+  }
+
+  // Trainings accepted in the last clock, and marks lost in it
+  for (const ref::VpTrain &train : vp.accepted()) {
+    if (train.op != ref::VpOp::Train || watch.waiting.count(train.set)) continue;
+    auto lost = watch.last_loss.find(train.set);
+    if (lost != watch.last_loss.end() && cycle - 1 > lost->second) watch.waiting[train.set] = BurstWatch::Wait{train, 0};
+  }
+  for (const ref::VpTrain &train : vp.lost()) {
+    watch.last_loss[train.set] = cycle - 1;
+    watch.waiting.erase(train.set);
+    watch.lost_marks++;
+  }
+
+  // New holds, and the picks of their sets in S4 and S5
+  for (ref::VpSetIdx set = 0; set < ref::VpSets; set++) {
+    if (!vp.held(set) || watch.held_since.count(set)) continue;
+    watch.held_since[set] = cycle;
+    watch.holds++;
+    for (const ref::VpStagePick &pick : vp.late_picks()) {
+      if (pick.set != set || pick.conf != ref::VpConfMax) continue;
+      watch.hold_meets_confident++;
+      if (pick.eligible) watch.hold_meets_eligible++;
+    }
+  }
+
+  // Nothing of a held set is released
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (release.valid && vp.held(release.entry.set)) watch.released_while_held++;
+  }
+}
+
+void add_mark_burst(TestSpec &spec) {
+  spec.programs = {"mark_burst"};
+  spec.seed = 73;
+  spec.core.fetch_ready = 1.0;
+  spec.core.commit_stall = 0;
+  spec.core.extra_redirect = 0;
+  spec.core.resolve_min = spec.core.resolve_max = 3;
+  spec.core.pd_min = spec.core.pd_max = 3;
+  spec.core.rename_min = spec.core.rename_max = 2;
+  spec.core.wb_min = spec.core.wb_max = 1;
+  auto watch = std::make_shared<BurstWatch>();
+  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+    burst_watch(*watch, trace, top, cycle);
+  };
+  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    const CoreStats &core = runs[0].core;
+    uint64_t quiet = 0;
+    if (!marked(trace, "quiet", quiet)) {
+      fail("the program marks no quiet load");
+      return;
+    }
+    printf("  TRAIN_DROP %.0f\n", counter_of(runs[0], "train_drop"));
+
+    // A load whose hold another load's training ended may use wrong values
+    // until its own training lands; the model counts those releases
+    uint64_t wrong = 0;
+    for (uint64_t pc : trace.marks.at("load")) {
+      LoadFigures whole = load_figures(trace, core, pc, 0, ~0u);
+      wrong += whole.wrong_late;
+    }
+
+    // The quiet load is predicted at once after the burst, so its entry survived
+    const uint32_t before = 149;
+    double after = coverage_of(trace, core, "quiet", quiet, before, before + 100);
+    if (after < 0.5) fail("the quiet load was used for less than half of its first 100 instances after the burst");
+    if (counter_of(runs[0], "train_drop") <= 0) fail("the burst dropped no training");
+
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so the holds were not followed");
+      return;
+    }
+    printf("  model: %" PRIu64 " lost marks, %" PRIu64 " holds, %" PRIu64 " ended, longest %" PRIu64
+           " cycles, at most %" PRIu64 " landings from the acceptance of the first training after the last lost mark "
+           "(limit %" PRIu64 "), %" PRIu64 " releases of a held set, %" PRIu64 " sweeps after reset\n",
+           watch->lost_marks, watch->holds, watch->holds_ended, watch->longest, watch->most_landings, kHoldLandings,
+           watch->released_while_held, watch->sweeps_seen);
+    printf("  model: %" PRIu64 " picks at full confidence of a newly held set in S4 or S5, %" PRIu64
+           " of them eligible; quiet entry checked in %" PRIu64 " cycles, lost in %" PRIu64 "\n",
+           watch->hold_meets_confident, watch->hold_meets_eligible, watch->quiet_checked, watch->quiet_lost);
+    printf("  wrong used values %" PRIu64 ", at most the %" PRIu64 " releases of %" PRIu64
+           " loads whose hold another load's training ended\n",
+           wrong, watch->exposed_releases, watch->exposed_loads);
+    if (wrong > watch->exposed_releases) fail("more wrong values were used than the ended holds explain");
+    for (size_t i = 0; i < watch->problems.size() && i < 10; i++) fail(watch->problems[i]);
+    if (watch->problems.size() > 10) fail(std::to_string(watch->problems.size() - 10) + " more hold problems");
+    if (watch->lost_marks == 0 || watch->holds == 0) fail("no drop lost its mark, so no set was held");
+    if (watch->holds_ended == 0) fail("no hold ended");
+    if (watch->released_while_held > 0) fail("a held set released a prediction");
+    if (watch->sweeps_seen > 0) fail("the value table was swept after reset");
+    if (watch->quiet_checked == 0) fail("the quiet entry never reached full confidence");
+    if (watch->quiet_lost > 0) fail("the confident quiet entry lost its way or confidence without a training");
+    if (watch->hold_meets_eligible == 0) fail("no hold started with an eligible pick of its set in S4 or S5");
+  });
+}
+}  // namespace
+
+bool find_value_test(const std::string &name, TestSpec &spec) {
+  if (name == "top_value_wide_swap") {
+    add_wide_swap(spec);
+    return true;
+  }
+  if (name == "top_value_wide_pair") {
+    add_wide_pair(spec);
+    return true;
+  }
+  if (name == "top_value_mark_burst") {
+    add_mark_burst(spec);
+    return true;
+  }
+  return false;
+}
+
+std::vector<std::string> value_test_names() {
+  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst"};
+}
+
+}  // namespace sbp
