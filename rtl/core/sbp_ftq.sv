@@ -4,7 +4,9 @@
 
 module sbp_ftq
   import sbp_pkg::*;
-(
+#(
+    parameter int unsigned Depth = FtqDepth
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     // Only the S3 stage fields are used from the stage control
@@ -56,7 +58,27 @@ module sbp_ftq
   typedef logic [VaWidth-1:1] pc_t;
   typedef logic [FtqIdxWidth:0] count_t;
 
-  localparam count_t AllocLimit = count_t'(FtqAllocLimit);
+  // Check the depth fits the package index
+  if (Depth < 2 || Depth > 2 ** FtqIdxWidth) begin : g_depth_check
+    $error("FTQ depth %0d does not fit the index width", Depth);
+  end
+
+  // Keep one entry back for the redirect that follows a full queue
+  localparam count_t AllocLimit = count_t'(Depth - 1);
+
+  // Step and age an index, wrapping at the depth
+  function automatic ftq_idx_t next_idx(ftq_idx_t idx);
+    return (idx == ftq_idx_t'(Depth - 1)) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic ftq_idx_t age_of(ftq_idx_t idx, ftq_idx_t head);
+    count_t diff;
+    diff = {1'b0, idx} - {1'b0, head};
+    if (idx < head) begin
+      diff = diff + count_t'(Depth);
+    end
+    return diff[FtqIdxWidth-1:0];
+  endfunction
 
   // Fetch range of the current prediction
   typedef struct packed {
@@ -104,53 +126,53 @@ module sbp_ftq
   // State
   //--------------------------------------------------------------------------
 
-  ftq_idx_t                     head_q;
-  ftq_idx_t                     head_d;
-  ftq_idx_t                     tail_q;
-  ftq_idx_t                     tail_d;
-  ftq_idx_t                     issue_q;
-  ftq_idx_t                     issue_d;
-  count_t                       count_q;
-  count_t                       count_d;
-  logic                         spare_q;
-  logic                         spare_d;
+  ftq_idx_t                  head_q;
+  ftq_idx_t                  head_d;
+  ftq_idx_t                  tail_q;
+  ftq_idx_t                  tail_d;
+  ftq_idx_t                  issue_q;
+  ftq_idx_t                  issue_d;
+  count_t                    count_q;
+  count_t                    count_d;
+  logic                      spare_q;
+  logic                      spare_d;
 
-  logic          [FtqDepth-1:0] valid_q;
-  logic          [FtqDepth-1:0] valid_d;
-  logic          [FtqDepth-1:0] issued_q;
-  logic          [FtqDepth-1:0] issued_d;
-  logic          [FtqDepth-1:0] shown_q;
-  logic          [FtqDepth-1:0] shown_d;
-  logic          [FtqDepth-1:0] s3_done_q;
-  logic          [FtqDepth-1:0] s3_done_d;
-  logic          [FtqDepth-1:0] done_q;
-  logic          [FtqDepth-1:0] done_d;
-  logic          [FtqDepth-1:0] mispredict_q;
-  logic          [FtqDepth-1:0] mispredict_d;
+  logic          [Depth-1:0] valid_q;
+  logic          [Depth-1:0] valid_d;
+  logic          [Depth-1:0] issued_q;
+  logic          [Depth-1:0] issued_d;
+  logic          [Depth-1:0] shown_q;
+  logic          [Depth-1:0] shown_d;
+  logic          [Depth-1:0] s3_done_q;
+  logic          [Depth-1:0] s3_done_d;
+  logic          [Depth-1:0] done_q;
+  logic          [Depth-1:0] done_d;
+  logic          [Depth-1:0] mispredict_q;
+  logic          [Depth-1:0] mispredict_d;
 
   // Hot fields, one flop array each so that none exceeds 4,096 bits
-  pc_t                          start_q        [FtqDepth];
-  pc_t                          target_q       [FtqDepth];
-  entry_pred_t                  pred_q         [FtqDepth];
-  hist_ckpt_t                   hist_q         [FtqDepth];
-  entry_s3_t                    s3_q           [FtqDepth];
-  entry_info_t                  info_q         [FtqDepth];
-  entry_commit_t                commit_q       [FtqDepth];
-  entry_commit_t                commit_d       [FtqDepth];
-  pc_t                          first_target_q [FtqDepth];
-  pc_t                          first_target_d [FtqDepth];
-  pc_t                          second_target_q[FtqDepth];
-  pc_t                          second_target_d[FtqDepth];
+  pc_t                       start_q        [Depth];
+  pc_t                       target_q       [Depth];
+  entry_pred_t               pred_q         [Depth];
+  hist_ckpt_t                hist_q         [Depth];
+  entry_s3_t                 s3_q           [Depth];
+  entry_info_t               info_q         [Depth];
+  entry_commit_t             commit_q       [Depth];
+  entry_commit_t             commit_d       [Depth];
+  pc_t                       first_target_q [Depth];
+  pc_t                       first_target_d [Depth];
+  pc_t                       second_target_q[Depth];
+  pc_t                       second_target_d[Depth];
 
-  logic                         req_valid_q;
-  redirect_req_t                req_q;
+  logic                      req_valid_q;
+  redirect_req_t             req_q;
 
   //--------------------------------------------------------------------------
   // Retire
   //--------------------------------------------------------------------------
 
-  logic                         retire;
-  logic                         retire_hold;
+  logic                      retire;
+  logic                      retire_hold;
 
   assign retire_hold = vflush_pending_i && (vflush_pending_idx_i == head_q);
   assign retire = valid_q[head_q] && done_q[head_q] && !retire_hold;
@@ -391,7 +413,7 @@ module sbp_ftq
 
   assign override_flush = override && (issued_q[s3_idx] || (fetch_valid_o && issue_q == s3_idx));
   assign fetch_flush_valid_o = redirect || override_flush;
-  assign fetch_flush_idx_o = redirect ? ftq_inc(redirect_idx) : s3_idx;
+  assign fetch_flush_idx_o = redirect ? next_idx(redirect_idx) : s3_idx;
 
   //--------------------------------------------------------------------------
   // Pointers and status
@@ -402,23 +424,23 @@ module sbp_ftq
   logic     cut;
   ftq_idx_t cut_age;
 
-  assign issue_next = transfer ? ftq_inc(issue_q) : issue_q;
+  assign issue_next = transfer ? next_idx(issue_q) : issue_q;
   assign cut = redirect || override;
   assign cut_idx = redirect ? redirect_idx : s3_idx;
-  assign cut_age = ftq_age(cut_idx, head_q);
+  assign cut_age = age_of(cut_idx, head_q);
 
   always_comb begin
-    head_d  = retire ? ftq_inc(head_q) : head_q;
+    head_d  = retire ? next_idx(head_q) : head_q;
     tail_d  = tail_q;
     count_d = count_q;
     issue_d = issue_next;
     spare_d = spare_q;
 
     if (cut) begin
-      tail_d  = ftq_inc(cut_idx);
+      tail_d  = next_idx(cut_idx);
       count_d = count_t'(cut_age) + 1'b1;
     end else if (alloc) begin
-      tail_d  = ftq_inc(tail_q);
+      tail_d  = next_idx(tail_q);
       count_d = count_q + 1'b1;
     end
     if (retire) begin
@@ -428,7 +450,7 @@ module sbp_ftq
     if (redirect) begin
       spare_d = 1'b1;
       if (issued_q[redirect_idx] || (transfer && issue_q == redirect_idx)) begin
-        issue_d = ftq_inc(redirect_idx);
+        issue_d = next_idx(redirect_idx);
       end
     end else if (override_flush) begin
       issue_d = s3_idx;
@@ -439,7 +461,7 @@ module sbp_ftq
 
   // Accumulate the commit lanes in program order
   always_comb begin
-    for (int e = 0; e < FtqDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       commit_d[e] = commit_q[e];
       first_target_d[e] = first_target_q[e];
       second_target_d[e] = second_target_q[e];
@@ -447,7 +469,7 @@ module sbp_ftq
     done_d = done_q;
 
     for (int l = 0; l < CommitLanes; l++) begin
-      for (int e = 0; e < FtqDepth; e++) begin
+      for (int e = 0; e < Depth; e++) begin
         if (commit_i[l].valid && commit_i[l].ftq_idx == ftq_idx_t'(e) && valid_q[e]) begin
           commit_d[e].any = 1'b1;
           commit_d[e].max_off = commit_i[l].offset;
@@ -511,8 +533,8 @@ module sbp_ftq
     end
 
     if (cut) begin
-      for (int e = 0; e < FtqDepth; e++) begin
-        if (ftq_age(ftq_idx_t'(e), head_q) > cut_age) begin
+      for (int e = 0; e < Depth; e++) begin
+        if (age_of(ftq_idx_t'(e), head_q) > cut_age) begin
           valid_d[e] = 1'b0;
         end
       end
@@ -610,7 +632,7 @@ module sbp_ftq
   end
 
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < FtqDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       commit_q[e] <= commit_d[e];
       first_target_q[e] <= first_target_d[e];
       second_target_q[e] <= second_target_d[e];
@@ -675,7 +697,7 @@ module sbp_ftq
   // Assertions
   //--------------------------------------------------------------------------
 
-  `SBP_ASSERT(CountBound_A, count_q <= count_t'(FtqDepth))
+  `SBP_ASSERT(CountBound_A, count_q <= count_t'(Depth))
 
   // A redirect never squashes an instruction that has already committed
   `SBP_ASSERT_NEVER(
@@ -708,7 +730,7 @@ module sbp_ftq
     if (!rst_ni) begin
       shadow_next_retire_q <= '0;
     end else if (retire) begin
-      shadow_next_retire_q <= ftq_inc(shadow_next_retire_q);
+      shadow_next_retire_q <= next_idx(shadow_next_retire_q);
     end
   end
 

@@ -1,9 +1,11 @@
 // FTQ unit testbench
 
-module tb_sbp_ftq;
+module tb_sbp_ftq
   import sbp_pkg::*;
+#(
+    parameter int Depth = FtqDepth
+);
 
-  localparam int Depth = FtqDepth;
   localparam int Cycles = 80000;
 
   logic                            clk;
@@ -48,7 +50,9 @@ module tb_sbp_ftq;
   logic                            perf_ind;
   logic                            perf_ret;
 
-  sbp_ftq u_dut (
+  sbp_ftq #(
+      .Depth(Depth)
+  ) u_dut (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
       .ctrl_i                   (ctrl),
@@ -219,7 +223,7 @@ module tb_sbp_ftq;
     model_entry_t ent;
     slot_pred_t [NumSlots-1:0] slots;
     int zeros;
-    e_alloc_ready = (m_count < FtqAllocLimit) || (m_count == FtqAllocLimit && m_spare);
+    e_alloc_ready = (m_count < (Depth - 1)) || (m_count == (Depth - 1) && m_spare);
     e_retire = m_entry[m_head].valid && m_entry[m_head].done &&
         !(vflush_pending && vflush_pending_idx == ftq_idx_t'(m_head));
     e_redirect = m_req_valid && m_req.was_valid && m_entry[m_req.idx].valid &&
@@ -1057,14 +1061,14 @@ module tb_sbp_ftq;
     hold_commit = 1'b1;
     vfp_q = 1'b0;
     guard = 0;
-    while (m_count < FtqAllocLimit || s2_q.valid || s3_q.valid || fetch_valid) begin
+    while (m_count < (Depth - 1) || s2_q.valid || s3_q.valid || fetch_valid) begin
       tick();
       if (++guard > 300) begin
         fail("full queue: queue did not fill");
         return;
       end
     end
-    if (alloc_ready !== 1'b0) fail("full queue: ready with 47 valid entries");
+    if (alloc_ready !== 1'b0) fail($sformatf("full queue: ready with %0d valid entries", Depth - 1));
 
     // The first redirect to the youngest takes the spare entry
     youngest = (m_tail + Depth - 1) % Depth;

@@ -1,23 +1,31 @@
 # FTQ unit testbench
 
-FTQ_TB_DIR   := build/ftq/unit_ftq
-FTQ_TB_SEEDS := 1 2 3 4
-FTQ_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_rf_1r1w.sv rtl/core/sbp_ftq_retire.sv rtl/core/sbp_ftq.sv \
-                dv/unit/ftq/tb_sbp_ftq.sv
+FTQ_TB_DIR    := build/ftq/unit_ftq
+FTQ_TB_SEEDS  := 1 2 3 4
+FTQ_TB_DEPTHS := package 6
+FTQ_TB_SRCS   := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_rf_1r1w.sv rtl/core/sbp_ftq_retire.sv rtl/core/sbp_ftq.sv \
+                 dv/unit/ftq/tb_sbp_ftq.sv
 
 TESTS += unit_ftq
 
+# Run the package depth and a small one, as the formal proofs use. The index
+# keeps the package width at a small depth, so index truncation warnings are off
+# there.
 .PHONY: test-unit_ftq
 test-unit_ftq:
-	@echo "unit_ftq: building in $(FTQ_TB_DIR)"
-	@mkdir -p $(FTQ_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
-	  -Irtl/include lint/sbp.vlt $(FTQ_TB_SRCS) --top-module tb_sbp_ftq \
-	  --Mdir $(FTQ_TB_DIR) -o Vtb_sbp_ftq > $(FTQ_TB_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(FTQ_TB_DIR)/build.log; exit 1; }
-	@for seed in $(FTQ_TB_SEEDS); do \
-	  echo "unit_ftq: seed $$seed"; \
-	  $(FTQ_TB_DIR)/Vtb_sbp_ftq +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    || exit 1; \
+	@for depth in $(FTQ_TB_DEPTHS); do \
+	  params=""; \
+	  if [ $$depth != package ]; then params="-GDepth=$$depth -Wno-WIDTHTRUNC"; fi; \
+	  echo "unit_ftq: building depth $$depth in $(FTQ_TB_DIR)/depth$$depth"; \
+	  mkdir -p $(FTQ_TB_DIR)/depth$$depth; \
+	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 $$params \
+	    -Irtl/include lint/sbp.vlt $(FTQ_TB_SRCS) --top-module tb_sbp_ftq \
+	    --Mdir $(FTQ_TB_DIR)/depth$$depth -o Vtb_sbp_ftq > $(FTQ_TB_DIR)/depth$$depth/build.log 2>&1 \
+	    || { tail -n 40 $(FTQ_TB_DIR)/depth$$depth/build.log; exit 1; }; \
+	  for seed in $(FTQ_TB_SEEDS); do \
+	    echo "unit_ftq: depth $$depth seed $$seed"; \
+	    $(FTQ_TB_DIR)/depth$$depth/Vtb_sbp_ftq +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +seed=$$seed || exit 1; \
+	  done; \
 	done
