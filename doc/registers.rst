@@ -54,11 +54,11 @@ Register map
      - WO
      - 0x0000_0000
      - Commands. Reads return zero without error.
-   * - 0x100 to 0x1DC
+   * - 0x100 to 0x1EC
      - ``COUNTER_LO/HI[n]``
      - RW
      - 0
-     - Performance counter *n* (0 to 27), low word at 0x100 + 8n, high word at 0x104 + 8n.
+     - Performance counter *n* (0 to 29), low word at 0x100 + 8n, high word at 0x104 + 8n.
 
 Every other offset is unmapped and answers with ``pslverr``. Reserved bits of mapped registers read as zero and ignore writes.
 
@@ -221,7 +221,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 8
      - 0x140
      - ``SRAM_RD_BTB``
-     - Chip enables of BTB and far-target macros for lookups (0 to 7).
+     - Chip enables of BTB and far-target macros for lookups (0 to 3).
    * - 9
      - 0x148
      - ``SRAM_RD_BIM``
@@ -229,7 +229,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 10
      - 0x150
      - ``SRAM_RD_TAGE``
-     - Chip enables of tagged TAGE macros for lookups (0 to 15).
+     - Chip enables of tagged TAGE macros for lookups (0 to 8).
    * - 11
      - 0x158
      - ``SRAM_RD_ITTAGE``
@@ -241,7 +241,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 13
      - 0x168
      - ``SRAM_RD_TOTAL``
-     - Sum of counters 8 to 12 in the same cycle.
+     - Sum of counters 8 to 12, 28 and 29 in the same cycle.
    * - 14
      - 0x170
      - ``UPDATE_DROP``
@@ -298,8 +298,16 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
      - 0x1D8
      - ``GATED_VPV``
      - 1 when the ``VPV`` clock group is not enabled.
+   * - 28
+     - 0x1E0
+     - ``SRAM_RD_UPDATE``
+     - Read enables of BTB, far-target, bimodal, TAGE and ITTAGE macros raised for the update engine (0 to 23).
+   * - 29
+     - 0x1E8
+     - ``SRAM_RD_FTQ``
+     - Read enables of the FTQ's metadata register-file macros (0 or 5).
 
-The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle. The unit documents give the exact cycle of each event. Counters 23 to 27 follow the clock enables that ``STATUS[20:16]`` shows, and the SRAM read counters count the chip enables of lookups and of the value training's row fetches, not the accesses of the update engine or of the sweeps.
+The increment of counters 0 to 19 comes from the unit that owns the event, through the ``perf_i`` bundle, and that of counters 28 and 29 from the update engine and the FTQ. The unit documents give the exact cycle of each event. Counters 23 to 27 follow the clock enables that ``STATUS[20:16]`` shows. Together, counters 8 to 12, 28 and 29 count every read enable of every SRAM and register-file macro of the design. The power chapter gives the rule and the cycle for each of them. The sweeps only write, so they add no read.
 
 Reading 64-bit values
 ~~~~~~~~~~~~~~~~~~~~~

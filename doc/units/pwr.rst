@@ -264,6 +264,42 @@ Of the 37 provider cases, 7 came from an entry whose mask had been trimmed at th
 
 The redesign therefore keeps the hints of an entry for as long as the entry lives and replaces the mask with the presence filter, which skips a tagged table only when it cannot hit.
 
+Counting SRAM reads
+-------------------
+
+The SRAM read counters count read enables, one for each macro that is read in a cycle. A read enable is a chip enable raised with the write enable low, so the sweeps, the update engine's write-backs and the far-target writes add nothing. ``SRAM_RD_TOTAL`` is the sum of the seven counters below in the same cycle, and it therefore counts every read of every SRAM and register-file macro of the design, whatever raised it. You compare it per 1,000 ``COMMITTED`` instructions between a run with ``CTRL.GATE_EN`` set and one with it clear. Both runs count the update engine and FTQ reads in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Counter
+     - Read enables counted
+     - Cycle
+   * - ``SRAM_RD_BTB``
+     - The BTB bank and the two target-table banks read by a lookup (0 to 3, see the BTB chapter)
+     - The S1 cycle of the lookup
+   * - ``SRAM_RD_BIM``
+     - The bimodal bank read by a lookup (0 or 1, see the TAGE chapter)
+     - The S1 cycle of the lookup
+   * - ``SRAM_RD_TAGE``
+     - The bank of each tagged table read by a lookup (0 to 8, see the TAGE chapter)
+     - The S1 cycle of the lookup
+   * - ``SRAM_RD_ITTAGE``
+     - The three ITTAGE macros read by a lookup (0 or 3, see the ITTAGE chapter)
+     - The S1 cycle of the lookup
+   * - ``SRAM_RD_VP``
+     - Three macros for every value-table row read by a lookup or by a training's row fetch (0 to 6, see the value predictor chapter)
+     - The cycle after the read
+   * - ``SRAM_RD_UPDATE``
+     - Every bank of the BTB, bimodal, TAGE and ITTAGE tables whose update request is valid, is a read (``write`` clear) and is granted in the cycle, that is ``btb_bank_req[b].valid & !btb_bank_req[b].write & btb_bank_gnt[b]`` and the same for ``bim_bank``, ``tage_bank[t]`` and ``itt_bank``. The target-table banks add nothing, because the update engine only writes them. At most two reads are granted to the BTB and to the bimodal base, because at most two buffer rows of a lane are reading, so the count is 0 to 23.
+     - The grant cycle, in which the macro is read
+   * - ``SRAM_RD_FTQ``
+     - 5, one for each metadata register file of the FTQ, when an entry retires (``retire_valid`` of the FTQ), and 0 otherwise
+     - The retire cycle, one cycle before the update record reaches the update engine
+
+A granted update read is counted even when its row installs from a lookup read in the same cycle and the read data is ignored (see the update engine chapter), because the macro is still read. A lookup and an update never read one bank in the same cycle, because a lookup of a bank blocks its grant, so no read is counted twice.
+
 Clock gating
 ------------
 
@@ -300,7 +336,7 @@ That one cycle is needed because a group's registered answers are set by the clo
 
 The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry, a tagged table is ageing, or a write-back buffer row reads, waits for its data or is marked for eviction (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
 
-While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's accesses are not counted by the SRAM read counters. The value training's row fetches are counted in ``SRAM_RD_VP`` (see the register chapter).
+While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's reads are counted in ``SRAM_RD_UPDATE`` and the value training's row fetches in ``SRAM_RD_VP`` (see `Counting SRAM reads`_).
 
 Setting ``CTRL.CLK_FORCE`` enables every group in every cycle. ``STATUS[20:16]`` gives the enables of the capture cycle, and the counters ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each enable was low (see the register chapter).
 

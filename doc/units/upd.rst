@@ -56,6 +56,9 @@ Ports
    * - ``perf_discard_o``
      - out
      - Pulse: part of a record was discarded because its table was disabled or sweeping.
+   * - ``perf_sram_rd_o``
+     - out
+     - Read requests granted on the BTB, bimodal, TAGE and ITTAGE banks in the cycle (0 to 23), counted in ``SRAM_RD_UPDATE`` (see the power chapter).
 
 The bank requests follow the protocol of the table units. A request is formed from flops only and never depends on the grant of its cycle. A granted read returns the row on ``data`` of the read-data input in the next cycle. A granted write lands at the end of its cycle.
 
