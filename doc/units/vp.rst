@@ -61,7 +61,7 @@ Ports
 Index and layout
 ----------------
 
-The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in three 256x256 macros read and written together (12 macros in all). A row is 720 bits: ``{way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow and way 3 is wide. The 48 bits above the row are written as zero.
+The set is ``pc[14:5]`` and the tag is ``pc[20:15]``. The bank is ``set[1:0]`` and the row is ``set[9:2]``. Every bank holds 256 rows of one set each, in three 256x256 macros read and written together (12 macros in all). A row is 722 bits: ``{keep, way 3, way 2, way 1, way 0}`` from the top, where ways 0 to 2 are narrow, way 3 is wide and ``keep`` is the 2-bit recency of the wide way (see Wide way). The 46 bits above the row are written as zero.
 
 .. list-table:: Fields of a way, from the most significant bit
    :header-rows: 1
@@ -151,7 +151,7 @@ Lookup and prediction
    * - S5
      - The chooser selects the component, and each pick that may be released appears on ``release_o`` with its set and tag.
 
-A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, releases are not held (see Queue) and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
+A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, its set is not held (see Holds) and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
 
 In the formulas below *k* is the in-flight count of the pick.
 
@@ -177,7 +177,7 @@ If the older instances take the values that the table predicts, the history afte
 Release
 ~~~~~~~
 
-The chosen component is the context component when ``chooser`` is 2 or 3, else the stride component. A pick is released in S5 when it is eligible, the value of the chosen component is usable and releases are not held, and the released value is that component's value.
+The chosen component is the context component when ``chooser`` is 2 or 3, else the stride component. A pick is released in S5 when it is eligible, the value of the chosen component is usable and its set is held neither while the block is in S4 nor while it is in S5 (see Holds). The released value is that component's value.
 
 A block killed in S3 releases nothing. A block in S4 or S5 is dropped by ``kill_s4`` or ``kill_s5``. When the redirect names the block in S4 or S5, its picks with an offset above the redirect offset are dropped in that cycle. A block that looks up while a sweep starts matches nothing.
 
@@ -213,7 +213,24 @@ Queue
 
 The queue holds 16 operations. In each cycle the four commit stage lanes and then the three registered confidence resets are offered in that order, and they are accepted while the level at the start of the cycle leaves room. A pop in the same cycle does not make room. Every offered operation that is not accepted is *dropped*.
 
-A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A drop that finds no free mark starts a sweep in the next cycle, unless a sweep already starts in the cycle of the drop. Such a sweep *holds* releases from the cycle after it starts until the cycle after its last row is written, and in those cycles ``release_o`` carries nothing, whatever S3 decided. The hold covers the blocks that passed S3 before the sweep, because their counts can include an instance whose training was lost. A sweep started by ``sweep_req_i`` or by discarded trainings holds nothing.
+A dropped training leaves a drop mark of its set, tag and offset unless one exists. The next accepted training of the same load takes the mark: it carries it in the queue and the drop mark is freed. When several are accepted in one cycle, each of them carries it. There are four drop marks. A dropped training that finds neither a mark of its load nor a free mark *loses its mark*, and its set is held (see Holds). A dropped confidence reset leaves no mark and holds nothing.
+
+Holds
+~~~~~
+
+A training that loses its mark takes an instance out of the in-flight counts, but its entry never learns the value. A stride prediction of that load made afterwards would be one stride short. No mark names the load, so its whole set is *held* instead. The state is one flop per set (1,024 in all), which is cleared at reset.
+
+When trainings lose their marks in cycle *t*, the set of each of them is *becoming held* in cycle *t* + 1 and is held from cycle *t* + 2 until its hold ends. A set does not become held when a sweep starts in cycle *t* or *t* + 1.
+
+A pick is never released when its set is held in a cycle in which its block is in S3, S4 or S5. This includes blocks that passed S3 before the hold started, because a block in S3 in cycle *t* + 1 already misses the lost instance in its count.
+
+A training carries the *unhold* flag in the queue when its set is held or becoming held in the cycle in which it is accepted. In a cycle in which a set is becoming held, every training of that set already in the queue loses the flag, because it is older than the lost training. The flag is independent of the drop mark, and a training can carry both.
+
+A hold ends when a training with the unhold flag lands, as the head or as the second entry, and the set is not held from the next cycle. When the set is becoming held in the same cycle, it stays held. A starting sweep ends every hold. A discarded training ends nothing, and confidence resets never carry the flag. No sweep is started by a lost mark.
+
+A hold therefore ends in the cycle after the landing of the first training of its set that the queue accepted after the last lost mark of that set. The queue lands in order, so at most 15 operations land before that training, and the hold lasts as long as that training waits in the queue. A set that gets no training after the lost mark stays held until its next training lands or a sweep starts.
+
+When the hold ends by a training of another load of the set, the load whose training was lost can still be predicted from an entry that lacks the lost value. Its stride or context value is then wrong until its own next training or the confidence reset of its first mismatch lands. Each such value is caught by validation and costs a value flush, and the mismatch resets the confidence of the load, so normally one flush is taken. No wrong value is used.
 
 Write-back buffer and landing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -223,7 +240,12 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 #. While a sweep runs or starts, the head is popped and discarded, and a starting sweep invalidates the buffer. While ``en_vp`` was clear in the previous cycle the head is popped and discarded. One operation is discarded per cycle.
 #. If a row was fetched in the last cycle it is installed in its slot as a clean copy. When the head belongs to that set it lands on the installed row in the same cycle.
 #. Otherwise the head lands when its set is buffered.
-#. The second queue entry lands in the same cycle as the head when the head lands, both are trainings of the same set, both find their entry in the row (a hit, see below), the two entries are different ways, and neither entry changes tables. An entry keeps its table when it is narrow and the trained value is narrow, or when it is wide and one of its four values after the training is wide. The row, the pattern table and the LFSR end as if the head had landed first and the second had landed on its result, so the second reads the pattern table entry as the head left it and uses the LFSR after one advance.
+#. The second queue entry lands in the same cycle as the head when the head lands, both are trainings of the same set, the head finds its entry in the row (a hit, see below) and keeps its table, and one of the following holds:
+
+   * the second also hits, keeps its table and its entry is in a different way from the head's;
+   * the second is a training of another load (another tag or offset) that loses the wide way (see Wide way), judged on the row as the head leaves it.
+
+   An entry keeps its table when it is narrow and the trained value is narrow, or when it is wide and one of its four values after the training is wide. A training that takes a way, moves between tables or loses the wide way as the head lands alone. The row, the pattern table and the LFSR end as if the head had landed first and the second had landed on its result, so the second reads the pattern table entry as the head left it and uses the LFSR after one advance. When the head trained the wide way, it has set ``keep`` to 3, so a second that wants the wide way always loses it and ages ``keep`` to 2.
 #. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. A clean slot that the head lands on in the same cycle is never taken, because the fetch would invalidate it and the training would be lost. The fetch then waits for a slot. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
@@ -243,13 +265,27 @@ A confidence reset clears ``conf`` of the way whose tag and offset match, narrow
 #. The value takes the lowest slot that already holds it (it is *found*), else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one. The slot number is shifted into ``pattern`` from the bottom, ``pattern = {pattern[5:0], slot}``.
 #. The pattern table entry ``index(key, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
 
-The trained entry is narrow when all four of its values sign-extend from 16 bits, else wide:
+The trained entry is narrow when all four of its values sign-extend from 16 bits, else wide. The entry is then written as follows:
 
 * A narrow entry that was narrow stays in its way. A narrow miss takes a new narrow way (the first invalid one, else the one with the lowest ``conf``, lowest number first).
-* A wide entry goes to the wide way of the set. When it was narrow, its narrow way is invalidated in the same write, and the load that held the wide way is replaced.
+* A wide entry that was wide stays in the wide way.
 * A wide entry whose four values are all narrow again moves back. It takes a new narrow way chosen as for a miss, and the wide way is invalidated in the same write.
+* A wide entry that was narrow, or a wide miss, *wants the wide way*, which is taken or lost as described under Wide way.
 
-An entry that moves carries all of its fields (values, ranks, pattern, stride state, chooser and confidence). A load thus owns at most one way in its set, and an assertion in S3 checks that no two matching ways share an offset.
+An entry that moves carries all of its fields (values, ranks, pattern, stride state, chooser and confidence). A load thus owns at most one way in its set. An assertion in S3 checks that no two matching ways share an offset, and an assertion on every row written into the buffer checks that no load has two entries in it.
+
+Wide way
+~~~~~~~~
+
+The load in the wide way is its *resident*. A training that wants the wide way takes it when the wide way is invalid, or when the resident has ``conf`` below 7 and ``keep`` at 0. The resident is then replaced by the trained entry, and when the training was a narrow hit its narrow way is invalidated in the same write.
+
+Otherwise the training *loses* the wide way and allocates nothing. Its only effect on the wide way is one ageing step of the resident: ``keep`` counts down by one when it is not 0, else ``conf`` counts down by one (from 7 to 6). All other fields of the resident stay as they were. When the losing training was a narrow hit, its narrow way is invalidated in the same write, so the load loses its entry and allocates again at a later training like a miss. A losing narrow hit updates the pattern table as every hit does (step 8 above), and a losing training advances the LFSR as every landed training does.
+
+``keep`` is set to 3 by every training that leaves its load in the wide way, which is a wide hit that stays wide and a training that takes the wide way. No other operation changes it. A confidence reset, a narrow training and an entry that moves back to a narrow way leave it as it was, and a sweep writes it as zero. ``keep`` has no effect while the wide way is invalid.
+
+A resident that gets no training of its own therefore loses the wide way to the fifth training of other loads that want it, at the latest. From ``keep`` 3 and ``conf`` 7 the first three age ``keep`` to 0, the fourth ages ``conf`` to 6 and the fifth takes the way. A resident below full confidence is replaced by the fourth, and a training of the resident in between sets ``keep`` back to 3. Two wide loads of one window thus share the wide way without replacing each other. The one that holds it keeps it as long as no more than three trainings of the other come between two of its own, and the other is not predicted.
+
+When two narrow entries of one set turn wide, the later training is judged on the row that the earlier one left, because a training that takes a way never lands as the second entry and lands alone as the head, and a losing training lands only after the head. When the earlier one takes the wide way it sets ``keep`` to 3, so the later one loses: its narrow way is invalidated and ``keep`` ages to 2. When the earlier one loses, it ages the resident, and the later one is judged on the aged resident. In every case at most one of the two ends in the wide way, and a load that loses it has no entry left, so no load owns two ways.
 
 Confidence
 ~~~~~~~~~~
@@ -259,7 +295,7 @@ A step from ``conf`` *c* raises it to *c* + 1 when the low *k* bits of the LFSR 
 Sweep
 -----
 
-A sweep writes zero to one row of every bank per cycle and takes 256 cycles. It starts after reset, on ``sweep_req_i``, in the cycle after a drop with no free mark, and in the first cycle with ``en_vp`` set after a training was discarded because ``en_vp`` was clear (a registered lane discarded, or a queue head discarded outside a sweep), because those entries would otherwise predict from a stale last value. A starting sweep empties the queue and the drop marks and clears the pattern table. ``sweep_busy_o`` is high while it runs.
+A sweep writes zero to one row of every bank per cycle and takes 256 cycles. It starts after reset, on ``sweep_req_i``, and in the first cycle with ``en_vp`` set after a training was discarded because ``en_vp`` was clear (a registered lane discarded, or a queue head discarded outside a sweep), because those entries would otherwise predict from a stale last value. A starting sweep empties the queue and the drop marks, clears the pattern table and ends every hold. ``sweep_busy_o`` is high while it runs.
 
 Performance outputs
 -------------------
@@ -274,17 +310,17 @@ Clock requests
 * a block is in S2, S3, S4 or S5;
 * a registered commit lane, retire or confidence reset is still to be applied;
 * a commit stage lane is valid or the training queue is not empty;
-* a fetched row is being installed, or a sweep runs or starts after a lost drop mark or discarded trainings;
-* releases are held (see Queue);
+* a fetched row is being installed, or a sweep runs or starts after discarded trainings;
+* a set is becoming held (see Holds);
 * seven or more buffer slots are valid and dirty, so that a slot is cleaned in the next cycle;
 * ``perf_sram_rd_o`` is not zero or lost trainings wait in the drop backlog.
 
-Inputs that arrive in the current cycle (a lookup, a commit lane, a retire, a redirect, a verdict or ``sweep_req_i``) are not included. The clock enable must also be set in every cycle with one of them, because each of them changes state at the next edge. With the ports idle ``busy_o`` falls once the queue has drained, and it stays low until the next input.
+A held set alone does not need the clock, because its hold ends only at a landing, which needs a queue entry. Inputs that arrive in the current cycle (a lookup, a commit lane, a retire, a redirect, a verdict or ``sweep_req_i``) are not included. The clock enable must also be set in every cycle with one of them, because each of them changes state at the next edge. With the ports idle ``busy_o`` falls once the queue has drained, and it stays low until the next input.
 
 Storage
 -------
 
-``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern index is 8 bits, the pattern table has 256 entries of four 3-bit counters, and valid, chooser, confidence, ``run`` and ``run_limit`` are added on both sides. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
+``dv/scripts/vp_storage.py`` (``make test-vp_storage``) counts the storage with the Hybrid bit-cost equation of Table 1 in "Cost Effective Value Prediction Microarchitecture using Partial-Tag and Narrow-Width Operands". The partial tag and the load offset are the tag bits, the stride is 16 bits, the pattern index is 8 bits, the pattern table has 256 entries of four 3-bit counters, and valid, chooser, confidence, ``run`` and ``run_limit`` are added on both sides. The 2-bit ``keep`` of the wide way is added to the split table only. The full-tag table has the same 4,096 entries with a 35-bit tag (48 - 1 - 12), 64-bit values and a 64-bit stride.
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +333,8 @@ Storage
      - 132
      - 405,504
    * - Wide (1,024 entries)
-     - 324
-     - 331,776
+     - 326
+     - 333,824
    * - Full tag, full width (4,096 entries)
      - 397
      - 1,626,112
@@ -306,7 +342,7 @@ Storage
      -
      - 3,072
 
-The split table needs 740,352 bits against 1,629,184, which is 45.4% and within the 50% limit.
+The split table needs 742,400 bits against 1,629,184, which is 45.6% and within the 50% limit.
 
 Verification
 ------------
@@ -360,11 +396,10 @@ Known limitations
 -----------------
 
 * ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since.
-* A drop with no free drop mark sweeps the whole table.
 * Dropped confidence resets are counted but have no mark.
-* The overflow scenario loses its drop marks while no confident prediction is in S4 or S5, so the hold of releases already past S3 is not exercised by any test.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters or the exact cycle of each landing with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
-* Two loads of one window whose values are both wide share the single wide way and replace each other at every training. Neither is predicted, and because a training that allocates never lands with a second one, their trainings land at one a cycle.
+* Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.
+* A lost drop mark holds its whole set. When the hold ends by a training of another load, the load whose training was lost can release wrong values until its own training or confidence reset lands, which costs value flushes (see Holds).
