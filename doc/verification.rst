@@ -85,6 +85,8 @@ The workload traces come from ``make traces`` (see :doc:`workloads`). The direct
      - An inner loop of eight iterations whose exit only history predicts, and 160 blocks in a ring with branches of period 1, 2 and 3.
    * - ``tage_useful``
      - Five branches in windows that differ only in bits the tagged-table index does not use (window bits 20 to 18, and two of them with every index bit of the window inverted), so that with the same history they share every tagged set and differ in tag. An indirect jump picks one of them after the same ten history bits, newest first *a*, 1, 0, 1, 0, *b*, 1, 0, 1, 0, where *a* and *b* are set by random branches. Two holders follow *a*, which table 0 sees, and two follow *b*, which only table 1 sees. The victim follows *a*. The bit that the running branch follows is chosen against that branch's bimodal counter, which the generator tracks, so the bimodal base never predicts it and every tagged entry that does becomes useful. The holders run alone for 400 iterations (the holders of *a* alone in the first 100, so that they own the table 0 sets first), then for 1,500 iterations together with the victim (one in nine), and the victim then runs alone for 300 iterations.
+   * - ``wide_swap``, ``wide_pair``, ``mark_burst``
+     - Two wide loads of one window whose first stops, two narrow loads of one window that turn wide together, and a burst of pointer loads over sixteen windows (see their tests below).
    * - ``random``
      - Four layers of four functions, each of random length, made of straight code, loads (stride, alternating, constant and random wide values), forward branches (fixed, alternating and random), one inner loop, and direct and indirect calls into the next layer. A stride load jumps by 4,096 once in 250 instances, so that some used values are wrong and replay. The seed fixes the program.
 
@@ -329,8 +331,17 @@ Tests
      - Program ``cycle_cross``, with the same checks in each of its three phases.
      -
    * - ``test-top_value_two_per_cycle``
-     - Program ``pairs_long`` at one block a cycle. The harness must commit at least 1.9 loads a cycle over at least 10,000 cycles, and ``TRAIN_DROP`` must read zero.
+     - Program ``pairs_long`` at one block a cycle, with fetch held until the sweep after reset has ended, because a training offered during a sweep counts as dropped. The harness must commit at least 1.9 loads a cycle over at least 10,000 cycles, and ``TRAIN_DROP`` must read zero. Both loads are wide from their instance 2,049, and one of them must be used for at least half of its instances from 500 instances later. The coverage of both loads is printed.
      - 10,000 cycles
+   * - ``test-top_value_wide_swap``
+     - Program ``wide_swap``: two wide stride loads of one window for 3,000 iterations, then only the second for 5,000. While both run, the first must be used for at least half of its instances after 500 and the second never. In the reference model the second must take the wide way exactly once, at its fifth training after the first load's last (its fourth when the first was below full confidence), must not be released before that and must be released at least 100 times after it, and at least 1,000 losing trainings must land beside the head. The second load must be used for at least half of its instances from 500 after the first stops.
+     - 1,000 paired losing trainings, 100 releases after the take
+   * - ``test-top_value_wide_pair``
+     - Program ``wide_pair``: two loads of one window with random narrow values that turn wide in the same iteration, and narrow again, in segments of 500 iterations. For every cycle in which both commit their first wide values from narrow entries, the reference model must land both trainings from two different narrow ways and leave exactly one of them in the wide way and the other in no way of the set. No used value may be wrong outside the 64 instances after a change.
+     - 6 such pairs, 200 releases of the load in the wide way
+   * - ``test-top_value_mark_burst``
+     - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance, and at least one hold must start with an eligible pick of its set in S4 or S5. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
+     - 1 lost mark, 1 hold ended, 1 eligible pick in S4 or S5 at a hold start
    * - ``test-top_value_dr7``
      - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Replays are delayed by up to 150 cycles, redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending.
      - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay
