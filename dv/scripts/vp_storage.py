@@ -5,7 +5,7 @@ Both sides use the Hybrid bit-cost equation of Table 1 of "Cost Effective
 Value Prediction Microarchitecture using Partial-Tag and Narrow-Width
 Operands". Fields outside the equation (valid, chooser, entry confidence, run
 length and run limit) are added to both sides. The load offset is counted as tag bits on our side,
-because a full tag already holds it.
+because a full tag already holds it. The recency field of the wide way is added to our side only.
 """
 
 import math
@@ -47,7 +47,7 @@ def main():
                                       "VpTagWidth", "VpNarrowBits", "VpConfWidth"])
     vp = read_params(VP_PKG, ["VpStrideWidth", "VpRunWidth", "VpHistValues", "VpRankWidth",
                               "VpPatternWidth", "VpPatternEntries", "VpPatternIndexWidth",
-                              "VpPatternCtrWidth", "VpChooserWidth"])
+                              "VpPatternCtrWidth", "VpChooserWidth", "VpKeepWidth"])
     value_bits = read_width(SHARED_PKG, r"typedef\s+logic\s+\[(\d+):0\]\s+value_t", "value_t")
     state_bits = read_width(VP_PKG, r"typedef\s+enum\s+logic\s+\[(\d+):0\]\s*\{\s*STRIDE_INIT",
                             "stride_state_e")
@@ -73,7 +73,7 @@ def main():
     tag_bits = shared["VpTagWidth"] + shared["OffsetWidth"]
     fixed = tag_bits + state_bits + vp["VpStrideWidth"] + lru_bits + pattern_index + extra
     narrow_entry = fixed + shared["VpNarrowBits"] * history
-    wide_entry = fixed + value_bits * history
+    wide_entry = fixed + value_bits * history + vp["VpKeepWidth"]
     ours = narrow_entries * narrow_entry + wide_entries * wide_entry + pattern_table
 
     # Full tag for 2-byte instructions, full-width values and stride

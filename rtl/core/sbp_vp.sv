@@ -57,12 +57,9 @@ module sbp_vp
 
   logic        sweep_busy;
   logic        sweep_start;
-  logic        hold_q;
-  logic        hold_d;
   logic        stale_q;
   logic        stale_d;
   logic        enable_q;
-  logic        overflow_q;
   logic        store_busy;
   logic        record_busy;
   logic        queue_busy;
@@ -271,13 +268,22 @@ module sbp_vp
       .busy_o           (record_busy)
   );
 
-  logic                         accepting;
-  logic      [ CommitLanes-1:0] stage_valid;
-  logic      [ CommitLanes-1:0] train_enabled;
-  logic      [VpResetPorts-1:0] reset_valid_q;
-  vp_train_t [VpResetPorts-1:0] reset_op_q;
-  logic      [             2:0] drop_count;
-  logic                         overflow;
+  logic                           accepting;
+  logic        [ CommitLanes-1:0] stage_valid;
+  logic        [ CommitLanes-1:0] train_enabled;
+  logic        [VpResetPorts-1:0] reset_valid_q;
+  vp_train_t   [VpResetPorts-1:0] reset_op_q;
+  logic        [             2:0] drop_count;
+
+  // Sets held after a lost drop mark, and sets becoming held in this cycle
+  logic        [      VpSets-1:0] hold_q;
+  logic        [      VpSets-1:0] hold_d;
+  logic        [      VpSets-1:0] held;
+  logic        [ CommitLanes-1:0] lost;
+  vp_set_idx_t [ CommitLanes-1:0] lost_set;
+  logic        [ CommitLanes-1:0] lost_valid_q;
+  vp_set_idx_t [ CommitLanes-1:0] lost_set_q;
+  logic        [ CommitLanes-1:0] becoming_valid;
 
   // Offer only registered operations, so that no port reaches the queue's accept chain
   assign accepting = !sweep_busy;
@@ -308,33 +314,100 @@ module sbp_vp
       reset_op_q[p].value <= '0;
       reset_op_q[p].owned <= 1'b0;
       reset_op_q[p].mark <= 1'b0;
+      reset_op_q[p].unhold <= 1'b0;
     end
   end
 
   sbp_vp_trainq u_trainq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (sweep_start),
-      .accept_i       (accepting),
-      .commit_valid_i (train_enabled),
-      .commit_i       (train),
-      .stage_valid_o  (stage_valid),
-      .reset_valid_i  (reset_valid_q & {VpResetPorts{accepting}}),
-      .reset_i        (reset_op_q),
-      .drop_count_o   (drop_count),
-      .overflow_o     (overflow),
-      .head_valid_o   (head_valid),
-      .head_o         (head),
-      .second_valid_o (second_valid),
-      .second_o       (second),
-      .pop_i          (head_pop),
-      .query_set_i    (s3_set_q),
-      .query_tag_i    (s3_tag_q),
-      .query_off_i    (s3_way_off),
-      .query_count_o  (queue_count),
-      .query_blocked_o(queue_blocked),
-      .busy_o         (queue_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (sweep_start),
+      .accept_i        (accepting),
+      .commit_valid_i  (train_enabled),
+      .commit_i        (train),
+      .stage_valid_o   (stage_valid),
+      .reset_valid_i   (reset_valid_q & {VpResetPorts{accepting}}),
+      .reset_i         (reset_op_q),
+      .drop_count_o    (drop_count),
+      .lost_o          (lost),
+      .lost_set_o      (lost_set),
+      .hold_i          (held),
+      .becoming_valid_i(becoming_valid),
+      .becoming_set_i  (lost_set_q),
+      .head_valid_o    (head_valid),
+      .head_o          (head),
+      .second_valid_o  (second_valid),
+      .second_o        (second),
+      .pop_i           (head_pop),
+      .query_set_i     (s3_set_q),
+      .query_tag_i     (s3_tag_q),
+      .query_off_i     (s3_way_off),
+      .query_count_o   (queue_count),
+      .query_blocked_o (queue_blocked),
+      .busy_o          (queue_busy)
   );
+
+  // Hold the set of a lost mark until a later training of the set lands
+  // A lost mark is registered before it sets its hold, which keeps the queue's accept chain off
+  // the decode. A landing that ends a hold is registered too and masks the bit until it is
+  // cleared, which keeps the late pop off the 1,024 flops.
+  logic                         head_landed;
+  logic                         second_landed;
+  logic        [VpLandings-1:0] unhold_valid_d;
+  logic        [VpLandings-1:0] unhold_valid_q;
+  vp_set_idx_t [VpLandings-1:0] unhold_set_q;
+
+  assign becoming_valid = lost_valid_q & {CommitLanes{!sweep_start}};
+  assign head_landed = head_pop != 2'd0 && !head_discard;
+  assign second_landed = head_pop == 2'd2;
+
+  always_comb begin
+    unhold_valid_d[0] = head_landed && head.unhold &&
+        !vp_set_listed(head.set, becoming_valid, lost_set_q);
+    unhold_valid_d[1] = second_landed && second.unhold &&
+        !vp_set_listed(second.set, becoming_valid, lost_set_q);
+  end
+
+  always_comb begin
+    held = hold_q;
+    for (int n = 0; n < VpLandings; n++) begin
+      if (unhold_valid_q[n]) begin
+        held[unhold_set_q[n]] = 1'b0;
+      end
+    end
+    hold_d = held;
+    for (int l = 0; l < CommitLanes; l++) begin
+      if (becoming_valid[l]) begin
+        hold_d[lost_set_q[l]] = 1'b1;
+      end
+    end
+    if (sweep_start) begin
+      hold_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      lost_valid_q <= '0;
+      unhold_valid_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      lost_valid_q <= lost & {CommitLanes{!sweep_start}};
+      unhold_valid_q <= unhold_valid_d & {VpLandings{!sweep_start}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lost_set_q <= lost_set;
+    unhold_set_q[0] <= head.set;
+    unhold_set_q[1] <= second.set;
+  end
+
+  // A set becoming held in S3 is held in S4, and one becoming held in S4 is held in S5
+  logic s3_held;
+
+  assign s3_held = held[s3_set_q] || vp_set_listed(s3_set_q, becoming_valid, lost_set_q);
 
   // S3: sample each pick with its count
   s4_lane_t [VpLoadsPerBlock-1:0] s4_lane_d;
@@ -348,7 +421,7 @@ module sbp_vp
       way = s3_way[pick_way[l]];
       s4_lane_d[l].valid = pick_valid[l];
       s4_lane_d[l].eligible = way.meta.conf == VpConfMax && !record_uncounted[pick_way[l]] &&
-          !queue_blocked[pick_way[l]] && !hold_q && !sweep_busy;
+          !queue_blocked[pick_way[l]] && !s3_held && !sweep_busy;
       s4_lane_d[l].use_context = way.meta.chooser[VpChooserWidth-1];
       s4_lane_d[l].steady = way.meta.state == STRIDE_STEADY;
       s4_lane_d[l].offset = s3_way_off[pick_way[l]];
@@ -372,6 +445,9 @@ module sbp_vp
   vp_tag_t                            s4_tag_q;
   vp_tag_t                            s5_tag_q;
   vp_ctx_plan_t [VpLoadsPerBlock-1:0] plan;
+  logic                               s4_becoming;
+
+  assign s4_becoming = vp_set_listed(s4_set_q, becoming_valid, lost_set_q);
 
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
@@ -414,7 +490,7 @@ module sbp_vp
         s5_lane_d[l].context_ok = confirmed;
       end
 
-      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].eligible &&
+      s5_lane_d[l].valid = s4_lane_q[l].valid && s4_lane_q[l].eligible && !s4_becoming &&
           !(redirect_valid_i && redirect_i.ftq_idx == s4_idx_q &&
             s4_lane_q[l].offset > redirect_i.offset);
       s5_lane_d[l].use_context = s4_lane_q[l].use_context;
@@ -449,14 +525,13 @@ module sbp_vp
   end
 
   // S5: choose the component and release to the tracker
-  // A lost drop mark holds releases already past S3, whose counts may include the lost training.
   always_comb begin
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
       logic usable;
       usable = s5_lane_q[l].use_context ? s5_lane_q[l].context_ok : s5_lane_q[l].stride_ok;
       release_o[l].valid = s5_valid_q && !ctrl_i.kill_s5 && s5_lane_q[l].valid && usable &&
-          !hold_q && !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
-                       s5_lane_q[l].offset > redirect_i.offset);
+          !(redirect_valid_i && redirect_i.ftq_idx == s5_idx_q &&
+            s5_lane_q[l].offset > redirect_i.offset);
       release_o[l].ftq_idx = s5_idx_q;
       release_o[l].offset = s5_lane_q[l].offset;
       release_o[l].value = s5_lane_q[l].use_context ? s5_lane_q[l].context_value :
@@ -466,18 +541,11 @@ module sbp_vp
     end
   end
 
-  // Resweep after a lost mark or after trainings were discarded while disabled
-  // A lost mark starts the sweep one cycle late to keep the queue's accept chain off the sweep fanout
-  assign sweep_start = sweep_req_i || overflow_q || (cfg_i.en_vp && stale_q);
+  // Resweep after trainings were discarded while disabled
+  assign sweep_start = sweep_req_i || (cfg_i.en_vp && stale_q);
 
   always_comb begin
-    hold_d  = hold_q;
     stale_d = stale_q;
-    if (overflow_q) begin
-      hold_d = 1'b1;
-    end else if (!sweep_busy && !sweep_start) begin
-      hold_d = 1'b0;
-    end
     if (sweep_start) begin
       stale_d = 1'b0;
     end else if ((!cfg_i.en_vp && |train_valid) || (head_discard && !sweep_busy)) begin
@@ -508,16 +576,12 @@ module sbp_vp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q <= 1'b0;
       stale_q <= 1'b0;
       enable_q <= 1'b1;
-      overflow_q <= 1'b0;
       drop_backlog_q <= '0;
     end else begin
-      hold_q <= hold_d;
       stale_q <= stale_d;
       enable_q <= cfg_i.en_vp;
-      overflow_q <= overflow && !sweep_start;
       drop_backlog_q <= drop_backlog_d;
     end
   end
@@ -526,8 +590,9 @@ module sbp_vp
   assign sweep_busy_o = sweep_busy;
 
   // Ask for the clock while any stage, queue, sweep or counter still has work
+  // A registered end of a hold needs no clock, because it already masks the bit it clears.
   assign busy_o = store_busy || record_busy || queue_busy || s2_valid_q || s3_valid_q ||
-      s4_valid_q || s5_valid_q || reset_valid_q != '0 || overflow_q || hold_q ||
+      s4_valid_q || s5_valid_q || reset_valid_q != '0 || lost_valid_q != '0 ||
       (stale_q && cfg_i.en_vp) || drop_backlog_q != '0;
 
   // Exclusive allocation: one way per load
@@ -547,5 +612,10 @@ module sbp_vp
       ReleaseSameLoad_A,
       release_o[0].valid && release_o[1].valid && release_o[0].offset == release_o[1].offset)
   `SBP_ASSERT_NEVER(DiscardOutsideSweep_A, head_discard && enable_q && !sweep_busy && !sweep_start)
+
+  // Nothing is released for a held set
+  for (genvar l = 0; l < VpLoadsPerBlock; l++) begin : g_hold_check
+    `SBP_ASSERT_NEVER(ReleaseHeld_A, release_o[l].valid && held[release_o[l].entry.set])
+  end
 
 endmodule

@@ -52,6 +52,7 @@ module sbp_vp_store
   vp_set_idx_t [    VpWbbSlots-1:0]                       wbb_set_d;
   logic        [    VpWbbSlots-1:0][VpNarrowPartBits-1:0] wbb_narrow_q;
   vp_wide_t    [    VpWbbSlots-1:0]                       wbb_wide_q;
+  logic        [    VpWbbSlots-1:0][     VpKeepWidth-1:0] wbb_keep_q;
   logic                                                   wbb_write;
   logic        [VpWbbSlotWidth-1:0]                       wbb_write_slot;
   vp_row_t                                                wbb_write_row;
@@ -77,6 +78,7 @@ module sbp_vp_store
 
   function automatic vp_row_t wbb_row(logic [VpWbbSlotWidth-1:0] slot);
     vp_row_t row;
+    row.keep   = wbb_keep_q[slot];
     row.wide   = wbb_wide_q[slot];
     row.narrow = wbb_narrow_q[slot];
     return row;
@@ -237,17 +239,25 @@ module sbp_vp_store
   assign clean_found = clean_pick.found;
   assign clean_slot  = clean_pick.slot;
 
-  // Land the head, and the second with it when both stay in their own ways of one set
+  // Land the head, and the second with it when both stay in their own ways of one set, or when
+  // the second loses the wide way behind a head that keeps its own
   vp_row_t      land_row;
+  // verilator lint_off UNUSEDSIGNAL
+  // Each landing uses only the outcome flags its position in a pair needs.
   vp_landing_t  land_head;
   vp_landing_t  land_second;
+  // verilator lint_on UNUSEDSIGNAL
   vp_pt_entry_t second_pt;
+  logic         pair_keep;
+  logic         pair_lose;
   logic         pair_ok;
+  vp_row_t      pair_row;
 
   function automatic vp_row_t merge_way(vp_row_t row, vp_row_t other, logic [VpWayWidth-1:0] way);
     vp_row_t merged;
     merged = row;
     if (way == VpWayWidth'(VpWideWay)) begin
+      merged.keep = other.keep;
       merged.wide = other.wide;
     end else begin
       merged.narrow[way] = other.narrow[way];
@@ -266,9 +276,29 @@ module sbp_vp_store
     second_pt = land_head.pt_write && pt_idx_o[1] == pt_idx_o[0] ? land_head.pt_entry :
         pt_entry_i[1];
     land_second = vp_apply(land_row, second_i, vp_lfsr_next(lfsr_q), second_pt);
+    pair_keep = land_second.keeps && land_head.way != land_second.way;
+    pair_lose = land_second.wants && (land_head.wide || land_second.loses) &&
+        (second_i.tag != head_i.tag || second_i.offset != head_i.offset);
     pair_ok = second_valid_i && land_head.train && land_second.train &&
-        second_i.set == head_i.set && land_head.keeps && land_second.keeps &&
-        land_head.way != land_second.way;
+        second_i.set == head_i.set && land_head.keeps && (pair_keep || pair_lose);
+  end
+
+  // A head on the wide way has just set keep, so the losing second ages it by one. Otherwise
+  // the head left the wide way alone and the second's own result holds the aged resident.
+  always_comb begin
+    pair_row = merge_way(land_head.row, land_second.row, land_second.way);
+    if (pair_lose) begin
+      pair_row = land_head.row;
+      if (land_second.hit) begin
+        pair_row = merge_way(land_head.row, land_second.row, land_second.way);
+      end
+      if (land_head.wide) begin
+        pair_row.keep = VpKeepMax - 1'b1;
+      end else begin
+        pair_row.keep = land_second.row.keep;
+        pair_row.wide = land_second.row.wide;
+      end
+    end
   end
 
   // Install a fetched row and start the next fetch
@@ -332,8 +362,7 @@ module sbp_vp_store
         head_pop_o = pair ? 2'd2 : 2'd1;
         wbb_write = 1'b1;
         wbb_write_slot = land_fill ? fill_slot_q : head_slot;
-        wbb_write_row = pair ? merge_way(land_head.row, land_second.row, land_second.way) :
-            land_head.row;
+        wbb_write_row = pair ? pair_row : land_head.row;
         pt_write_o[0] = land_head.pt_write;
         pt_write_o[1] = pair && land_second.pt_write;
         wbb_dirty_d[wbb_write_slot] = 1'b1;
@@ -443,6 +472,7 @@ module sbp_vp_store
     if (wbb_write) begin
       wbb_narrow_q[wbb_write_slot] <= wbb_write_row.narrow;
       wbb_wide_q[wbb_write_slot]   <= wbb_write_row.wide;
+      wbb_keep_q[wbb_write_slot]   <= wbb_write_row.keep;
     end
   end
 
@@ -518,6 +548,39 @@ module sbp_vp_store
   end
 
   `SBP_ASSERT_NEVER(FillHitsBuffer_A, fill_wait_q && !sweep_busy_q && |fill_match)
+
+  // Every row written into the buffer holds at most one entry per load
+  logic write_twice;
+
+  always_comb begin
+    vp_meta_t [VpWays-1:0] way_meta;
+    for (int w = 0; w < VpNarrowWays; w++) begin
+      way_meta[w] = wbb_write_row.narrow[w].meta;
+    end
+    way_meta[VpWideWay] = wbb_write_row.wide.meta;
+    write_twice = 1'b0;
+    for (int w = 0; w < VpWays; w++) begin
+      for (int v = w + 1; v < VpWays; v++) begin
+        if (way_meta[w].valid && way_meta[v].valid && way_meta[w].tag == way_meta[v].tag &&
+            way_meta[w].offset == way_meta[v].offset) begin
+          write_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  `SBP_ASSERT_NEVER(RowLoadTwice_A, wbb_write && write_twice)
+
+  // A landing replaces a resident only when it is not kept, and a new resident starts kept
+  logic resident_changed;
+
+  assign resident_changed = wbb_write_row.wide.meta.valid && (!land_row.wide.meta.valid ||
+      wbb_write_row.wide.meta.tag != land_row.wide.meta.tag ||
+      wbb_write_row.wide.meta.offset != land_row.wide.meta.offset);
+
+  `SBP_ASSERT_NEVER(KeptResidentReplaced_A, landing && resident_changed && vp_wide_kept(land_row))
+  `SBP_ASSERT_NEVER(NewResidentNotKept_A,
+                    landing && resident_changed && wbb_write_row.keep != VpKeepMax)
 `endif
   `SBP_ASSERT(RowFitsMacros_A, VpRowBits <= VpLineBits)
   `SBP_ASSERT_NEVER(BufferSetTwice_A, head_valid_i && !$onehot0(head_match))

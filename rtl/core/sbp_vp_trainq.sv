@@ -16,7 +16,11 @@ module sbp_vp_trainq
     input  logic        [VpResetPorts-1:0] reset_valid_i,
     input  vp_train_t   [VpResetPorts-1:0] reset_i,
     output logic        [             2:0] drop_count_o,
-    output logic                           overflow_o,
+    output logic        [ CommitLanes-1:0] lost_o,
+    output vp_set_idx_t [ CommitLanes-1:0] lost_set_o,
+    input  logic        [      VpSets-1:0] hold_i,
+    input  logic        [ CommitLanes-1:0] becoming_valid_i,
+    input  vp_set_idx_t [ CommitLanes-1:0] becoming_set_i,
     output logic                           head_valid_o,
     output vp_train_t                      head_o,
     output logic                           second_valid_o,
@@ -98,7 +102,7 @@ module sbp_vp_trainq
   logic      [ VpTrainPtrWidth:0] free;
   logic      [ VpTrainPtrWidth:0] taken;
   logic      [               2:0] drops;
-  logic                           overflow;
+  logic      [   CommitLanes-1:0] lost;
   logic                           known;
   logic                           placed;
 
@@ -106,13 +110,16 @@ module sbp_vp_trainq
     free = (VpTrainPtrWidth + 1)'(VpTrainDepth) - level_q;
     taken = '0;
     drops = '0;
-    overflow = 1'b0;
+    lost = '0;
     known = 1'b0;
     placed = 1'b0;
     marks_d = marks_q;
 
+    // A training accepted while its set is held, or becoming held, can end the hold
     for (int k = 0; k < VpEnqueuePorts; k++) begin
-      entry[k]  = offer[k];
+      entry[k] = offer[k];
+      entry[k].unhold = k < CommitLanes && offer[k].op == OP_TRAIN &&
+          (hold_i[offer[k].set] || vp_set_listed(offer[k].set, becoming_valid_i, becoming_set_i));
       accept[k] = offer_valid[k] && taken < free;
       if (accept[k]) begin
         taken = taken + 1'b1;
@@ -149,8 +156,8 @@ module sbp_vp_trainq
             placed = 1'b1;
           end
         end
-        if (!known && !placed) begin
-          overflow = 1'b1;
+        if (!known && !placed && k < CommitLanes) begin
+          lost[k] = 1'b1;
         end
       end
     end
@@ -210,7 +217,22 @@ module sbp_vp_trainq
     end
   end
 
+  // Trainings already queued are older than a training lost in the cycle before, so they lose
+  // the flag when their set becomes held
+  logic [VpTrainDepth-1:0] unhold_clear;
+
+  always_comb begin
+    for (int e = 0; e < VpTrainDepth; e++) begin
+      unhold_clear[e] = vp_set_listed(queue_q[e].set, becoming_valid_i, becoming_set_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    for (int e = 0; e < VpTrainDepth; e++) begin
+      if (unhold_clear[e]) begin
+        queue_q[e].unhold <= 1'b0;
+      end
+    end
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       if (accept[k]) begin
         queue_q[write_slot[k]] <= entry[k];
@@ -226,6 +248,9 @@ module sbp_vp_trainq
   always_comb begin
     for (int j = 0; j < 4; j++) begin
       ahead[j] = queue_q[head_q+VpTrainPtrWidth'(j)];
+      if (unhold_clear[head_q+VpTrainPtrWidth'(j)]) begin
+        ahead[j].unhold = 1'b0;
+      end
       for (int k = 0; k < VpEnqueuePorts; k++) begin
         if (accept[k] && write_slot[k] == head_q + VpTrainPtrWidth'(j)) begin
           ahead[j] = entry[k];
@@ -297,7 +322,13 @@ module sbp_vp_trainq
   assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
   assign second_o = second_entry_q;
   assign drop_count_o = drops;
-  assign overflow_o = overflow;
+  assign lost_o = lost;
+
+  always_comb begin
+    for (int l = 0; l < CommitLanes; l++) begin
+      lost_set_o[l] = offer[l].set;
+    end
+  end
   assign busy_o = level_q != '0 || stage_valid_q != '0;
 
   `SBP_ASSERT(HeadCopy_A, head_valid_o |-> head_entry_q == queue_q[head_q])

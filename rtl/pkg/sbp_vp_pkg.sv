@@ -17,6 +17,8 @@ package sbp_vp_pkg;
   localparam int unsigned VpLandings = 2;
   localparam int unsigned VpChooserWidth = 2;
   localparam logic [VpConfWidth-1:0] VpConfMax = '1;
+  localparam int unsigned VpKeepWidth = 2;
+  localparam logic [VpKeepWidth-1:0] VpKeepMax = '1;
 
   // Storage: a set per row, set low bits pick the bank
   localparam int unsigned VpBanks = 4;
@@ -104,8 +106,9 @@ package sbp_vp_pkg;
     logic [VpHistValues-1:0][63:0] values;
   } vp_wide_t;
 
-  // One set as stored in a macro row
+  // One set as stored in a macro row, with the wide way's recency in spare bits
   typedef struct packed {
+    logic [VpKeepWidth-1:0]        keep;
     vp_wide_t                      wide;
     vp_narrow_t [VpNarrowWays-1:0] narrow;
   } vp_row_t;
@@ -136,6 +139,7 @@ package sbp_vp_pkg;
     value_t      value;
     logic        owned;
     logic        mark;
+    logic        unhold;
   } vp_train_t;
 
   // In-flight record of one FTQ entry
@@ -227,6 +231,17 @@ package sbp_vp_pkg;
 
   function automatic logic [VpLfsrWidth-1:0] vp_lfsr_next(logic [VpLfsrWidth-1:0] lfsr);
     return (lfsr >> 1) ^ (lfsr[0] ? VpLfsrTaps : '0);
+  endfunction
+
+  // Set named by a valid entry of a list
+  function automatic logic vp_set_listed(vp_set_idx_t set, logic [CommitLanes-1:0] valid,
+                                         vp_set_idx_t [CommitLanes-1:0] sets);
+    logic listed;
+    listed = 1'b0;
+    for (int l = 0; l < CommitLanes; l++) begin
+      listed |= valid[l] && sets[l] == set;
+    end
+    return listed;
   endfunction
 
   // Pattern table index: the load's pc[20:1] folded to eight bits, XOR the pattern
@@ -546,11 +561,32 @@ package sbp_vp_pkg;
   typedef struct packed {
     vp_row_t               row;
     logic                  train;
+    logic                  hit;
+    logic                  wide;
     logic                  keeps;
+    logic                  wants;
+    logic                  loses;
     logic [VpWayWidth-1:0] way;
     logic                  pt_write;
     vp_pt_entry_t          pt_entry;
   } vp_landing_t;
+
+  // Resident of the wide way that a training wanting it cannot replace
+  function automatic logic vp_wide_kept(vp_row_t row);
+    return row.wide.meta.valid && (row.wide.meta.conf == VpConfMax || row.keep != '0);
+  endfunction
+
+  // One ageing step of the wide way's resident
+  function automatic vp_row_t vp_age_wide(vp_row_t row);
+    vp_row_t aged;
+    aged = row;
+    if (row.keep != '0) begin
+      aged.keep = row.keep - 1'b1;
+    end else if (row.wide.meta.conf != '0) begin
+      aged.wide.meta.conf = row.wide.meta.conf - 1'b1;
+    end
+    return aged;
+  endfunction
 
   // Apply one queued operation to a row, given the pattern table entry it reads
   function automatic vp_landing_t vp_apply(vp_row_t row, vp_train_t op,
@@ -566,6 +602,8 @@ package sbp_vp_pkg;
     find = vp_find(row, op.tag, op.offset);
     result = '0;
     result.row = row;
+    result.hit = find.hit;
+    result.wide = find.wide;
     result.way = find.way;
     result.pt_entry = pt;
 
@@ -583,6 +621,8 @@ package sbp_vp_pkg;
     trained = vp_train_entry(entry, find.hit, op.tag, op.offset, op.value, lfsr, pt);
     narrow = vp_all_narrow(trained);
     result.keeps = find.hit && (find.wide != narrow);
+    result.wants = !narrow && !(find.hit && find.wide);
+    result.loses = result.wants && vp_wide_kept(row);
 
     // Update the counters of the old pattern
     place = vp_value_slot(entry, op.value);
@@ -596,8 +636,15 @@ package sbp_vp_pkg;
       if (find.hit && find.wide) begin
         result.row.wide.meta.valid = 1'b0;
       end
+    end else if (result.loses) begin
+      // A losing training only ages the resident, and a narrow one gives up its own way
+      result.row = vp_age_wide(row);
+      if (find.hit) begin
+        result.row.narrow[find.way].meta.valid = 1'b0;
+      end
     end else begin
       result.row.wide = vp_wide_t'(trained);
+      result.row.keep = VpKeepMax;
       if (find.hit && !find.wide) begin
         result.row.narrow[find.way].meta.valid = 1'b0;
       end
