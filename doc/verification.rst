@@ -218,6 +218,22 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
 
+The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The cycle is the testbench's cycle after the reset sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Deliberate fault (copy of the RTL only)
+     - Test
+     - Result
+   * - ``sbp_vp``: picks are checked against the hold bits in S3 only
+     - ``unit_vp``, ``holdpipe``
+     - ``ReleaseHeld_A`` at cycle 431, and the run stops
+   * - ``sbp_vp``: the same, with ``ReleaseHeld_A`` removed as well
+     - ``unit_vp``, ``holdpipe``
+     - Fails with 187 errors: 186 releases for a held set from cycle 431, and one wrong stride value of a load whose mark was lost (1,432 released, 1,425 committed, at cycle 460)
+
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
 Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.

@@ -382,22 +382,30 @@ Verification
    * - cut
      - A loop over two windows. Redirects name a first-window block while it is in S4 at offset 5, below its load at offset 12, while S3 holds a second-window block whose loads lie below offset 5. No load past a redirect may be released, and at least one such redirect must meet an eligible steady load past its offset.
    * - overflow
-     - Eight windows of two loads, first at one block a cycle while every training still allocates, so that the queue drops and a drop finds no free mark, then every other cycle. Releases must be held after a lost mark (at least one held cycle), nothing may be released while they are held, and at least 30% must be released. Drops are allowed.
+     - Eight windows of three loads, fetched every other cycle until the entries are confident, then a burst of 300 blocks at one block a cycle, which offers three trainings a cycle against at most two landings, so that drops lose their marks. At least one mark must be lost, no sweep may start, every entry that holds a load when the first mark is lost (at least one of them confident) must still hold it 512 cycles later, and every hold must end. At least 30% must be released. Drops are allowed.
+   * - holdpipe
+     - Four windows of three loads in a random order, with a burst of 100 blocks at one block a cycle in every 400 blocks. At least one confident, counted pick of a load whose mark was lost must be in S3 in the cycle in which its set is becoming held, so that its block is in S4 when the hold starts. Every hold must end, no sweep may start, and at least 20% must be released. Drops are allowed.
+   * - wideswap
+     - One window with two wide stride loads at one block a cycle for 800 blocks, then 400 blocks in which only the second load runs. The second load must lose the wide way while the first trains, and take it at exactly the training that the bound of Wide way names (the fifth after the first load's last training at ``conf`` 7, else the fourth). No training may be dropped, and at least 35% must be released.
+   * - pairs
+     - The program of ``top_value_two_per_cycle``: one-block loop at one block a cycle with a wide stride load and a narrow one that turns wide after 2,048 instances and then loses the wide way, for 16,000 blocks. No training may be dropped, and at least 50% must be released.
+   * - twowide
+     - One window with two narrow stride loads in different narrow ways whose values turn wide at the same instance (the 700th). The earlier training must take the wide way and the later one must lose it, leaving ``keep`` at 2 and no entry of its own, and the second load must never take the way afterwards. No training may be dropped, at most two wrong releases are allowed at the switch, and at least 40% must be released.
    * - reuse
      - A directed case on a second ``sbp_vp_store`` driven without the pipeline. Eight sets fill the buffer, and the cleaner leaves two of them clean. In one cycle a lookup pins one clean slot, the head lands on the other and the second queue entry needs a fetch. The fetch must not take the landed slot, and every training must be found in its row afterwards.
 
-In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also checks in every cycle that nothing is released while releases are held.
+In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set, when a sweep starts after reset (no scenario requests one or disables the predictor), and when the training that ends a hold waited more than 16 landings in the queue.
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, overflow 87%, widen 82% and cross 65%, and the context scenario releases every value with older instances in flight.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82%, cross 73%, twowide 65%, pairs 55%, wideswap 54%, flush 49%, overflow 41%, twin 32% and holdpipe 28%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since. The wide-way rule adds the ``keep`` compare beside the training and one more row select for a losing second entry, and the holds add a 1,024-to-1 select and four set compares in S3 and four set compares in S4. None of these has been timed.
 * Dropped confidence resets are counted but have no mark.
-* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters or the exact cycle of each landing with a model.
+* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.

@@ -24,6 +24,7 @@ module tb_sbp_vp;
   int    fetch_every;
   int    burst_from;
   int    burst_to;
+  int    burst_every;
   int    max_wrong;
 
   // Program: windows with loads, visited in order
@@ -185,26 +186,26 @@ module tb_sbp_vp;
   );
 
   // Store alone, for directed buffer cases
-  logic                               reuse_s1_look;
-  vp_set_idx_t                        reuse_s1_set;
-  logic                               reuse_s2_look;
-  vp_set_idx_t                        reuse_s2_set;
-  logic                               reuse_s3_look;
-  vp_set_idx_t                        reuse_s3_set;
-  vp_row_t                            reuse_s3_row;
-  logic                               reuse_head_valid;
-  vp_train_t                          reuse_head;
-  logic                               reuse_second_valid;
-  vp_train_t                          reuse_second;
-  logic         [                1:0] reuse_pop;
-  logic                               reuse_discard;
-  vp_pt_idx_t   [     VpLandings-1:0] reuse_pt_idx;
-  logic         [     VpLandings-1:0] reuse_pt_write;
-  vp_pt_entry_t [     VpLandings-1:0] reuse_pt_write_entry;
-  logic                               reuse_sweep_busy;
-  logic         [                2:0] reuse_sram_rd;
-  logic                               reuse_busy;
-  vp_train_t                          reuse_queue        [$];
+  logic                          reuse_s1_look;
+  vp_set_idx_t                   reuse_s1_set;
+  logic                          reuse_s2_look;
+  vp_set_idx_t                   reuse_s2_set;
+  logic                          reuse_s3_look;
+  vp_set_idx_t                   reuse_s3_set;
+  vp_row_t                       reuse_s3_row;
+  logic                          reuse_head_valid;
+  vp_train_t                     reuse_head;
+  logic                          reuse_second_valid;
+  vp_train_t                     reuse_second;
+  logic         [           1:0] reuse_pop;
+  logic                          reuse_discard;
+  vp_pt_idx_t   [VpLandings-1:0] reuse_pt_idx;
+  logic         [VpLandings-1:0] reuse_pt_write;
+  vp_pt_entry_t [VpLandings-1:0] reuse_pt_write_entry;
+  logic                          reuse_sweep_busy;
+  logic         [           2:0] reuse_sram_rd;
+  logic                          reuse_busy;
+  vp_train_t                     reuse_queue          [$];
 
   sbp_vp_store u_reuse (
       .clk_i           (clk),
@@ -329,6 +330,13 @@ module tb_sbp_vp;
     return pcs[pc].strict;
   endfunction
 
+  // Blocks fetched at one a cycle, once or in every period of burst_every blocks
+  function automatic bit in_burst();
+    int position;
+    position = burst_every > 0 ? n_blocks % burst_every : n_blocks;
+    return position >= burst_from && position < burst_to;
+  endfunction
+
   // Squash every block younger than a redirect point
   task automatic squash_after(block_c b, int roff);
     block_c keep[$];
@@ -368,7 +376,8 @@ module tb_sbp_vp;
   endtask
 
   // Program set-up per scenario
-  function automatic void add_window(longint unsigned base, int off0, int pc0, int off1, int pc1);
+  function automatic void add_window(longint unsigned base, int off0, int pc0, int off1, int pc1,
+                                     int off2 = -1, int pc2 = 0);
     window_t w;
     w.base   = base;
     w.nloads = 0;
@@ -380,6 +389,11 @@ module tb_sbp_vp;
     if (off1 >= 0) begin
       w.load_off[w.nloads] = off1;
       w.load_pc[w.nloads]  = pc1;
+      w.nloads++;
+    end
+    if (off2 >= 0) begin
+      w.load_off[w.nloads] = off2;
+      w.load_pc[w.nloads]  = pc2;
       w.nloads++;
     end
     windows.push_back(w);
@@ -429,6 +443,7 @@ module tb_sbp_vp;
     fetch_every = 1;
     burst_from = -1;
     burst_to = -1;
+    burst_every = 0;
     max_wrong = -1;
     case (scenario)
       "counter": begin
@@ -552,19 +567,73 @@ module tb_sbp_vp;
         blocks_to_run = 0;
       end
       "overflow": begin
-        // Eight windows of two loads, first at one block a cycle, which outruns the landings while
-        // every training still allocates
+        // Eight windows of three loads, confident before a burst at one block a cycle, which
+        // offers three trainings a cycle against at most two landings
         for (int i = 0; i < 8; i++) begin
           a = add_pc(64'h100 * i, 4 + i, 0, 0);
           b = add_pc(-64'h100 * i, -3 - i, 0, 0);
-          add_window(48'h0000_4003_0000 + 48'h20 * i, 2, a, 9, b);
+          c = add_pc(64'h7000 + 64'h100 * i, 2, 0, 0);
+          add_window(48'h0000_4003_0000 + 48'h20 * i, 2, a, 9, b, 15, c);
         end
         blocks_to_run = 6000;
         fetch_every = 2;
-        burst_from = 0;
-        burst_to = 300;
+        burst_from = 2400;
+        burst_to = 2700;
         allow_drops = 1'b1;
         min_coverage_pct = 30;
+      end
+      "holdpipe": begin
+        // Four windows of three loads in a random order with a burst in every 400 blocks, so that
+        // marks are lost while confident picks of the lost loads are in S3 and S4
+        int load_pc[4][3];
+        for (int i = 0; i < 4; i++) begin
+          load_pc[i][0] = add_pc(64'h100 * i, 5 + i, 0, 0);
+          load_pc[i][1] = add_pc(64'h800 + 64'h100 * i, -7 - i, 0, 0);
+          load_pc[i][2] = add_pc(-64'h800 - 64'h100 * i, 3, 0, 0);
+        end
+        for (int n = 0; n < 64; n++) begin
+          int i = $urandom_range(3);
+          add_window(48'h0000_4004_0000 + 48'h20 * i, 2, load_pc[i][0], 9, load_pc[i][1], 15,
+                     load_pc[i][2]);
+        end
+        blocks_to_run = 12000;
+        fetch_every = 2;
+        exec_jitter = 3;
+        burst_every = 400;
+        burst_from = 200;
+        burst_to = 300;
+        allow_drops = 1'b1;
+        min_coverage_pct = 20;
+      end
+      "wideswap": begin
+        // Two wide loads of one window, then the first stops and the second goes on alone
+        a = add_pc(64'h1_0000_0000, 8, 0, 0);
+        b = add_pc(64'h2_0000_0000, -24, 0, 0);
+        for (int i = 0; i < 800; i++) begin
+          add_window(48'h0000_4005_0000, 2, a, 9, b);
+        end
+        for (int i = 0; i < 400; i++) begin
+          add_window(48'h0000_4005_0000, 9, b, -1, 0);
+        end
+        blocks_to_run = 1200;
+        min_coverage_pct = 35;
+      end
+      "pairs": begin
+        // Two stride loads a block at one block a cycle, the second turning wide after 2,048
+        a = add_pc(64'h4000_0000, 8, 0, 0);
+        b = add_pc(0, -16, 0, 0);
+        add_window(48'h0000_4005_2000, 0, a, 2, b);
+        blocks_to_run = 16000;
+        min_coverage_pct = 50;
+      end
+      "twowide": begin
+        // Two narrow loads of one window whose values turn wide at the same instance
+        a = add_pc(100, 3, 100000, 64'h1_0000_0000, 700);
+        b = add_pc(-50, -2, 100000, 64'h2_0000_0000, 700);
+        add_window(48'h0000_4005_1000, 3, a, 10, b);
+        blocks_to_run = 1500;
+        max_wrong = 2;
+        min_coverage_pct = 40;
       end
       default: begin
         $display("tb_sbp_vp: unknown scenario %s", scenario);
@@ -776,7 +845,7 @@ module tb_sbp_vp;
     // S1 allocation
     s1_new = null;
     if (rb == null && ftq.size() < int'(FtqAllocLimit) &&
-        (cycle % fetch_every == 0 || (n_blocks >= burst_from && n_blocks < burst_to)) &&
+        (cycle % fetch_every == 0 || in_burst()) &&
         n_blocks < blocks_to_run) begin
       s1_new = new();
       s1_new.idx = tail;
@@ -1204,21 +1273,21 @@ module tb_sbp_vp;
 
   // Land the head on the only reusable slot while the second entry needs a fetch
   task automatic reuse_case();
-    int     sets      [8];
-    int     clean_slot;
-    int     pinned_slot;
-    int     fresh_set;
-    int     hazards;
-    bit     fetch_hit_landing;
-    vp_row_t row;
+    int       sets              [8];
+    int       clean_slot;
+    int       pinned_slot;
+    int       fresh_set;
+    int       hazards;
+    bit       fetch_hit_landing;
+    vp_row_t  row;
     vp_find_t find;
 
     reuse_s1_look = 1'b0;
     reuse_s2_look = 1'b0;
     reuse_s3_look = 1'b0;
-    reuse_s1_set = '0;
-    reuse_s2_set = '0;
-    reuse_s3_set = '0;
+    reuse_s1_set  = '0;
+    reuse_s2_set  = '0;
+    reuse_s3_set  = '0;
     while (reuse_sweep_busy) reuse_cycle(1'b0, 0);
     $display("tb_sbp_vp: reuse: sweep finished");
 
@@ -1252,15 +1321,16 @@ module tb_sbp_vp;
     fresh_set = 64 + 9 * 8;
     reuse_queue.push_back(reuse_train(int'(u_reuse.wbb_set_q[clean_slot]), 11, 4242));
     reuse_queue.push_back(reuse_train(fresh_set, 3, 777));
-    $display("tb_sbp_vp: reuse: head lands on clean slot %0d (set %0d), slot %0d pinned, second set %0d",
-             clean_slot, u_reuse.wbb_set_q[clean_slot], pinned_slot, fresh_set);
+    $display(
+        "tb_sbp_vp: reuse: head lands on clean slot %0d (set %0d), slot %0d pinned, second set %0d",
+        clean_slot, u_reuse.wbb_set_q[clean_slot], pinned_slot, fresh_set);
 
     // Present the hazard and check that the fetch leaves the landed slot alone
     hazards = 0;
     reuse_cycle(1'b1, int'(u_reuse.wbb_set_q[pinned_slot]));
-    if (u_reuse.landing && int'(u_reuse.wbb_write_slot) == clean_slot &&
-        $countones(u_reuse.wbb_valid_q & ~u_reuse.wbb_dirty_q & ~u_reuse.pinned) == 1 &&
-        u_reuse.second_needs) begin
+    if (u_reuse.landing && int'(u_reuse.wbb_write_slot) == clean_slot && $countones(
+            u_reuse.wbb_valid_q & ~u_reuse.wbb_dirty_q & ~u_reuse.pinned
+        ) == 1 && u_reuse.second_needs) begin
       hazards++;
     end
     fetch_hit_landing = u_reuse.fetch_want && u_reuse.free_found &&
@@ -1318,12 +1388,13 @@ module tb_sbp_vp;
       int expect_slot;
       bit [VpWbbSlots-1:0] eligible;
 
-      // Check that nothing is released while held
-      if (u_vp.hold_q) begin
-        n_hold_cycles++;
-        if (release_lanes[0].valid || release_lanes[1].valid) begin
+      // Check that nothing is released for a held set
+      if (|u_vp.held) n_hold_cycles++;
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        if (release_lanes[l].valid && u_vp.held[release_lanes[l].entry.set]) begin
           errors++;
-          $display("ERROR: cycle %0d release while releases are held", cycle);
+          $display("ERROR: cycle %0d release for set %0d while it is held", cycle,
+                   release_lanes[l].entry.set);
         end
       end
 
@@ -1387,6 +1458,329 @@ module tb_sbp_vp;
         errors++;
         $display("ERROR: cycle %0d write-back %0b slot %0d, expected %0b slot %0d", cycle,
                  u_vp.u_store.clean_write, u_vp.u_store.clean_slot, expect_slot >= 0, expect_slot);
+      end
+    end
+  end
+
+  // Row of a set as the table holds it: the buffer copy when there is one, else the macros
+  function automatic vp_row_t table_row(int set);
+    logic [VpLineBits-1:0] line;
+    int row;
+    row = set / VpBanks;
+    case (set % VpBanks)
+      0:
+      line = {
+        u_vp.u_store.g_bank[0].g_macro[2].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[0].g_macro[1].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[0].g_macro[0].u_macro.mem_q[row]
+      };
+      1:
+      line = {
+        u_vp.u_store.g_bank[1].g_macro[2].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[1].g_macro[1].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[1].g_macro[0].u_macro.mem_q[row]
+      };
+      2:
+      line = {
+        u_vp.u_store.g_bank[2].g_macro[2].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[2].g_macro[1].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[2].g_macro[0].u_macro.mem_q[row]
+      };
+      default:
+      line = {
+        u_vp.u_store.g_bank[3].g_macro[2].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[3].g_macro[1].u_macro.mem_q[row],
+        u_vp.u_store.g_bank[3].g_macro[0].u_macro.mem_q[row]
+      };
+    endcase
+    table_row = line[VpRowBits-1:0];
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      if (u_vp.u_store.wbb_valid_q[i] && int'(u_vp.u_store.wbb_set_q[i]) == set) begin
+        table_row.keep   = u_vp.u_store.wbb_keep_q[i];
+        table_row.wide   = u_vp.u_store.wbb_wide_q[i];
+        table_row.narrow = u_vp.u_store.wbb_narrow_q[i];
+      end
+    end
+  endfunction
+
+  // Hold model: the sets held after lost marks and the unhold flags of a copy of the queue,
+  // compared with the design in every cycle
+  typedef struct {
+    int set;
+    bit flag;
+    int pops;
+  } mirror_t;
+
+  typedef struct {
+    int set;
+    int tag;
+    int offset;
+  } load_id_t;
+
+  bit       model_held            [VpSets];
+  int       hold_from             [VpSets];
+  int       lost_sets             [     $];
+  load_id_t lost_loads            [     $];
+  mirror_t  mirror                [     $];
+  int       pops_total;
+  int       n_lost;
+  int       n_holds;
+  int       n_holds_ended;
+  int       max_hold_wait;
+  int       max_hold_cycles;
+  int       n_hold_s3_confident;
+  int       n_hold_s4_confident;
+  int       n_hold_lost_pick;
+  int       n_sweep_starts;
+  int       first_lost_cycle = -1;
+  load_id_t snapshot              [     $];
+  int       n_snapshot_confident;
+  int       n_snapshot_kept = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_held = '{default: 1'b0};
+      lost_sets.delete();
+      lost_loads.delete();
+      mirror.delete();
+    end else begin
+      bit sweep;
+      bit becoming[int];
+      bit ending[int];
+      int design_becoming;
+
+      becoming.delete();
+      ending.delete();
+      sweep = u_vp.sweep_start;
+      if (sweep) n_sweep_starts++;
+
+      // Sets whose marks were lost in the last cycle become held, unless a sweep starts
+      if (!sweep) begin
+        foreach (lost_sets[i]) becoming[lost_sets[i]] = 1'b1;
+      end
+      design_becoming = 0;
+      for (int l = 0; l < CommitLanes; l++) begin
+        if (u_vp.becoming_valid[l]) begin
+          design_becoming++;
+          if (!becoming.exists(int'(u_vp.lost_set_q[l]))) begin
+            errors++;
+            $display("ERROR: cycle %0d set %0d becomes held without a lost mark", cycle,
+                     u_vp.lost_set_q[l]);
+          end
+        end
+      end
+      if (design_becoming != (sweep ? 0 : lost_sets.size())) begin
+        errors++;
+        $display("ERROR: cycle %0d %0d sets become held, expected %0d", cycle, design_becoming,
+                 sweep ? 0 : lost_sets.size());
+      end
+      for (int s = 0; s < VpSets; s++) begin
+        if (u_vp.held[s] != model_held[s]) begin
+          errors++;
+          $display("ERROR: cycle %0d set %0d held %0b, expected %0b", cycle, s, u_vp.held[s],
+                   model_held[s]);
+        end
+      end
+      if (mirror.size() != int'(u_vp.u_trainq.level_q)) begin
+        errors++;
+        $display("ERROR: cycle %0d queue copy of %0d entries, level %0d", cycle, mirror.size(),
+                 u_vp.u_trainq.level_q);
+      end
+
+      // Confident picks of a set becoming held: in S3 they are held in S4, in S4 held in S5
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        int way;
+        way = int'(u_vp.pick_way[l]);
+        if (u_vp.s3_valid_q && !ctrl.kill_s3 && u_vp.pick_valid[l] && becoming.exists(
+                int'(u_vp.s3_set_q)
+            ) && u_vp.s3_way[way].meta.conf == VpConfMax && !u_vp.record_uncounted[way] &&
+                !u_vp.queue_blocked[way]) begin
+          n_hold_s3_confident++;
+          foreach (lost_loads[i]) begin
+            if (lost_loads[i].set == int'(u_vp.s3_set_q) &&
+                lost_loads[i].tag == int'(u_vp.s3_tag_q) &&
+                lost_loads[i].offset == int'(u_vp.s3_way_off[way])) begin
+              n_hold_lost_pick++;
+            end
+          end
+        end
+        if (u_vp.s4_valid_q && !ctrl.kill_s4 && u_vp.s4_lane_q[l].valid &&
+            u_vp.s4_lane_q[l].eligible && becoming.exists(
+                int'(u_vp.s4_set_q)
+            )) begin
+          n_hold_s4_confident++;
+        end
+      end
+
+      // Landings with the flag end their holds, unless the set becomes held in the same cycle
+      for (int n = 0; n < int'(u_vp.head_pop); n++) begin
+        mirror_t entry;
+        entry = mirror.pop_front();
+        pops_total++;
+        if (!u_vp.head_discard && entry.flag && !becoming.exists(entry.set)) begin
+          ending[entry.set] = 1'b1;
+          if (pops_total - entry.pops > max_hold_wait) max_hold_wait = pops_total - entry.pops;
+          if (pops_total - entry.pops > VpTrainDepth) begin
+            errors++;
+            $display(
+                "ERROR: cycle %0d the training that ends the hold of set %0d waited %0d landings",
+                cycle, entry.set, pops_total - entry.pops);
+          end
+        end
+      end
+
+      // Queued trainings of a set becoming held are older than the lost one
+      foreach (mirror[i]) begin
+        if (becoming.exists(mirror[i].set)) mirror[i].flag = 1'b0;
+      end
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        if (u_vp.u_trainq.accept[k]) begin
+          mirror_t entry;
+          entry.set = int'(u_vp.u_trainq.offer[k].set);
+          entry.flag = u_vp.u_trainq.offer[k].op == OP_TRAIN &&
+              (model_held[entry.set] || becoming.exists(entry.set));
+          entry.pops = pops_total;
+          mirror.push_back(entry);
+        end
+      end
+      if (sweep) mirror.delete();
+
+      // Next state of the model
+      foreach (ending[s]) begin
+        if (model_held[s]) begin
+          n_holds_ended++;
+          if (cycle - hold_from[s] > max_hold_cycles) max_hold_cycles = cycle - hold_from[s];
+        end
+        model_held[s] = 1'b0;
+      end
+      foreach (becoming[s]) begin
+        if (!model_held[s]) begin
+          n_holds++;
+          hold_from[s] = cycle;
+        end
+        model_held[s] = 1'b1;
+      end
+      if (sweep) model_held = '{default: 1'b0};
+
+      lost_sets.delete();
+      lost_loads.delete();
+      if (!sweep) begin
+        for (int l = 0; l < CommitLanes; l++) begin
+          if (u_vp.u_trainq.lost_o[l]) begin
+            load_id_t id;
+            id.set = int'(u_vp.u_trainq.lost_set_o[l]);
+            id.tag = int'(u_vp.u_trainq.offer[l].tag);
+            id.offset = int'(u_vp.u_trainq.offer[l].offset);
+            lost_sets.push_back(id.set);
+            lost_loads.push_back(id);
+            n_lost++;
+          end
+        end
+      end
+
+      // Entries of the first lost mark's moment must outlive it, so no sweep wiped them
+      if (n_lost > 0 && first_lost_cycle < 0) begin
+        first_lost_cycle = cycle;
+        foreach (windows[w]) begin
+          vp_row_t row;
+          int set;
+          set = int'(vp_set_of(va_t'(windows[w].base)));
+          row = table_row(set);
+          for (int v = 0; v < VpWays; v++) begin
+            vp_entry_t entry;
+            load_id_t  id;
+            entry = vp_way_entry(row, VpWayWidth'(v));
+            if (entry.meta.valid) begin
+              id.set = set;
+              id.tag = int'(entry.meta.tag);
+              id.offset = int'(entry.meta.offset);
+              snapshot.push_back(id);
+              if (entry.meta.conf == VpConfMax) n_snapshot_confident++;
+            end
+          end
+        end
+      end
+      if (first_lost_cycle >= 0 && cycle == first_lost_cycle + 2 * VpRows) begin
+        n_snapshot_kept = 0;
+        foreach (snapshot[i]) begin
+          vp_find_t find;
+          find = vp_find(table_row(snapshot[i].set), vp_tag_t'(snapshot[i].tag),
+                         offset_t'(snapshot[i].offset));
+          if (find.hit) n_snapshot_kept++;
+        end
+      end
+    end
+  end
+
+  // Wide way of the watched window: which load holds it, and how many trainings of the second
+  // load landed since the last training of the first
+  int n_wide_takeovers;
+  int n_wide_losses;
+  int n_since_first;
+  int expected_takeover;
+  int n_takeover_checked;
+  int n_turned_together;
+  int last_first_conf;
+  bit last_took;
+  int last_took_offset;
+
+  function automatic void watch_training(vp_row_t row_before, vp_row_t row_after, vp_train_t op);
+    vp_find_t old_find;
+    vp_find_t new_find;
+    int first_off;
+    int second_off;
+    first_off  = scenario == "twowide" ? 3 : 2;
+    second_off = scenario == "twowide" ? 10 : 9;
+    if (op.op != OP_TRAIN || op.set != vp_set_of(va_t'(windows[0].base))) return;
+    old_find = vp_find(row_before, op.tag, op.offset);
+    new_find = vp_find(row_after, op.tag, op.offset);
+
+    // A load that wanted the wide way lost it when it owns no way afterwards
+    if (!new_find.hit && !vp_is_narrow(op.value)) begin
+      n_wide_losses++;
+      if (old_find.hit && !old_find.wide) begin
+        if (last_took && last_took_offset != int'(op.offset) &&
+            row_after.keep == VpKeepMax - 1'b1 && row_after.wide.meta.valid &&
+            int'(row_after.wide.meta.offset) == last_took_offset) begin
+          n_turned_together++;
+        end
+      end
+    end
+    last_took = old_find.hit && !old_find.wide && new_find.hit && new_find.wide;
+    last_took_offset = int'(op.offset);
+
+    if (int'(op.offset) == first_off) begin
+      n_since_first = 0;
+      last_first_conf = int'(row_after.wide.meta.conf);
+      expected_takeover = last_first_conf == int'(VpConfMax) ? 5 : 4;
+    end else if (int'(op.offset) == second_off) begin
+      n_since_first++;
+    end
+
+    // A change of resident from the first load to the second
+    if (row_before.wide.meta.valid && int'(row_before.wide.meta.offset) == first_off &&
+        row_after.wide.meta.valid && int'(row_after.wide.meta.offset) == second_off) begin
+      n_wide_takeovers++;
+      if (scenario == "wideswap") begin
+        n_takeover_checked++;
+        if (n_since_first != expected_takeover) begin
+          errors++;
+          $display(
+              "ERROR: cycle %0d the second load took the wide way at training %0d row_after the first last trained at conf %0d, expected at %0d",
+              cycle, n_since_first, last_first_conf, expected_takeover);
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && u_vp.u_store.landing && !u_vp.u_store.head_discard_o && windows.size() > 0) begin
+      vp_row_t middle;
+      middle = u_vp.u_store.head_pop_o == 2'd2 ? u_vp.u_store.land_head.row :
+          u_vp.u_store.wbb_write_row;
+      watch_training(u_vp.u_store.land_row, middle, u_vp.u_store.head_i);
+      if (u_vp.u_store.head_pop_o == 2'd2) begin
+        watch_training(middle, u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
       end
     end
   end
@@ -1504,6 +1898,18 @@ module tb_sbp_vp;
         scenario, n_to_wide, n_to_narrow, n_cut_s4, n_cut_s4_releasable);
     $display("tb_sbp_vp: %s: buffer fetches checked %0d, write-backs checked %0d, held cycles %0d",
              scenario, n_fetch_checked, n_clean_checked, n_hold_cycles);
+    $display(
+        "tb_sbp_vp: %s: lost marks %0d, holds %0d (ended %0d), longest hold %0d cycles, longest wait of the ending training %0d landings",
+        scenario, n_lost, n_holds, n_holds_ended, max_hold_cycles, max_hold_wait);
+    $display(
+        "tb_sbp_vp: %s: confident picks of a set becoming held in S3 %0d (of a lost load %0d), in S4 %0d",
+        scenario, n_hold_s3_confident, n_hold_lost_pick, n_hold_s4_confident);
+    $display(
+        "tb_sbp_vp: %s: entries at the first lost mark %0d (confident %0d), left %0d cycles later %0d",
+        scenario, snapshot.size(), n_snapshot_confident, 2 * VpRows, n_snapshot_kept);
+    $display(
+        "tb_sbp_vp: %s: wide-way losses %0d, takeovers %0d (checked against the bound %0d), loads turned wide together %0d",
+        scenario, n_wide_losses, n_wide_takeovers, n_takeover_checked, n_turned_together);
 
     if (max_wrong >= 0 && n_release_wrong > max_wrong) begin
       errors++;
@@ -1543,9 +1949,39 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: %0d trainings dropped", n_drop);
     end
-    if (scenario == "overflow" && n_hold_cycles == 0) begin
+    if ((scenario == "overflow" || scenario == "holdpipe") && n_lost == 0) begin
       errors++;
-      $display("ERROR: no drop lost its mark, so releases were never held");
+      $display("ERROR: no drop lost its mark, so no set was held");
+    end
+    if ((scenario == "overflow" || scenario == "holdpipe") && n_holds_ended != n_holds) begin
+      errors++;
+      $display("ERROR: %0d of %0d holds did not end", n_holds - n_holds_ended, n_holds);
+    end
+    if (n_sweep_starts != 0) begin
+      errors++;
+      $display("ERROR: %0d sweeps started after reset", n_sweep_starts);
+    end
+    if (scenario == "overflow" && (n_snapshot_confident == 0 ||
+                                   n_snapshot_kept != snapshot.size())) begin
+      errors++;
+      $display(
+          "ERROR: of %0d entries (%0d confident) at the first lost mark, %0d were left %0d cycles later",
+          snapshot.size(), n_snapshot_confident, n_snapshot_kept, 2 * VpRows);
+    end
+    if (scenario == "holdpipe" && n_hold_lost_pick == 0) begin
+      errors++;
+      $display("ERROR: no confident pick of a lost load was in S3 when its set became held");
+    end
+    if (scenario == "wideswap" && (n_takeover_checked == 0 || n_wide_losses == 0)) begin
+      errors++;
+      $display("ERROR: the second wide load never lost (%0d) or never took the way (%0d)",
+               n_wide_losses, n_takeover_checked);
+    end
+    if (scenario == "twowide" && (n_turned_together == 0 || n_wide_takeovers != 0)) begin
+      errors++;
+      $display(
+          "ERROR: %0d pairs of loads turned wide together, and the second took the way %0d times",
+          n_turned_together, n_wide_takeovers);
     end
     if (scenario == "tracker" && n_tracker_full_drops == 0) begin
       errors++;
