@@ -218,7 +218,7 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
 
-The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The cycle is the testbench's cycle after the reset sweep.
+The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The wide-way rule was checked in the same way on seed 1 of three scenarios. The cycle is the testbench's cycle after the reset sweep.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,12 @@ The holds of the value predictor were checked the same way on the ``holdpipe`` s
    * - ``sbp_vp``: the same, with ``ReleaseHeld_A`` removed as well
      - ``unit_vp``, ``holdpipe``
      - Fails with 187 errors: 186 releases for a held set from cycle 431, and one wrong stride value of a load whose mark was lost (1,432 released, 1,425 committed, at cycle 460)
+   * - ``sbp_vp_pkg``: a training that leaves its load in the wide way does not set ``keep`` to 3
+     - ``unit_vp``, ``wideswap``, ``pairs`` and ``twowide``
+     - ``NewResidentNotKept_A`` at cycle 14 in ``wideswap`` and ``pairs`` and at cycle 719 in ``twowide``, and the run stops
+   * - ``sbp_vp_pkg``: the same, with ``NewResidentNotKept_A`` removed as well
+     - ``unit_vp``, ``wideswap``, ``pairs`` and ``twowide``
+     - ``wideswap`` fails with 14 errors: from cycle 16 the second load takes the wide way 13 times at its first training after the first load's (the bound names the fourth), and 787 trainings are dropped. ``twowide`` fails with 764 dropped trainings, no pair of loads turning wide together and 15 takeovers. ``pairs`` passes, because its resident is confident whenever the other load wants the way, so ``keep`` is never needed
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 

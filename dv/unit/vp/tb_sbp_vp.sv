@@ -1766,7 +1766,7 @@ module tb_sbp_vp;
         if (n_since_first != expected_takeover) begin
           errors++;
           $display(
-              "ERROR: cycle %0d the second load took the wide way at training %0d row_after the first last trained at conf %0d, expected at %0d",
+              "ERROR: cycle %0d the second load took the wide way at its training %0d since the first load's last, at conf %0d, expected at %0d",
               cycle, n_since_first, last_first_conf, expected_takeover);
         end
       end
