@@ -429,8 +429,6 @@ One run of ``make test`` on the design of this commit (the lockstep comparison o
 Known issues
 ------------
 
-``test-top_value_two_per_cycle`` fails. The harness commits two wide loads of one window every cycle, and their trainings share the single wide way of the set, so only one lands a cycle and the rest are dropped.
-
 The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness therefore clocks the design once in reset before the first cycle. Every clock gate is open while the synchronized reset is asserted, so that clock edge resets the flops behind the gates too.
 
 ``test-top_tage_useful`` reads the candidate rows when a victim record enters the update engine, not in the cycle its operation is applied a few cycles later, and it counts every one-step fall of usefulness in those rows outside an ageing pass, whichever branch's failed allocation caused it.
