@@ -118,7 +118,7 @@ Backend redirect
    * - ``replay``
      - A value replay: the instruction at ``offset`` is the load that had a wrong value and ``target`` is the address after it.
 
-A backend redirect for an index that is not in flight is ignored and counted. When a backend redirect and a predecode correction are valid in one cycle, the backend redirect wins and the correction is dropped. A redirect at or below the highest committed offset of its block retires the block at once, because the block's remaining instructions were squashed. A redirect never names an instruction older than one that had already committed before the redirect's cycle, because committed instructions cannot be squashed. An assertion in the FTQ flags a violation.
+A backend redirect for an index that is not in flight is ignored and counted. The FTQ applies a backend redirect one cycle after it is presented, and the index must still be in flight in that cycle: a redirect whose block retires or is squashed in the cycle it is presented or in the next cycle is ignored too. An ignored redirect changes nothing at the ports except ``REDIRECT_IGNORED``, which counts it one cycle after it was presented. No fetch flush is raised for it, fetch goes on with the blocks it would have squashed, and the first block of its corrected path never comes. When a backend redirect and a predecode correction are valid in one cycle, the backend redirect wins and the correction is dropped. A redirect at or below the highest committed offset of its block retires the block at once, because the block's remaining instructions were squashed. A redirect never names an instruction older than one that had already committed before the redirect's cycle, because committed instructions cannot be squashed. An assertion in the FTQ flags a violation.
 
 Commit port
 ~~~~~~~~~~~
@@ -169,6 +169,10 @@ Collisions on one entry
      - Commit lanes are applied first, then the redirect.
    * - Redirect and retire of the same entry
      - The retire happens, and the redirect is then not in flight and is ignored and counted.
+   * - Backend redirect in cycle *t* whose entry retires in *t* + 1
+     - The redirect is applied in *t* + 1 only, so the retire wins as in the row above.
+   * - Backend redirect in cycle *t* whose entry is squashed in *t* by a redirect or an override of an older entry
+     - The squash proceeds. The backend redirect is no longer in flight and is ignored and counted.
    * - Redirect and S3 override
      - The redirect wins and every block in S1 to S3 is squashed.
    * - Predecode correction of an entry still in S3

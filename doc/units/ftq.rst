@@ -1,7 +1,9 @@
 Fetch target queue
 ==================
 
-``sbp_ftq`` holds the 48 fetch blocks that are in flight between prediction and retire. A block is allocated when it leaves S1, receives its final prediction at S3, is handed to fetch in order, is corrected by predecode and backend redirects, collects its commit outcome and retires in order. The fields used every cycle are flops. Each field has its own flop array, and no array exceeds 4,096 bits. The predictor metadata, which is read only at retire, is kept in 64x64 register-file macros (``sbp_rf_1r1w``) placed side by side, as many as ``pred_meta_t`` needs (five for its 284 bits). The register files and the retire outputs are in ``sbp_ftq_retire``.
+``sbp_ftq`` holds the 48 fetch blocks that are in flight between prediction and retire. A block is allocated when it leaves S1, receives its final prediction at S3, is handed to fetch in order, is corrected by predecode and backend redirects, collects its commit outcome and retires in order. The fields used every cycle are flops. Each field has its own flop array, and no array exceeds 4,096 bits. The predictor metadata, which is read only at retire, is kept in 64x64 register-file macros (``sbp_rf_1r1w``) placed side by side, as many as ``pred_meta_t`` needs (five for its 284 bits). The register files and the retire outputs are in ``sbp_ftq_retire``, the request register, the apply check and the corrections of a redirect are in ``sbp_ftq_redirect``, and the entry types shared by these modules are in ``sbp_ftq_pkg``.
+
+The number of entries is the parameter ``Depth`` of ``sbp_ftq``, which defaults to ``FtqDepth`` of ``sbp_pkg`` (48). Any depth from 2 to 64 can be set, for example 4 or 6 for a formal proof. The index keeps the package width (``ftq_idx_t``) at every depth, and the allocation limit below is always ``Depth`` − 1. This chapter gives the figures for 48.
 
 Indexes are handed out in increasing order modulo 48. The *head* is the oldest valid entry and the *tail* is the index the next allocation takes. The *age* of an index is its distance from the head, (*i* − head) mod 48.
 
@@ -51,10 +53,12 @@ Bit 0 of a PC is never stored.
 Allocation
 ----------
 
-The pipeline allocates the S1 block with ``alloc_valid_i`` and ``alloc_i`` at index ``tail_o``. ``alloc_ready_o`` is a function of flops only:
+The pipeline allocates the S1 block with ``alloc_valid_i`` and ``alloc_i`` at index ``tail_o``. ``alloc_ready_o`` comes straight from a flop, which holds in every cycle:
 
-* it is set while fewer than 47 entries are valid;
-* with exactly 47 valid entries it is set only when a redirect has been applied since the last allocation (the *spare* flag).
+* set while fewer than 47 entries are valid;
+* with exactly 47 valid entries, set only when a redirect has been applied since the last allocation (the *spare* flag).
+
+The flop is loaded at the end of the previous cycle. The count that each possible change would leave (a redirect, an accepted override, an allocation, or none) is formed from registers, each is compared with the limit once as it is and once less a retire, and the redirect, override, allocation and retire of the cycle only select one answer. The S1 fire, the table chip enables and the history advance therefore never wait on a count compare.
 
 The 48th entry is therefore kept for the first block after a redirect, so a redirect to the youngest entry of a full queue still puts its corrected block on the fetch port two cycles after the backend request. A second redirect to the youngest entry before any block retires finds 48 valid entries, and its corrected block waits until the first retire. It is allocated in the cycle after that retire.
 
@@ -91,7 +95,16 @@ Blocks are offered in index order. The offered block is the oldest valid entry t
 Redirects
 ---------
 
-Both request ports are registered in the cycle of the request (*t*). When both are valid, the backend request is kept and the predecode request is dropped, whatever their indexes. The FTQ also records whether the named entry was in flight in cycle *t*, which means valid and offered on the fetch port in an earlier cycle. In cycle *t* + 1 the request is *applied* when the entry was in flight in *t*, is still valid and does not retire in *t* + 1. Otherwise it is ignored and ``perf_redirect_ignored_o`` pulses. An applied request drives ``redirect_valid_o`` and ``redirect_o`` in *t* + 1.
+Both request ports are registered in the cycle of the request (*t*). When both are valid, the backend request is kept and the predecode request is dropped, whatever their indexes. In cycle *t* + 1 the request is *applied* when all of these hold:
+
+#. the named entry is valid at the start of *t* and was offered on the fetch port before *t*;
+#. the entry is not squashed in *t*, by a redirect applied in *t* to an older entry or by an override accepted in *t* for an older entry;
+#. the entry does not retire in *t*;
+#. the entry does not retire in *t* + 1.
+
+The first three are registered in *t* as one flag, so the apply cycle only compares the request index with its own retire. An applied request drives ``redirect_valid_o`` and ``redirect_o`` in *t* + 1.
+
+A request that fails any of them is *ignored*. In *t* + 1 ``redirect_valid_o`` stays low and ``perf_redirect_ignored_o`` pulses once (``REDIRECT_IGNORED`` counts it). Nothing else changes: no fetch flush is raised for it, no entry is squashed or rewritten, no misprediction is counted or marked, and the history, the return stack and the S1 PC are not restored. An entry that retired keeps its normal retire, and its update record one cycle later shows the entry as it was before the request. An entry that was squashed stays squashed, and the redirect or override that squashed it proceeds as if the request had not come.
 
 Requests are brought to one form before they are applied.
 
@@ -172,7 +185,7 @@ Each commit lane whose entry is valid updates it, lane 0 first:
 Retire
 ------
 
-The head retires when it is valid and complete, unless ``vflush_pending_i`` is set with ``vflush_pending_idx_i`` equal to the head. At most one entry retires per cycle. ``retire_valid_o`` and ``retire_idx_o`` pulse in the retire cycle, and the metadata macros are read in that cycle. One cycle later ``upd_valid_o`` pulses with the record below, and ``ras_retire_valid_o`` pulses when the block's taken committed CFI is a call or a return.
+The head retires when it is valid and complete, unless ``vflush_pending_i`` is set with ``vflush_pending_idx_i`` equal to the head. Whether the head is valid and complete is held in a flop, loaded at the end of the previous cycle from the next head, so a retire needs only the hold compare. At most one entry retires per cycle. ``retire_valid_o`` and ``retire_idx_o`` pulse in the retire cycle, and the metadata macros are read in that cycle. One cycle later ``upd_valid_o`` pulses with the record below, and ``ras_retire_valid_o`` pulses when the block's taken committed CFI is a call or a return.
 
 .. list-table::
    :header-rows: 1
@@ -284,19 +297,19 @@ Ports
 Reset
 -----
 
-Every status bit, pointer, the registered request and the retire outputs are reset. The entry fields are not reset, because an entry is written at allocation before it is read.
+Every status bit, pointer, the registered request and the retire outputs are reset. The allocation flop resets to 1 (an empty queue can allocate) and the head flop to 0. The entry fields are not reset, because an entry is written at allocation before it is read.
 
 Assertions
 ----------
 
-The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits (except for a redirect of the waiting block), every kept transfer equal to the entry it leaves behind, and known values on the fetch port and the redirect.
+The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits (except for a redirect of the waiting block), every kept transfer equal to the entry it leaves behind, the allocation flop equal to the rule on the count and spare flag, the head flop equal to the head's valid and complete bits, and known values on the fetch port and the redirect.
 
 Three progress bounds catch a queue that stops. You can expect an empty queue to allocate within 64 cycles, and a completed head held by a value flush request to be released within 2,048 cycles. A held index must also be valid, so a hold can never outlive its entry and later stop a reallocated one.
 
 Verification
 ------------
 
-``make test-unit_ftq`` builds ``dv/unit/ftq`` in ``build/ftq`` and runs four seeds of 80,000 cycles each from random initial state, with assertions on. The testbench contains a reference model of this chapter's rules and compares every output of the unit with it in every cycle. Around the unit it models the pipeline (S1 allocation, S2 and S3, random overrides), a fetch port with random ready, a core that commits the issued blocks in order on four lanes, backend redirects of every kind at uncommitted instructions, predecode corrections, requests for stale indexes, and value flush requests with replays. It covers:
+``make test-unit_ftq`` builds ``dv/unit/ftq`` in ``build/ftq`` twice, at the package depth and with ``Depth`` set to 6, and runs four seeds of 80,000 cycles each on both from random initial state, with assertions on. The testbench contains a reference model of this chapter's rules and compares every output of the unit with it in every cycle. Around the unit it models the pipeline (S1 allocation, S2 and S3, random overrides), a fetch port with random ready, a core that commits the issued blocks in order on four lanes, backend redirects of every kind at uncommitted instructions, predecode corrections, requests for stale indexes, and value flush requests with replays. It covers:
 
 * the full-queue case: a redirect to the youngest of 47 entries puts the corrected block on the fetch port at *t* + 2, and a second redirect to the youngest waits for a retire and allocates in the cycle after it;
 * both value-replay orderings: the load committed in the middle of the block, and the load was the block's last instruction;

@@ -242,7 +242,7 @@ Ports
    * - ``ftq_alloc_ready_i``, ``ftq_tail_i``
      - in
      - ``logic``, ``ftq_idx_t``
-     - FTQ can allocate, and the index it will allocate.
+     - FTQ can allocate, and the index it will allocate. Both are flop outputs of the FTQ, so the S1 fire waits only on the kills.
    * - ``lookup_o``
      - out
      - ``lookup_req_t``

@@ -4,6 +4,7 @@
 
 module sbp_ftq
   import sbp_pkg::*;
+  import sbp_ftq_pkg::*;
 #(
     parameter int unsigned Depth = FtqDepth
 ) (
@@ -31,10 +32,9 @@ module sbp_ftq
     input  logic                            be_valid_i,
     input  be_redirect_t                    be_redirect_i,
     input  logic                            ras_redirect_top_valid_i,
-    // The return stack answers for every redirect, but only a predecode return uses it
-    /* verilator lint_off UNUSEDSIGNAL */
     input  va_t                             ras_redirect_top_i,
     // Non-CFI lanes carry a load value that only the value predictor uses
+    /* verilator lint_off UNUSEDSIGNAL */
     input  commit_lane_t  [CommitLanes-1:0] commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            vflush_pending_i,
@@ -55,7 +55,6 @@ module sbp_ftq
     output logic                            perf_mispredict_ret_o
 );
 
-  typedef logic [VaWidth-1:1] pc_t;
   typedef logic [FtqIdxWidth:0] count_t;
 
   // Check the depth fits the package index
@@ -80,21 +79,6 @@ module sbp_ftq
     return diff[FtqIdxWidth-1:0];
   endfunction
 
-  // Fetch range of the current prediction
-  typedef struct packed {
-    offset_t   end_off;
-    logic      straddle;
-    logic      taken;
-    offset_t   cfi_off;
-    cfi_kind_e cfi_kind;
-  } entry_pred_t;
-
-  // Slots and return-stack pointers seen at S3
-  typedef struct packed {
-    slot_pred_t [NumSlots-1:0] slot;
-    ras_ckpt_t                 ras;
-  } entry_s3_t;
-
   typedef struct packed {
     hints_t hints;
     logic   btb_hit;
@@ -108,74 +92,62 @@ module sbp_ftq
     logic                      load;
   } entry_commit_t;
 
-  // Redirect request held for one cycle
-  typedef struct packed {
-    redirect_src_e src;
-    ftq_idx_t      idx;
-    logic          at_offset;
-    offset_t       offset;
-    cfi_kind_e     kind;
-    logic          rvc;
-    logic          taken;
-    logic          replay;
-    va_t           target;
-    logic          was_valid;
-  } redirect_req_t;
-
   //--------------------------------------------------------------------------
   // State
   //--------------------------------------------------------------------------
 
-  ftq_idx_t                  head_q;
-  ftq_idx_t                  head_d;
-  ftq_idx_t                  tail_q;
-  ftq_idx_t                  tail_d;
-  ftq_idx_t                  issue_q;
-  ftq_idx_t                  issue_d;
-  count_t                    count_q;
-  count_t                    count_d;
-  logic                      spare_q;
-  logic                      spare_d;
+  ftq_idx_t                    head_q;
+  ftq_idx_t                    head_d;
+  ftq_idx_t                    tail_q;
+  ftq_idx_t                    tail_d;
+  ftq_idx_t                    issue_q;
+  ftq_idx_t                    issue_d;
+  count_t                      count_q;
+  count_t                      count_d;
+  logic                        spare_q;
+  logic                        spare_d;
 
-  logic          [Depth-1:0] valid_q;
-  logic          [Depth-1:0] valid_d;
-  logic          [Depth-1:0] issued_q;
-  logic          [Depth-1:0] issued_d;
-  logic          [Depth-1:0] shown_q;
-  logic          [Depth-1:0] shown_d;
-  logic          [Depth-1:0] s3_done_q;
-  logic          [Depth-1:0] s3_done_d;
-  logic          [Depth-1:0] done_q;
-  logic          [Depth-1:0] done_d;
-  logic          [Depth-1:0] mispredict_q;
-  logic          [Depth-1:0] mispredict_d;
+  logic            [Depth-1:0] valid_q;
+  logic            [Depth-1:0] valid_d;
+  logic            [Depth-1:0] issued_q;
+  logic            [Depth-1:0] issued_d;
+  logic            [Depth-1:0] shown_q;
+  logic            [Depth-1:0] shown_d;
+  logic            [Depth-1:0] s3_done_q;
+  logic            [Depth-1:0] s3_done_d;
+  logic            [Depth-1:0] done_q;
+  logic            [Depth-1:0] done_d;
+  logic            [Depth-1:0] mispredict_q;
+  logic            [Depth-1:0] mispredict_d;
 
   // Hot fields, one flop array each so that none exceeds 4,096 bits
-  pc_t                       start_q        [Depth];
-  pc_t                       target_q       [Depth];
-  entry_pred_t               pred_q         [Depth];
-  hist_ckpt_t                hist_q         [Depth];
-  entry_s3_t                 s3_q           [Depth];
-  entry_info_t               info_q         [Depth];
-  entry_commit_t             commit_q       [Depth];
-  entry_commit_t             commit_d       [Depth];
-  pc_t                       first_target_q [Depth];
-  pc_t                       first_target_d [Depth];
-  pc_t                       second_target_q[Depth];
-  pc_t                       second_target_d[Depth];
+  ftq_pc_t                     start_q        [Depth];
+  ftq_pc_t                     target_q       [Depth];
+  ftq_entry_pred_t             pred_q         [Depth];
+  hist_ckpt_t                  hist_q         [Depth];
+  ftq_entry_s3_t               s3_q           [Depth];
+  entry_info_t                 info_q         [Depth];
+  entry_commit_t               commit_q       [Depth];
+  entry_commit_t               commit_d       [Depth];
+  ftq_pc_t                     first_target_q [Depth];
+  ftq_pc_t                     first_target_d [Depth];
+  ftq_pc_t                     second_target_q[Depth];
+  ftq_pc_t                     second_target_d[Depth];
 
-  logic                      req_valid_q;
-  redirect_req_t             req_q;
+  logic                        alloc_ready_q;
+  logic                        alloc_ready_d;
+  logic                        head_ready_q;
+  logic                        head_ready_d;
 
   //--------------------------------------------------------------------------
   // Retire
   //--------------------------------------------------------------------------
 
-  logic                      retire;
-  logic                      retire_hold;
+  logic                        retire;
+  logic                        retire_hold;
 
   assign retire_hold = vflush_pending_i && (vflush_pending_idx_i == head_q);
-  assign retire = valid_q[head_q] && done_q[head_q] && !retire_hold;
+  assign retire = head_ready_q && !retire_hold;
   assign retire_valid_o = retire;
   assign retire_idx_o = head_q;
   assign head_o = head_q;
@@ -185,166 +157,58 @@ module sbp_ftq
   // Redirect
   //--------------------------------------------------------------------------
 
-  // Register the predecode and backend ports, backend first
-  redirect_req_t req_d;
-
-  always_comb begin
-    req_d = '0;
-    if (be_valid_i) begin
-      req_d.src = SRC_BACKEND;
-      req_d.idx = be_redirect_i.ftq_idx;
-      req_d.at_offset = 1'b1;
-      req_d.offset = be_redirect_i.offset;
-      req_d.kind = be_redirect_i.replay ? CFI_NONE : be_redirect_i.kind;
-      req_d.rvc = be_redirect_i.rvc;
-      req_d.taken = be_redirect_i.taken && !be_redirect_i.replay;
-      req_d.replay = be_redirect_i.replay;
-      req_d.target = be_redirect_i.target;
-    end else begin
-      req_d.src = SRC_PREDECODE;
-      req_d.idx = pd_redirect_i.ftq_idx;
-      req_d.at_offset = pd_redirect_i.cfi_valid;
-      req_d.offset = pd_redirect_i.cfi_valid ? pd_redirect_i.offset : offset_t'(HalfwordsPerWindow - 1);
-      req_d.kind = pd_redirect_i.cfi_valid ? pd_redirect_i.kind : CFI_NONE;
-      req_d.rvc = pd_redirect_i.cfi_valid ? pd_redirect_i.rvc : 1'b1;
-      req_d.taken = pd_redirect_i.cfi_valid;
-      req_d.target = pd_redirect_i.target;
-    end
-    req_d.was_valid = valid_q[req_d.idx] && shown_q[req_d.idx];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-    end else begin
-      req_valid_q <= be_valid_i || pd_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    req_q <= req_d;
-  end
-
-  // Check the index is still in flight
-  ftq_idx_t redirect_idx;
-  logic     redirect;
-
-  assign redirect_idx = req_q.idx;
-  assign redirect = req_valid_q && req_q.was_valid && valid_q[redirect_idx] &&
-      !(retire && head_q == redirect_idx);
-
-  // Take slots and return-stack pointers from S3 when the entry is there now
-  logic      s3_present;
-  logic      s3_bypass;
-  entry_s3_t s3_entry;
-  entry_s3_t redirect_s3;
+  ftq_idx_t        req_idx;
+  logic            req_live;
+  logic            s3_present;
+  ftq_entry_s3_t   s3_entry;
+  ftq_idx_t        redirect_idx;
+  logic            redirect;
+  ftq_entry_pred_t redirect_pred;
+  ftq_pc_t         redirect_target;
+  logic            mispredict;
 
   assign s3_present = s3_valid_i || ctrl_i.s3_valid;
-  assign s3_bypass = s3_present && (s3_write_i.ftq_idx == redirect_idx);
-  assign s3_entry = '{slot: s3_write_i.slot, ras: s3_write_i.ras};
-  assign redirect_s3 = s3_bypass ? s3_entry : s3_q[redirect_idx];
+  assign s3_entry   = '{slot: s3_write_i.slot, ras: s3_write_i.ras};
 
-  // Build the corrected history push
-  function automatic hist_push_t corrected_push(slot_pred_t [NumSlots-1:0] slot, redirect_src_e src,
-                                                logic at_offset, offset_t offset, cfi_kind_e kind,
-                                                logic taken);
-    hist_push_t push;
-    logic [1:0] zeros;
-    zeros = '0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (slot[s].valid && slot[s].kind == CFI_COND &&
-          (!at_offset || slot[s].offset < offset) &&
-          !(src == SRC_PREDECODE && slot[s].taken)) begin
-        zeros = zeros + 1'b1;
-      end
-    end
-    push = '0;
-    if (kind == CFI_COND) begin
-      // Keep the redirecting branch when three bits would be pushed
-      push.count = (zeros == '0) ? 2'd1 : 2'd2;
-      push.bits  = (zeros == '0) ? {1'b0, taken} : {taken, 1'b0};
-    end else begin
-      push.count = zeros;
-    end
-    return push;
-  endfunction
+  // The named entry was offered before and survives this cycle
+  assign req_live   = valid_q[req_idx] && shown_q[req_idx] && valid_d[req_idx];
 
-  hist_push_t redirect_push;
-  pc_t        redirect_start;
-  pc_t        redirect_target;
-
-  assign redirect_push = corrected_push(
-      redirect_s3.slot, req_q.src, req_q.at_offset, req_q.offset, req_q.kind, req_q.taken
+  sbp_ftq_redirect u_redirect (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .pd_valid_i            (pd_valid_i),
+      .pd_redirect_i         (pd_redirect_i),
+      .be_valid_i            (be_valid_i),
+      .be_redirect_i         (be_redirect_i),
+      .req_idx_o             (req_idx),
+      .req_live_i            (req_live),
+      .retire_i              (retire),
+      .head_i                (head_q),
+      .s3_present_i          (s3_present),
+      .s3_idx_i              (s3_write_i.ftq_idx),
+      .s3_entry_i            (s3_entry),
+      .entry_idx_o           (redirect_idx),
+      .entry_start_i         (start_q[redirect_idx]),
+      .entry_hist_i          (hist_q[redirect_idx]),
+      .entry_s3_i            (s3_q[redirect_idx]),
+      .entry_pred_i          (pred_q[redirect_idx]),
+      .entry_target_i        (target_q[redirect_idx]),
+      .ras_top_valid_i       (ras_redirect_top_valid_i),
+      .ras_top_i             (ras_redirect_top_i),
+      .redirect_valid_o      (redirect),
+      .redirect_o            (redirect_o),
+      .pred_o                (redirect_pred),
+      .mispredict_o          (mispredict),
+      .perf_backend_o        (perf_redirect_backend_o),
+      .perf_predecode_o      (perf_redirect_predecode_o),
+      .perf_ignored_o        (perf_redirect_ignored_o),
+      .perf_mispredict_cond_o(perf_mispredict_cond_o),
+      .perf_mispredict_ind_o (perf_mispredict_ind_o),
+      .perf_mispredict_ret_o (perf_mispredict_ret_o)
   );
-  assign redirect_start = start_q[redirect_idx];
-
-  // Pick the corrected next PC
-  always_comb begin
-    if (req_q.src == SRC_PREDECODE && !req_q.at_offset) begin
-      redirect_target = {window_of({redirect_start, 1'b0}) + 1'b1, {(WindowLsb - 1) {1'b0}}};
-    end else if (req_q.src == SRC_PREDECODE && req_q.kind == CFI_RET && ras_redirect_top_valid_i) begin
-      redirect_target = ras_redirect_top_i[VaWidth-1:1];
-    end else begin
-      redirect_target = req_q.target[VaWidth-1:1];
-    end
-  end
-
-  always_comb begin
-    redirect_o = '0;
-    redirect_o.src = req_q.src;
-    redirect_o.ftq_idx = redirect_idx;
-    redirect_o.start_pc = {redirect_start, 1'b0};
-    redirect_o.offset = req_q.offset;
-    redirect_o.kind = req_q.kind;
-    redirect_o.rvc = req_q.rvc;
-    redirect_o.taken = req_q.taken;
-    redirect_o.replay = req_q.replay;
-    redirect_o.target = {redirect_target, 1'b0};
-    redirect_o.hist = hist_q[redirect_idx];
-    redirect_o.push = redirect_push;
-    redirect_o.ras = redirect_s3.ras;
-  end
 
   assign redirect_valid_o = redirect;
-
-  // Form the corrected prediction of the entry
-  entry_pred_t redirect_pred;
-  logic        last_halfword;
-
-  always_comb begin
-    redirect_pred = '0;
-    last_halfword = 1'b0;
-    if (req_q.at_offset) begin
-      // A 4-byte instruction at offset 15 straddles only when it is a CFI
-      last_halfword = req_q.offset == offset_t'(HalfwordsPerWindow - 1);
-      redirect_pred.straddle = !req_q.rvc && last_halfword && req_q.kind != CFI_NONE;
-      redirect_pred.end_off = (req_q.rvc || last_halfword) ? req_q.offset : req_q.offset + 1'b1;
-    end else begin
-      redirect_pred.end_off = offset_t'(HalfwordsPerWindow - 1);
-    end
-    redirect_pred.taken = req_q.taken;
-    redirect_pred.cfi_off = req_q.offset;
-    redirect_pred.cfi_kind = req_q.kind;
-  end
-
-  // Classify a backend redirect against the stored prediction
-  logic redirect_backend;
-  logic predicted_here;
-  logic mispredict;
-
-  assign redirect_backend = redirect && req_q.src == SRC_BACKEND;
-  assign predicted_here = pred_q[redirect_idx].taken &&
-      (pred_q[redirect_idx].cfi_off == req_q.offset);
-  assign mispredict = redirect_backend && req_q.kind != CFI_NONE &&
-      ((req_q.taken != predicted_here) ||
-       (req_q.taken && target_q[redirect_idx] != req_q.target[VaWidth-1:1]));
-
-  assign perf_redirect_backend_o = redirect_backend;
-  assign perf_redirect_predecode_o = redirect && req_q.src == SRC_PREDECODE;
-  assign perf_redirect_ignored_o = req_valid_q && !redirect;
-  assign perf_mispredict_cond_o = mispredict && req_q.kind == CFI_COND;
-  assign perf_mispredict_ind_o = mispredict && is_indirect(req_q.kind);
-  assign perf_mispredict_ret_o = mispredict && req_q.kind == CFI_RET;
+  assign redirect_target  = redirect_o.target[VaWidth-1:1];
 
   //--------------------------------------------------------------------------
   // S3 write and override
@@ -367,8 +231,8 @@ module sbp_ftq
   logic bypass;
   logic transfer;
 
-  assign alloc_ready_o = (count_q < AllocLimit) || (count_q == AllocLimit && spare_q);
-  assign alloc = alloc_valid_i && alloc_ready_o && !redirect && !override;
+  assign alloc_ready_o = alloc_ready_q;
+  assign alloc = alloc_valid_i && alloc_ready_q && !redirect && !override;
 
   assign waiting = valid_q[issue_q] && !issued_q[issue_q];
 
@@ -423,11 +287,19 @@ module sbp_ftq
   ftq_idx_t cut_idx;
   logic     cut;
   ftq_idx_t cut_age;
+  count_t   redirect_count;
+  count_t   override_count;
+  count_t   alloc_count;
 
   assign issue_next = transfer ? next_idx(issue_q) : issue_q;
   assign cut = redirect || override;
   assign cut_idx = redirect ? redirect_idx : s3_idx;
   assign cut_age = age_of(cut_idx, head_q);
+
+  // Count after each kind of change, before a retire
+  assign redirect_count = count_t'(age_of(redirect_idx, head_q)) + 1'b1;
+  assign override_count = count_t'(age_of(s3_idx, head_q)) + 1'b1;
+  assign alloc_count = count_q + 1'b1;
 
   always_comb begin
     head_d  = retire ? next_idx(head_q) : head_q;
@@ -436,12 +308,15 @@ module sbp_ftq
     issue_d = issue_next;
     spare_d = spare_q;
 
-    if (cut) begin
-      tail_d  = next_idx(cut_idx);
-      count_d = count_t'(cut_age) + 1'b1;
+    if (redirect) begin
+      tail_d  = next_idx(redirect_idx);
+      count_d = redirect_count;
+    end else if (override) begin
+      tail_d  = next_idx(s3_idx);
+      count_d = override_count;
     end else if (alloc) begin
       tail_d  = next_idx(tail_q);
-      count_d = count_q + 1'b1;
+      count_d = alloc_count;
     end
     if (retire) begin
       count_d = count_d - 1'b1;
@@ -456,6 +331,37 @@ module sbp_ftq
       issue_d = s3_idx;
     end else if (alloc) begin
       spare_d = 1'b0;
+    end
+  end
+
+  // Decide the next cycle's allocation from the candidate counts. Each one gets its answer with
+  // and without a retire, and the late redirect, override, allocate and retire terms only select,
+  // so that S1 reads a flop and never waits on a count compare.
+  function automatic logic has_room(count_t count, logic spare);
+    return count < AllocLimit || (count == AllocLimit && spare);
+  endfunction
+
+  logic [1:0] redirect_room;
+  logic [1:0] override_room;
+  logic [1:0] alloc_room;
+  logic [1:0] hold_room;
+
+  assign redirect_room = {has_room(redirect_count - 1'b1, 1'b1), has_room(redirect_count, 1'b1)};
+  assign override_room = {
+    has_room(override_count - 1'b1, spare_q), has_room(override_count, spare_q)
+  };
+  assign alloc_room = {has_room(count_q, 1'b0), has_room(alloc_count, 1'b0)};
+  assign hold_room = {has_room(count_q - 1'b1, spare_q), has_room(count_q, spare_q)};
+
+  always_comb begin
+    if (redirect) begin
+      alloc_ready_d = redirect_room[retire];
+    end else if (override) begin
+      alloc_ready_d = override_room[retire];
+    end else if (alloc) begin
+      alloc_ready_d = alloc_room[retire];
+    end else begin
+      alloc_ready_d = hold_room[retire];
     end
   end
 
@@ -505,7 +411,7 @@ module sbp_ftq
 
     // A redirect inside the committed part ends the block now
     if (redirect && commit_d[redirect_idx].any &&
-        req_q.offset <= commit_d[redirect_idx].max_off) begin
+        redirect_o.offset <= commit_d[redirect_idx].max_off) begin
       done_d[redirect_idx] = 1'b1;
     end
 
@@ -559,8 +465,13 @@ module sbp_ftq
     end
   end
 
+  // Register whether the next head can retire
+  assign head_ready_d = valid_d[head_d] && done_d[head_d];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      alloc_ready_q <= 1'b1;
+      head_ready_q <= 1'b0;
       head_q <= '0;
       tail_q <= '0;
       issue_q <= '0;
@@ -573,6 +484,8 @@ module sbp_ftq
       done_q <= '0;
       mispredict_q <= '0;
     end else begin
+      alloc_ready_q <= alloc_ready_d;
+      head_ready_q <= head_ready_d;
       head_q <= head_d;
       tail_q <= tail_d;
       issue_q <= issue_d;
@@ -698,11 +611,13 @@ module sbp_ftq
   //--------------------------------------------------------------------------
 
   `SBP_ASSERT(CountBound_A, count_q <= count_t'(Depth))
+  `SBP_ASSERT(AllocReadyFromCount_A, alloc_ready_q == has_room(count_q, spare_q))
+  `SBP_ASSERT(HeadReadyFromStatus_A, head_ready_q == (valid_q[head_q] && done_q[head_q]))
 
   // A redirect never squashes an instruction that has already committed
   `SBP_ASSERT_NEVER(
       RedirectBelowCommit_A,
-      redirect && commit_q[redirect_idx].any && req_q.offset < commit_q[redirect_idx].max_off)
+      redirect && commit_q[redirect_idx].any && redirect_o.offset < commit_q[redirect_idx].max_off)
   `SBP_ASSERT_NEVER(AllocIntoValid_A, alloc && valid_q[tail_q])
   `SBP_ASSERT_NEVER(AllocNotReady_A, alloc_valid_i && !alloc_ready_o)
   `SBP_ASSERT_NEVER(AllocOnCut_A, alloc_valid_i && cut)
@@ -716,7 +631,6 @@ module sbp_ftq
       fetch_valid_o && !fetch_ready_i && !fetch_flush_valid_o |=> fetch_valid_o && (offer_corrected || $stable
       (fetch_block_o)))
   `SBP_ASSERT(FetchKnown_A, fetch_valid_o |-> !$isunknown(fetch_block_o))
-  `SBP_ASSERT(RedirectKnown_A, redirect_valid_o |-> !$isunknown(redirect_o))
 
   for (genvar l = 0; l < CommitLanes; l++) begin : g_commit_assert
     `SBP_ASSERT(CommitInFlight_A, commit_i[l].valid |-> valid_q[commit_i[l].ftq_idx])
