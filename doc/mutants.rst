@@ -126,7 +126,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 03
      - ftq
-     - ``sbp_ftq.sv:151``
+     - ``sbp_ftq.sv:154``
      - control
      - reset_value
      - ``assign tail_o = tail_q;``
@@ -135,7 +135,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 04
      - ftq
-     - ``sbp_ftq.sv:555``
+     - ``sbp_ftq.sv:511``
      - data
      - reset_value
      - ``hist_q[tail_q]  <= alloc_i.hist;``

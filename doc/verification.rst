@@ -163,6 +163,8 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
      - In the cycle after a redirect, the path write position and the newest 64 path bits equal the copy taken at allocation, with the two path bits of the target appended when the redirect is taken and is not a replay.
    * - ``RedirectReturnStack_A``
      - In the cycle after a redirect, the stack pointer, the depth and (when the depth is not 0) the top address equal the checker's 32-level stack. The checker restores that stack from the copy it took when the redirected block was in S3 and applies the corrected call or return.
+   * - ``RedirectReturnLevels_A``
+     - In the cycle after a redirect, every level of the design's stack below its depth, top included, equals the same level of the checker's stack. The checker reads the design's levels the way its pops would: a live queue entry gives its address and its link to the next level, and any other level comes from the committed stack one position down each time.
    * - ``ReturnStackFollows_A``
      - In every other cycle, the same comparison against the checker's stack, which follows the S3 pushes and pops.
    * - ``ValueEntryUnique_A``
@@ -178,7 +180,7 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
 
 Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
 
-Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure.
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed.
 
 .. list-table::
    :header-rows: 1
@@ -217,10 +219,19 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: a request is applied without the in-flight and valid checks
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
+   * - ``sbp_ftq``: a request is applied without its apply-time checks, so an entry squashed or retired in the request cycle, or retired in the apply cycle, is still redirected
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1 (``redirect_valid_o``, ``fetch_flush_valid_o`` and ``perf_redirect_backend_o`` set, ``perf_redirect_ignored_o`` clear), then the unit's ``S3EntryValid_A``
+   * - ``sbp_ftq``: as above, with only the squash and retire of the request cycle left unchecked
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 462 of seed 1 (a predecode request applied instead of ignored)
+   * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
-Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.
+No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. The FTQ unit testbench catches that fault and each half of it (see the table above).
 
 Tests
 -----

@@ -159,6 +159,7 @@ module sbp_ftq
 
   ftq_idx_t        req_idx;
   logic            req_live;
+  logic            req_live_q;
   logic            s3_present;
   ftq_entry_s3_t   s3_entry;
   ftq_idx_t        redirect_idx;
@@ -170,9 +171,6 @@ module sbp_ftq
   assign s3_present = s3_valid_i || ctrl_i.s3_valid;
   assign s3_entry   = '{slot: s3_write_i.slot, ras: s3_write_i.ras};
 
-  // The named entry was offered before and survives this cycle
-  assign req_live   = valid_q[req_idx] && shown_q[req_idx] && valid_d[req_idx];
-
   sbp_ftq_redirect u_redirect (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -182,8 +180,8 @@ module sbp_ftq
       .be_redirect_i         (be_redirect_i),
       .req_idx_o             (req_idx),
       .req_live_i            (req_live),
-      .retire_i              (retire),
-      .head_i                (head_q),
+      .req_live_o            (req_live_q),
+      .redirect_valid_i      (redirect),
       .s3_present_i          (s3_present),
       .s3_idx_i              (s3_write_i.ftq_idx),
       .s3_entry_i            (s3_entry),
@@ -195,7 +193,6 @@ module sbp_ftq
       .entry_target_i        (target_q[redirect_idx]),
       .ras_top_valid_i       (ras_redirect_top_valid_i),
       .ras_top_i             (ras_redirect_top_i),
-      .redirect_valid_o      (redirect),
       .redirect_o            (redirect_o),
       .pred_o                (redirect_pred),
       .mispredict_o          (mispredict),
@@ -207,8 +204,10 @@ module sbp_ftq
       .perf_mispredict_ret_o (perf_mispredict_ret_o)
   );
 
+  // Drop the request when its entry retires now
+  assign redirect = req_live_q && !(retire && head_q == redirect_idx);
   assign redirect_valid_o = redirect;
-  assign redirect_target  = redirect_o.target[VaWidth-1:1];
+  assign redirect_target = redirect_o.target[VaWidth-1:1];
 
   //--------------------------------------------------------------------------
   // S3 write and override
@@ -221,6 +220,19 @@ module sbp_ftq
   assign s3_idx   = s3_write_i.ftq_idx;
   assign s3_write = s3_valid_i && !redirect;
   assign override = s3_write && s3_override_i;
+
+  // The named entry was offered before and survives this cycle. The squash and retire terms
+  // repeat the valid update so that they enter last, after the entry's own bits.
+  ftq_idx_t req_age;
+
+  assign req_age = age_of(req_idx, head_q);
+  assign req_live = valid_q[req_idx] && shown_q[req_idx] &&
+      !(retire && head_q == req_idx) &&
+      !(redirect && req_age > age_of(
+      redirect_idx, head_q
+  )) && !(override && req_age > age_of(
+      s3_idx, head_q
+  ));
 
   //--------------------------------------------------------------------------
   // Allocate and issue
@@ -465,8 +477,12 @@ module sbp_ftq
     end
   end
 
-  // Register whether the next head can retire
-  assign head_ready_d = valid_d[head_d] && done_d[head_d];
+  // Register whether the next head can retire, with the retire as the last select
+  ftq_idx_t head_next;
+
+  assign head_next = next_idx(head_q);
+  assign head_ready_d = retire ? valid_d[head_next] && done_d[head_next] :
+      valid_d[head_q] && done_d[head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -613,6 +629,9 @@ module sbp_ftq
   `SBP_ASSERT(CountBound_A, count_q <= count_t'(Depth))
   `SBP_ASSERT(AllocReadyFromCount_A, alloc_ready_q == has_room(count_q, spare_q))
   `SBP_ASSERT(HeadReadyFromStatus_A, head_ready_q == (valid_q[head_q] && done_q[head_q]))
+  `SBP_ASSERT(
+      RequestLiveFromStatus_A,
+      be_valid_i || pd_valid_i |-> req_live == (valid_q[req_idx] && shown_q[req_idx] && valid_d[req_idx]))
 
   // A redirect never squashes an instruction that has already committed
   `SBP_ASSERT_NEVER(

@@ -14,8 +14,8 @@ module sbp_ftq_redirect
     input  be_redirect_t    be_redirect_i,
     output ftq_idx_t        req_idx_o,
     input  logic            req_live_i,
-    input  logic            retire_i,
-    input  ftq_idx_t        head_i,
+    output logic            req_live_o,
+    input  logic            redirect_valid_i,
     input  logic            s3_present_i,
     input  ftq_idx_t        s3_idx_i,
     input  ftq_entry_s3_t   s3_entry_i,
@@ -33,7 +33,6 @@ module sbp_ftq_redirect
     /* verilator lint_off UNUSEDSIGNAL */
     input  va_t             ras_top_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            redirect_valid_o,
     output redirect_t       redirect_o,
     output ftq_entry_pred_t pred_o,
     output logic            mispredict_o,
@@ -95,7 +94,7 @@ module sbp_ftq_redirect
   assign req_idx_o = req_d.idx;
 
   // Keep whether the named entry is still in flight at the end of the request cycle, so that the
-  // apply cycle only has to look at its own retire
+  // apply cycle only has to look at its own retire, which the queue checks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
@@ -114,14 +113,13 @@ module sbp_ftq_redirect
   // Apply
   //--------------------------------------------------------------------------
 
-  // Drop the request when its entry retires now
   ftq_idx_t redirect_idx;
   logic     redirect;
 
   assign redirect_idx = req_q.idx;
-  assign redirect = req_live_q && !(retire_i && head_i == redirect_idx);
+  assign redirect = redirect_valid_i;
+  assign req_live_o = req_live_q;
   assign entry_idx_o = redirect_idx;
-  assign redirect_valid_o = redirect;
 
   // Take slots and return-stack pointers from S3 when the entry is there now
   ftq_entry_s3_t redirect_s3;
@@ -225,6 +223,7 @@ module sbp_ftq_redirect
   assign perf_mispredict_ret_o = mispredict && req_q.kind == CFI_RET;
 
   `SBP_ASSERT(LiveOnlyWithRequest_A, req_live_q |-> req_valid_q)
-  `SBP_ASSERT(RedirectKnown_A, redirect_valid_o |-> !$isunknown(redirect_o))
+  `SBP_ASSERT(AppliedOnlyWhenLive_A, redirect_valid_i |-> req_live_q)
+  `SBP_ASSERT(RedirectKnown_A, redirect_valid_i |-> !$isunknown(redirect_o))
 
 endmodule

@@ -37,21 +37,27 @@ module sbp_top_sva
     input tage_folds_t                     folds_i,
 
     // Return stack state and its S3 operations
-    input logic     [RasCommitPtrWidth-1:0] ras_ptr_i,
-    input logic     [  RasCommitPtrWidth:0] ras_depth_i,
-    input logic     [          VaWidth-1:1] ras_top_i,
-    input logic                             s3_valid_i,
-    input logic                             s3_fire_i,
-    input ftq_idx_t                         s3_idx_i,
-    input logic                             ras_s3_push_i,
-    input logic                             ras_s3_pop_i,
+    input logic     [      RasCommitPtrWidth-1:0] ras_ptr_i,
+    input logic     [        RasCommitPtrWidth:0] ras_depth_i,
+    input logic     [                VaWidth-1:1] ras_top_i,
+    input logic     [        RasSpecPtrWidth-1:0] ras_tosr_i,
+    input logic                                   ras_tosr_spec_i,
+    input logic     [           RasSpecDepth-1:0] ras_live_i,
+    // Queue entries as sbp_ras packs them: address, link, link in the queue
+    input logic     [VaWidth+RasSpecPtrWidth-1:0] ras_spec_i        [  RasSpecDepth],
+    input logic     [                VaWidth-1:1] ras_stack_i       [RasCommitDepth],
+    input logic                                   s3_valid_i,
+    input logic                                   s3_fire_i,
+    input ftq_idx_t                               s3_idx_i,
+    input logic                                   ras_s3_push_i,
+    input logic                                   ras_s3_pop_i,
     // Bit 0 of a return address is never stored
     /* verilator lint_off UNUSEDSIGNAL */
-    input va_t                              ras_s3_push_addr_i,
+    input va_t                                    ras_s3_push_addr_i,
     // Only the valid, tag and offset of each way are checked
-    input vp_row_t                          vp_row_i,
+    input vp_row_t                                vp_row_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             vp_row_write_i
+    input logic                                   vp_row_write_i
 );
 
   localparam int unsigned HistWindow = TageHistLen[TageTables-1];
@@ -63,6 +69,12 @@ module sbp_top_sva
   typedef logic [GhistPtrWidth-1:0] ghist_ptr_t;
   typedef logic [PhistPtrWidth-1:0] phist_ptr_t;
   typedef logic [VaWidth-1:1] ret_addr_t;
+
+  typedef struct packed {
+    ret_addr_t                  addr;
+    logic [RasSpecPtrWidth-1:0] link;
+    logic                       link_spec;
+  } ras_entry_t;
 
   // The 32-level stack of the return-stack chapter
   typedef struct packed {
@@ -292,6 +304,45 @@ module sbp_top_sva
   assign ras_match = ras_ptr_i == ras_q.ptr && ras_depth_i == ras_q.depth &&
       (ras_q.depth == '0 || ras_top_i == ras_q.level[ras_q.ptr]);
 
+  // Read every level of the design's stack by following its pops: a live queue entry gives its
+  // address and link, anything else falls back to the committed stack
+  ret_addr_t [RasCommitDepth-1:0] ras_design_level;
+
+  always_comb begin
+    logic [  RasSpecPtrWidth-1:0] entry;
+    logic                         entry_spec;
+    logic [RasCommitPtrWidth-1:0] position;
+    entry = ras_tosr_i;
+    entry_spec = ras_tosr_spec_i;
+    position = ras_ptr_i;
+    for (int k = 0; k < RasCommitDepth; k++) begin
+      ras_entry_t queued;
+      queued = ras_entry_t'(ras_spec_i[entry]);
+      if (entry_spec && ras_live_i[entry]) begin
+        ras_design_level[k] = queued.addr;
+        entry_spec = queued.link_spec;
+        entry = queued.link;
+      end else begin
+        ras_design_level[k] = ras_stack_i[position];
+        entry_spec = 1'b0;
+      end
+      position = position - 1'b1;
+    end
+  end
+
+  // Compare every level below the depth with the checker's stack
+  logic ras_levels_match;
+
+  always_comb begin
+    ras_levels_match = 1'b1;
+    for (int k = 0; k < RasCommitDepth; k++) begin
+      if ((RasCommitPtrWidth + 1)'(k) < ras_q.depth &&
+          ras_design_level[k] != ras_q.level[ras_q.ptr-RasCommitPtrWidth'(k)]) begin
+        ras_levels_match = 1'b0;
+      end
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Value store rows
   //--------------------------------------------------------------------------
@@ -389,6 +440,7 @@ module sbp_top_sva
               hist_check_q |-> phist_ptr_i == expect_pptr_q && phist_window == expect_path_q,
               pipe_clk_i, rst_ni)
   `SBP_ASSERT(RedirectReturnStack_A, ras_check_q |-> ras_match, pipe_clk_i, rst_ni)
+  `SBP_ASSERT(RedirectReturnLevels_A, ras_check_q |-> ras_levels_match, pipe_clk_i, rst_ni)
   `SBP_ASSERT(ReturnStackFollows_A, !ras_check_q |-> ras_match, pipe_clk_i, rst_ni)
 
   // One value entry per load across the narrow and wide ways
@@ -427,6 +479,11 @@ bind sbp_top sbp_top_sva u_top_sva (
     .ras_ptr_i         (u_ras.ptr_q.commit_ptr),
     .ras_depth_i       (u_ras.ptr_q.commit_depth),
     .ras_top_i         (u_ras.top_addr),
+    .ras_tosr_i        (u_ras.ptr_q.tosr),
+    .ras_tosr_spec_i   (u_ras.ptr_q.tosr_spec),
+    .ras_live_i        (u_ras.live),
+    .ras_spec_i        (u_ras.spec_q),
+    .ras_stack_i       (u_ras.stack_q),
     .s3_valid_i        (u_ras.ctrl_i.s3_valid),
     .s3_fire_i         (u_ras.ctrl_i.s3_fire),
     .s3_idx_i          (u_ras.ctrl_i.s3_idx),
