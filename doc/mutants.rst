@@ -135,7 +135,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 04
      - ftq
-     - ``sbp_ftq.sv:511``
+     - ``sbp_ftq.sv:527``
      - data
      - reset_value
      - ``hist_q[tail_q]  <= alloc_i.hist;``

@@ -178,7 +178,7 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
    * - ``FtqLiveMatch_A``
      - In every cycle, the valid bits of the FTQ equal the live set of the scoreboard. A redirect or an accepted override removes every live entry allocated after the named one, and a retire removes the retired entry.
 
-Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
+Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. It reads the 32 levels of the design's stack in every cycle for the check after a redirect. The copies hold 48 entries each and exist in simulation only.
 
 Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed.
 
@@ -201,6 +201,9 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ras``: the restored stack pointer is one above the checkpoint
      - ``top_ras_recursion``
      - ``RedirectReturnStack_A`` at cycle 14, with the unit's ``RedirectRestore_A``, then ``ReturnStackFollows_A``
+   * - ``sbp_ras``: a call applied by a redirect over a live queue entry links its own entry to the level below that entry, so every level under the new top moves up by one
+     - ``top_ras_recursion``
+     - ``RedirectReturnLevels_A`` at cycle 33. With ``+keep_going`` it fired after 17 redirects before ``ReturnStackFollows_A`` first fired at cycle 1,118, when a moved level came back to the top, and ``RedirectReturnStack_A`` never fired. ``top_ras_calls`` passed on this copy with no check firing.
    * - ``sbp_ras``: an S3 push stores its return address plus 2
      - ``top_ras_calls``
      - ``ReturnStackFollows_A`` at cycle 288, and no design assertion

@@ -221,18 +221,23 @@ module sbp_ftq
   assign s3_write = s3_valid_i && !redirect;
   assign override = s3_write && s3_override_i;
 
-  // The named entry was offered before and survives this cycle. The squash and retire terms
-  // repeat the valid update so that they enter last, after the entry's own bits.
+  // Ages of the named entries
   ftq_idx_t req_age;
+  ftq_idx_t redirect_age;
+  ftq_idx_t override_age;
 
   assign req_age = age_of(req_idx, head_q);
-  assign req_live = valid_q[req_idx] && shown_q[req_idx] &&
-      !(retire && head_q == req_idx) &&
-      !(redirect && req_age > age_of(
-      redirect_idx, head_q
-  )) && !(override && req_age > age_of(
-      s3_idx, head_q
-  ));
+  assign redirect_age = age_of(redirect_idx, head_q);
+  assign override_age = age_of(s3_idx, head_q);
+
+  // The named entry was offered before and survives this cycle. The squash and retire terms
+  // repeat the valid update so that they enter last, after the entry's own bits.
+  logic req_retired;
+  logic req_squashed;
+
+  assign req_retired = retire && head_q == req_idx;
+  assign req_squashed = (redirect && req_age > redirect_age) || (override && req_age > override_age);
+  assign req_live = valid_q[req_idx] && shown_q[req_idx] && !req_retired && !req_squashed;
 
   //--------------------------------------------------------------------------
   // Allocate and issue
@@ -296,7 +301,6 @@ module sbp_ftq
   //--------------------------------------------------------------------------
 
   ftq_idx_t issue_next;
-  ftq_idx_t cut_idx;
   logic     cut;
   ftq_idx_t cut_age;
   count_t   redirect_count;
@@ -305,12 +309,11 @@ module sbp_ftq
 
   assign issue_next = transfer ? next_idx(issue_q) : issue_q;
   assign cut = redirect || override;
-  assign cut_idx = redirect ? redirect_idx : s3_idx;
-  assign cut_age = age_of(cut_idx, head_q);
+  assign cut_age = redirect ? redirect_age : override_age;
 
   // Count after each kind of change, before a retire
-  assign redirect_count = count_t'(age_of(redirect_idx, head_q)) + 1'b1;
-  assign override_count = count_t'(age_of(s3_idx, head_q)) + 1'b1;
+  assign redirect_count = count_t'(redirect_age) + 1'b1;
+  assign override_count = count_t'(override_age) + 1'b1;
   assign alloc_count = count_q + 1'b1;
 
   always_comb begin
