@@ -490,12 +490,12 @@ The units below were synthesized alone with ``make synth-<unit>`` from the same 
      - Largest flop array (bits)
      - Worst path
    * - ``sbp_pipe``
-     - ``d35da27``
+     - ``c53638f``
      - area
-     - 972.8 and 972.8
+     - 950.4 and 950.4
      - 321
      - 140
-     - BTB response to the pipeline control output, through the S3 override (port to port): ``btb_rsp_i[115]`` to ``ctrl_o[41]``, 23 cells
+     - BTB response to the pipeline control output, through the S3 override (port to port): ``btb_rsp_i[140]`` to ``ctrl_o[41]``, 28 cells
    * - ``sbp_ubtb``
      - ``d35da27``
      - area
@@ -567,19 +567,26 @@ The units below were synthesized alone with ``make synth-<unit>`` from the same 
      - 2,048
      - Lookup PC through the index hash, the set read and the tag compare to ``present_o``, which feeds the S1 chip enables (16 cells)
    * - ``sbp_ftq``
-     - before ``0537536``
-     - speed
-     - 1,037.0, floorplan not run
+     - ``c53638f``
+     - area
+     - 1,083.8 and 1,083.8
      - 14,747
      - 2,256
-     - S3 write to the redirect output
+     - S3 write to the redirect output (port to port): ``s3_write_i[401]`` to ``redirect_o[25]``, 15 cells
+   * - ``sbp_ftq``
+     - ``274a632``
+     - area
+     - 1,051.4 and 1,051.4
+     - 14,749
+     - 2,256
+     - Value flush hold through the retire, the apply check of the redirect and the corrected range of the waiting block to the fetch port (port to port): ``vflush_pending_idx_i[3]`` to ``fetch_block_o[34]``, 18 cells
    * - ``sbp_hist``
-     - before ``0537536``
-     - speed
-     - 1,217.8, floorplan not run
+     - ``c53638f``
+     - area
+     - 1,359.5 and 1,359.5
      - 1,870
      - 1,024
-     - Redirect to the folded registers
+     - Redirect to the folded registers (input to register): ``redirect_i[36]`` to ``folds_o[152]``, 27 cells
    * - ``sbp_ras``
      - before ``0537536``
      - speed
@@ -590,7 +597,7 @@ The units below were synthesized alone with ``make synth-<unit>`` from the same 
 
 ``sbp_vp`` on commit ``cd2f2be`` fails, and the failing path is the ``value_s3`` class of the whole design. Its depth is mostly the record's count of older instances of each way, which adds 48 entries one after another. A run of make synth-vp with the speed script on the same commit, to measure how much of the failure comes from the area script, lost its work directory before it ended and gave no figure. Every other unit above meets 3,000 ps, and no unit has a flop array over 4,096 bits. ``sbp_vpv`` meets by 77.6 ps, through the second lane's search for a free slot, which waits for the first lane's redirect check.
 
-The runs marked "speed" used the flow's speed script, before the change to the area script, and were not repeated. ``sbp_ftq``, ``sbp_hist`` and ``sbp_ras`` were run on the RTL before the FTQ's return-target and unread-field changes, which touch no timing path named here. Of the units that changed between ``d35da27`` and ``cd2f2be`` (``sbp_pipe``, ``sbp_ftq``, ``sbp_pwr``, ``sbp_pwr_filter``, ``sbp_upd`` and ``sbp_vp``), only ``sbp_vp`` was synthesized again on ``cd2f2be``.
+The runs marked "speed" used the flow's speed script, before the change to the area script, and were not repeated. ``sbp_ras`` was run on the RTL before the FTQ's return-target and unread-field changes, which touch no timing path named here. The two ``sbp_ftq`` rows are the unit before and after its allocation, retire and redirect-survival decisions were registered a cycle early. In the unit alone the worst paths run between ports, so they do not show the S1 path of the whole design. Whether the change recovers the ``without_reset_sync``, ``s1_fold_advance``, ``redirect_to_folds``, ``unit_u_hist``, ``unit_u_ftq`` and ``unit_u_btb`` classes of the whole design, which all started at ``u_ftq/count_q[0]``, can only be measured by ``make synth``, which has not been run on it. ``sbp_pipe`` and ``sbp_hist`` were not changed after ``c53638f``. Of the units that changed between ``d35da27`` and ``cd2f2be`` (``sbp_pipe``, ``sbp_ftq``, ``sbp_pwr``, ``sbp_pwr_filter``, ``sbp_upd`` and ``sbp_vp``), only ``sbp_vp`` was synthesized again on ``cd2f2be``.
 
 Results of commit 9239645
 -------------------------

@@ -224,13 +224,13 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
    * - ``sbp_ftq``: a request is applied without its apply-time checks, so an entry squashed or retired in the request cycle, or retired in the apply cycle, is still redirected
      - ``unit_ftq``
-     - The testbench's output comparison at cycle 51 of seed 1 (``redirect_valid_o``, ``fetch_flush_valid_o`` and ``perf_redirect_backend_o`` set, ``perf_redirect_ignored_o`` clear), then the unit's ``S3EntryValid_A``
+     - The testbench's output comparison at cycle 51 of seed 1 (``redirect_valid_o``, ``fetch_flush_valid_o`` and ``perf_redirect_backend_o`` set, ``perf_redirect_ignored_o`` clear), then the unit's ``RequestLiveFromStatus_A``
    * - ``sbp_ftq``: as above, with only the squash and retire of the request cycle left unchecked
      - ``unit_ftq``
-     - The testbench's output comparison at cycle 462 of seed 1 (a predecode request applied instead of ignored)
+     - The unit's ``RequestLiveFromStatus_A`` at cycle 463 of seed 1, which stops the run. On a copy of the RTL before that assertion was added, the testbench's output comparison failed at cycle 462 (a predecode request applied instead of ignored).
    * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
      - ``unit_ftq``
-     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault
+     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault, and 6,196 comparison errors over the run
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 

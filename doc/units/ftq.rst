@@ -53,14 +53,14 @@ Bit 0 of a PC is never stored.
 Allocation
 ----------
 
-The pipeline allocates the S1 block with ``alloc_valid_i`` and ``alloc_i`` at index ``tail_o``. ``alloc_ready_o`` comes straight from a flop, which holds in every cycle:
+The pipeline allocates the S1 block with ``alloc_valid_i`` and ``alloc_i`` at index ``tail_o``. ``alloc_ready_o`` comes straight from a flop. In every cycle it is:
 
 * set while fewer than 47 entries are valid;
 * with exactly 47 valid entries, set only when a redirect has been applied since the last allocation (the *spare* flag).
 
-The flop is loaded at the end of the previous cycle. The count that each possible change would leave (a redirect, an accepted override, an allocation, or none) is formed from registers, each is compared with the limit once as it is and once less a retire, and the redirect, override, allocation and retire of the cycle only select one answer. The S1 fire, the table chip enables and the history advance therefore never wait on a count compare.
-
 The 48th entry is therefore kept for the first block after a redirect, so a redirect to the youngest entry of a full queue still puts its corrected block on the fetch port two cycles after the backend request. A second redirect to the youngest entry before any block retires finds 48 valid entries, and its corrected block waits until the first retire. It is allocated in the cycle after that retire.
+
+The flop is loaded at the end of the previous cycle. The count that each possible change would leave (a redirect, an accepted override, an allocation, or none) is formed from registers, each is compared with the limit once as it is and once less a retire, and the redirect, override, allocation and retire of the cycle only select one answer. The S1 fire, the table chip enables and the history advance never wait on a count compare.
 
 An allocation is ignored in a cycle with a redirect or an accepted override. The pipeline never requests one in such a cycle, and an assertion checks this.
 
@@ -98,7 +98,7 @@ Redirects
 Both request ports are registered in the cycle of the request (*t*). When both are valid, the backend request is kept and the predecode request is dropped, whatever their indexes. In cycle *t* + 1 the request is *applied* when all of these hold:
 
 #. the named entry is valid at the start of *t* and was offered on the fetch port before *t*;
-#. the entry is not squashed in *t*, by a redirect applied in *t* to an older entry or by an override accepted in *t* for an older entry;
+#. the entry is not squashed in *t* by a redirect applied in *t* to an older entry or by an override accepted in *t* for an older entry;
 #. the entry does not retire in *t*;
 #. the entry does not retire in *t* + 1.
 
@@ -302,7 +302,7 @@ Every status bit, pointer, the registered request and the retire outputs are res
 Assertions
 ----------
 
-The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits (except for a redirect of the waiting block), every kept transfer equal to the entry it leaves behind, the allocation flop equal to the rule on the count and spare flag, the head flop equal to the head's valid and complete bits, and known values on the fetch port and the redirect.
+The RTL checks, with ``SBP_ASSERT_ON``: no allocation into a valid entry, no allocation without ``alloc_ready_o`` or in a redirect or override cycle, the bypass only at the tail, an override only with an S3 write, an S3 write only for a valid entry, retire of the valid head in order and exactly once (a retired entry is invalid in the next cycle unless it was reallocated), commit lanes only for valid entries, a stable fetch port while it waits (except for a redirect of the waiting block), every kept transfer equal to the entry it leaves behind, the allocation flop equal to the rule on the count and spare flag, the head flop equal to the head's valid and complete bits, the request's survival flag equal to the entry's valid bit after the cycle, a redirect applied only with that flag, and known values on the fetch port and the redirect.
 
 Three progress bounds catch a queue that stops. You can expect an empty queue to allocate within 64 cycles, and a completed head held by a value flush request to be released within 2,048 cycles. A held index must also be valid, so a hold can never outlive its entry and later stop a reallocated one.
 
@@ -327,5 +327,4 @@ Limitations
 
 * The commit port can carry more CFIs in one block than the two record slots. A third CFI replaces slot 1, so the update record then loses a not-taken conditional.
 * The predicted target of a not-taken committed slot is not kept. The record carries the target that the commit lane gave.
-* ``make synth-ftq`` stops in its per-unit timing report, which treats the flattened cells of the ``u_retire`` instance as units and cannot time them. No timing figure is therefore given for this unit.
 * The unit testbench model was written together with the RTL, from the rules in this chapter. The top-level reference model is the independent check.
