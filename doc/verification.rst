@@ -165,6 +165,8 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
      - In the cycle after a redirect, the path write position and the newest 64 path bits equal the copy taken at allocation, with the two path bits of the target appended when the redirect is taken and is not a replay.
    * - ``RedirectReturnStack_A``
      - In the cycle after a redirect, the stack pointer, the depth and (when the depth is not 0) the top address equal the checker's 32-level stack. The checker restores that stack from the copy it took when the redirected block was in S3 and applies the corrected call or return.
+   * - ``RedirectReturnLevels_A``
+     - In the cycle after a redirect, every level of the design's stack below its depth, top included, equals the same level of the checker's stack. The checker reads the design's levels the way its pops would: a live queue entry gives its address and its link to the next level, and any other level comes from the committed stack one position down each time.
    * - ``ReturnStackFollows_A``
      - In every other cycle, the same comparison against the checker's stack, which follows the S3 pushes and pops.
    * - ``ValueEntryUnique_A``
@@ -178,9 +180,9 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
    * - ``FtqLiveMatch_A``
      - In every cycle, the valid bits of the FTQ equal the live set of the scoreboard. A redirect or an accepted override removes every live entry allocated after the named one, and a retire removes the retired entry.
 
-Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
+Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. It reads the 32 levels of the design's stack in every cycle for the check after a redirect. The copies hold 48 entries each and exist in simulation only.
 
-Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure.
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +203,9 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ras``: the restored stack pointer is one above the checkpoint
      - ``top_ras_recursion``
      - ``RedirectReturnStack_A`` at cycle 14, with the unit's ``RedirectRestore_A``, then ``ReturnStackFollows_A``
+   * - ``sbp_ras``: a call applied by a redirect over a live queue entry links its own entry to the level below that entry, so every level under the new top moves up by one
+     - ``top_ras_recursion``
+     - ``RedirectReturnLevels_A`` at cycle 33. With ``+keep_going`` it fired after 17 redirects before ``ReturnStackFollows_A`` first fired at cycle 1,118, when a moved level came back to the top, and ``RedirectReturnStack_A`` never fired. ``top_ras_calls`` passed on this copy with no check firing.
    * - ``sbp_ras``: an S3 push stores its return address plus 2
      - ``top_ras_calls``
      - ``ReturnStackFollows_A`` at cycle 288, and no design assertion
@@ -219,6 +224,15 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: a request is applied without the in-flight and valid checks
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
+   * - ``sbp_ftq``: a request is applied without its apply-time checks, so an entry squashed or retired in the request cycle, or retired in the apply cycle, is still redirected
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1 (``redirect_valid_o``, ``fetch_flush_valid_o`` and ``perf_redirect_backend_o`` set, ``perf_redirect_ignored_o`` clear), then the unit's ``RequestLiveFromStatus_A``
+   * - ``sbp_ftq``: as above, with only the squash and retire of the request cycle left unchecked
+     - ``unit_ftq``
+     - The unit's ``RequestLiveFromStatus_A`` at cycle 463 of seed 1, which stops the run. On a copy of the RTL before that assertion was added, the testbench's output comparison failed at cycle 462 (a predecode request applied instead of ignored).
+   * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault, and 6,196 comparison errors over the run
 
 The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The wide-way rule was checked in the same way on seed 1 of three scenarios. The cycle is the testbench's cycle after the reset sweep.
 
@@ -244,7 +258,7 @@ The holds of the value predictor were checked the same way on the ``holdpipe`` s
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
-Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.
+No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. The FTQ unit testbench catches that fault and each half of it (see the table above).
 
 Tests
 -----
