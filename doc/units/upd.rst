@@ -74,9 +74,9 @@ Parameters
    * - Parameter
      - Value
      - Where
-   * - Update queue depth
+   * - Update queue depth *D*
      - 16
-     - ``UpdQueueDepth``
+     - ``UpdQueueDepth``, the default of the parameter ``QueueDepth`` of ``sbp_upd``
    * - Write-back buffer rows per lane
      - 4
      - ``UpdWbbEntries``
@@ -89,6 +89,28 @@ Parameters
    * - Use-alt counter width
      - 4
      - ``UseAltWidth``
+
+``QueueDepth`` can be set to any power of two of at least 2, so that the engine can be checked at small sizes. It sizes the queue slots alone. Every other size, and every rule of this chapter, stays the same, with *D* in place of 16.
+
+RTL structure
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``sbp_upd``
+     - Intake checks and pulses, the far-target write queues, one write-back buffer per lane, the micro-BTB mask port, usefulness ageing, ``busy_o`` and the read count
+   * - ``sbp_upd_decode``
+     - Decode of a record into one operation per table and the tables that have work (see `Table updates`_)
+   * - ``sbp_upd_queue``
+     - Queue slots and their pending bits, the stored operations, and the current and next operation of every lane
+   * - ``sbp_upd_wbb``
+     - One lane's write-back buffer with its bank requests and grants
+   * - ``sbp_upd_pkg``
+     - Operation types and the functions that apply an operation to a row
 
 Record intake
 -------------
@@ -113,7 +135,7 @@ In the cycle a record arrives, the engine decodes the work of every table from t
 Let *work* be the set of lanes that have an operation after discards, and *occupancy* the number of queue slots in use at the start of the cycle. Then, in the same cycle:
 
 * With no work, the record is not queued and nothing is dropped.
-* With work and an occupancy of 16, the record is dropped whole and ``perf_drop_o`` is asserted.
+* With work and an occupancy of *D*, the record is dropped whole and ``perf_drop_o`` is asserted.
 * Otherwise the record takes the tail slot and each lane in *work* gets one pending operation in that slot. The operation can be applied from the next cycle.
 * ``perf_discard_o`` is asserted when a table's work was discarded and the record was not dropped.
 
@@ -123,6 +145,17 @@ Queue slots
 -----------
 
 The slots form a circular queue. A slot is freed at its head: in a cycle where the queue is not empty and the head slot has no pending operation at the start of the cycle, the head advances and the occupancy drops by one at the end of the cycle. At most one slot is freed and one taken per cycle. A record whose last operation is applied in cycle *c* frees its slot in cycle *c* + 1 at the earliest, if it is at the head, and a record arriving in cycle *c* + 2 can use it.
+
+Drain bound
+~~~~~~~~~~~
+
+Let cycle *c* be the first of a run of cycles without a record, without a lookup on any bank of the BTB, far-target, bimodal, TAGE and ITTAGE tables, and without a sweep. The queue is then empty at the start of cycle *c* + 13 *D* + 2 at the latest (210 cycles for *D* = 16). The bound holds because every bank request is granted in the cycle it is raised:
+
+* A lane applies its current operation at most 10 cycles after the operation became current. This covers fills already under way, marking and writing back a dirty victim, taking the row, its read (a lower-numbered reading row of the same bank goes first), the install and the apply. The number of buffer rows does not enter, because an operation needs at most one write-back and one fill.
+* The BTB lane waits at most one cycle for room in the far-target queues, because each queue then writes one entry a cycle and an apply adds at most one.
+* A TAGE allocation that waits for the micro-BTB mask port lets a lower-numbered lane apply an allocation in each cycle it waits. A record allocates in at most two tables, so a lane waits at most 2 *D* such cycles.
+
+Every lane has therefore applied its at most *D* operations within 12 *D* + 1 cycles, and the slots are freed one per cycle from the head after that. The bound does not cover the usefulness ageing, which needs no queue slot, or the far-target writes and buffered rows, which ``busy_o`` keeps clocked.
 
 Lanes
 -----
@@ -168,15 +201,15 @@ Busy output
    * - State
      - What the clock is needed for
    * - The update queue holds a slot (the occupancy is not 0)
-     - Applying the slot's pending operations and freeing the slot at the head. A slot whose last operation was applied in cycle *c* is freed in cycle *c* + 1, so ``busy_o`` is still set in *c* + 1.
+     - Applying the slot's pending operations, the reads, installs and write-backs of their buffer rows, and freeing the slot at the head. A slot whose last operation was applied in cycle *c* is freed in cycle *c* + 1, so ``busy_o`` is still set in *c* + 1.
    * - A far-target write queue holds an entry
      - Writing the entry when its bank is granted
    * - A tagged table is ageing
-     - The ageing operations of its lane
-   * - A write-back buffer row is reading, waiting or marked for eviction
-     - The read request, the install of the read data or of a lookup read, and the write-back
+     - The ageing operations of its lane, with the reads, installs and write-backs of their rows
 
-Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as do a record and a bank request. When none of the four holds, ``busy_o`` is low and no flop of the engine changes until a record arrives or a sweep starts.
+Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as do a record and a bank request. When none of the three holds, ``busy_o`` is low and no flop of the engine changes until a record arrives or a sweep starts.
+
+A buffer row that is reading, waiting or marked for eviction needs no term of its own. A lane starts a fill or marks a victim only for its current operation or for the next one, and both are pending in the queue, or for an ageing operation while its table is ageing. The row stays in that state until the read data installs or the write-back is granted, and the operation that asked for it cannot be applied before. The last operation of a lane is applied with its row valid, and in that cycle no fill or mark is started for the lane, because it has no next operation. An ageing operation that a queued operation displaces keeps its row, and the table stays ageing until that set has been aged. A row is therefore busy only while its lane has a current operation or its table is ageing, and ``sbp_upd`` asserts this in every cycle (``RowsNeedWork_A``).
 
 Table updates
 -------------
@@ -301,7 +334,11 @@ Verification
    * - reset
      - Reset after 300 of 600 back-to-back records, with records continuing through the reset and in the first cycle after it. The testbench stands in for the post-reset sweep by loading fresh contents into the memories and the reference while the engine is in reset.
 
-The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in about 37,600 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1. A copy without the buffer-row term passes, because in these phases every row that reads, waits or is marked for eviction serves a queued operation or an ageing pass, so the testbench cannot show that term is needed.
+The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in about 37,600 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1. The buffer-row term was removed (see `Busy output`_). With and without it, seeds 1 to 6 stop the clock in exactly the same number of cycles, and ``RowsNeedWork_A`` holds in every cycle.
+
+In every cycle the testbench compares ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
+
+``make test-unit_upd`` then builds the testbench again with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 

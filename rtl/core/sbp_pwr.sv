@@ -12,6 +12,8 @@ module sbp_pwr
     input  apb_req_t    apb_req_i,
     output apb_rsp_t    apb_rsp_o,
     input  perf_evt_t   perf_i,
+    input  rd_count_t   sram_rd_update_i,
+    input  rd_count_t   sram_rd_ftq_i,
     input  sweep_busy_t sweep_busy_i,
     input  logic        stall_i,
     input  pwr_work_t   work_i,
@@ -266,7 +268,8 @@ module sbp_pwr
     increment[CNT_SRAM_RD_TOTAL] =
         increment_t'(perf_i.sram_rd_btb) + increment_t'(perf_i.sram_rd_bim) +
         increment_t'(perf_i.sram_rd_tage) + increment_t'(perf_i.sram_rd_ittage) +
-        increment_t'(perf_i.sram_rd_vp);
+        increment_t'(perf_i.sram_rd_vp) + increment_t'(sram_rd_update_i) +
+        increment_t'(sram_rd_ftq_i);
     increment[CNT_UPDATE_DROP] = increment_t'(perf_i.update_drop);
     increment[CNT_UPDATE_DISCARD] = increment_t'(perf_i.update_discard);
     increment[CNT_TRAIN_DROP] = increment_t'(perf_i.train_drop);
@@ -281,6 +284,8 @@ module sbp_pwr
     increment[CNT_GATED_UPD] = increment_t'(!clock_en[GROUP_UPD]);
     increment[CNT_GATED_VP] = increment_t'(!clock_en[GROUP_VP]);
     increment[CNT_GATED_VPV] = increment_t'(!clock_en[GROUP_VPV]);
+    increment[CNT_SRAM_RD_UPDATE] = increment_t'(sram_rd_update_i);
+    increment[CNT_SRAM_RD_FTQ] = increment_t'(sram_rd_ftq_i);
   end
 
   // Update the counters
@@ -341,6 +346,7 @@ module sbp_pwr
   `SBP_ASSERT(ApbOneWaitState_A, apb_req_i.psel && apb_req_i.penable && !complete |=> complete)
   `SBP_ASSERT_KNOWN(ApbRspKnown_A, apb_rsp_o)
   `SBP_ASSERT_KNOWN(PerfKnown_A, perf_i)
+  `SBP_ASSERT_KNOWN(ReadCountKnown_A, {sram_rd_update_i, sram_rd_ftq_i})
   `SBP_ASSERT_KNOWN(StallKnown_A, stall_i)
   `SBP_ASSERT_KNOWN(WorkKnown_A, work_i)
 

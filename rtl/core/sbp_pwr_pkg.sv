@@ -77,13 +77,18 @@ package sbp_pwr_pkg;
     CNT_GATED_TABLE        = 5'd24,
     CNT_GATED_UPD          = 5'd25,
     CNT_GATED_VP           = 5'd26,
-    CNT_GATED_VPV          = 5'd27
+    CNT_GATED_VPV          = 5'd27,
+    CNT_SRAM_RD_UPDATE     = 5'd28,
+    CNT_SRAM_RD_FTQ        = 5'd29
   } counter_e;
 
-  localparam int unsigned NumCounters = 28;
+  localparam int unsigned NumCounters = 30;
   localparam int unsigned CounterIdxWidth = 5;
   localparam int unsigned CounterWidth = 64;
-  localparam int unsigned IncrementWidth = 6;
+  localparam int unsigned IncrementWidth = 7;
+
+  // Read enables of the update engine or of the FTQ in one cycle
+  localparam int unsigned ReadCountWidth = 5;
 
   // Clock groups, in STATUS and counter order
   typedef enum logic [2:0] {
@@ -120,6 +125,7 @@ package sbp_pwr_pkg;
 
   typedef logic [CounterWidth-1:0] counter_t;
   typedef logic [IncrementWidth-1:0] increment_t;
+  typedef logic [ReadCountWidth-1:0] rd_count_t;
 
   // Apply a write to the byte lanes selected by the strobe
   function automatic reg_data_t apply_strobe(reg_data_t old_value, reg_data_t wdata,

@@ -46,95 +46,98 @@ module sbp_top
     output apb_rsp_t apb_rsp_o
 );
 
-  logic                                                rst_n;
-  logic                                                rst_ready;
+  logic rst_n;
+  logic rst_ready;
 
-  cfg_t                                                cfg;
-  logic                                                sweep_req;
-  sweep_busy_t                                         sweep_busy;
-  perf_evt_t                                           perf;
+  cfg_t cfg;
+  logic sweep_req;
+  sweep_busy_t sweep_busy;
+  perf_evt_t perf;
 
-  lookup_req_t                                         lookup;
-  pipe_ctrl_t                                          ctrl;
-  ubtb_rsp_t                                           ubtb_rsp;
-  ubtb_train_t                                         ubtb_train;
-  ubtb_mask_set_t                                      ubtb_mask_set;
-  logic           [     TageTables-1:0]                tage_present;
+  lookup_req_t lookup;
+  pipe_ctrl_t ctrl;
+  ubtb_rsp_t ubtb_rsp;
+  ubtb_train_t ubtb_train;
+  ubtb_mask_set_t ubtb_mask_set;
+  logic [TageTables-1:0] tage_present;
 
-  tage_folds_t                                         folds;
-  path_hist_t                                          path_hist;
-  hist_ckpt_t                                          hist_ckpt;
-  logic                                                hist_s1_push_valid;
-  hist_push_t                                          hist_s1_push;
-  path_push_t                                          hist_s1_target;
-  logic                                                hist_override;
-  hist_push_t                                          hist_override_push;
-  path_push_t                                          hist_override_target;
+  tage_folds_t folds;
+  path_hist_t path_hist;
+  hist_ckpt_t hist_ckpt;
+  logic hist_s1_push_valid;
+  hist_push_t hist_s1_push;
+  path_push_t hist_s1_target;
+  logic hist_override;
+  hist_push_t hist_override_push;
+  path_push_t hist_override_target;
 
-  btb_rsp_t                                            btb_rsp;
-  btb_meta_t                                           btb_meta;
-  tage_rsp_t                                           tage_rsp;
-  tage_meta_t                                          tage_meta;
-  itt_rsp_t                                            itt_rsp;
-  itt_meta_t                                           itt_meta;
+  btb_rsp_t btb_rsp;
+  btb_meta_t btb_meta;
+  tage_rsp_t tage_rsp;
+  tage_meta_t tage_meta;
+  itt_rsp_t itt_rsp;
+  itt_meta_t itt_meta;
 
-  logic                                                ras_s3_push;
-  logic                                                ras_s3_pop;
-  va_t                                                 ras_s3_push_addr;
-  logic                                                ras_top_valid;
-  va_t                                                 ras_top;
-  ras_ckpt_t                                           ras_ckpt;
-  va_t                                                 ras_redirect_top;
-  logic                                                ras_redirect_top_valid;
-  logic                                                ras_retire_valid;
-  ras_retire_t                                         ras_retire;
+  logic ras_s3_push;
+  logic ras_s3_pop;
+  va_t ras_s3_push_addr;
+  logic ras_top_valid;
+  va_t ras_top;
+  ras_ckpt_t ras_ckpt;
+  va_t ras_redirect_top;
+  logic ras_redirect_top_valid;
+  logic ras_retire_valid;
+  ras_retire_t ras_retire;
 
-  logic                                                ftq_alloc_valid;
-  ftq_alloc_t                                          ftq_alloc;
-  logic                                                ftq_alloc_ready;
-  ftq_idx_t                                            ftq_tail;
-  ftq_idx_t                                            ftq_head;
-  logic                                                ftq_s3_valid;
-  logic                                                ftq_s3_override;
-  ftq_s3_write_t                                       ftq_s3_write;
-  logic                                                redirect_valid;
-  redirect_t                                           redirect;
-  logic                                                retire_valid;
-  ftq_idx_t                                            retire_idx;
+  logic ftq_alloc_valid;
+  ftq_alloc_t ftq_alloc;
+  logic ftq_alloc_ready;
+  ftq_idx_t ftq_tail;
+  ftq_idx_t ftq_head;
+  logic ftq_s3_valid;
+  logic ftq_s3_override;
+  ftq_s3_write_t ftq_s3_write;
+  logic redirect_valid;
+  redirect_t redirect;
+  logic retire_valid;
+  ftq_idx_t retire_idx;
   // Read by the testbench to compare update records with its model
-  logic                                                upd_valid  /* verilator public_flat_rd */;
-  upd_record_t                                         upd_record  /* verilator public_flat_rd */;
-  logic                                                vflush_pending;
-  ftq_idx_t                                            vflush_pending_idx;
+  logic upd_valid  /* verilator public_flat_rd */;
+  upd_record_t upd_record  /* verilator public_flat_rd */;
+  logic vflush_pending;
+  ftq_idx_t vflush_pending_idx;
 
-  btb_bank_req_t  [       BtbBanks-1:0]                btb_bank_req;
-  logic           [       BtbBanks-1:0]                btb_bank_gnt;
-  btb_bank_rsp_t  [       BtbBanks-1:0]                btb_bank_rdata;
-  tgt_bank_req_t  [       TgtBanks-1:0]                tgt_bank_req;
-  logic           [       TgtBanks-1:0]                tgt_bank_gnt;
-  tgt_entry_t     [       TgtBanks-1:0]                tgt_bank_rdata;
-  bim_bank_req_t  [       BimBanks-1:0]                bim_bank_req;
-  logic           [       BimBanks-1:0]                bim_bank_gnt;
-  bim_bank_rsp_t  [       BimBanks-1:0]                bim_bank_rdata;
-  tage_bank_req_t [     TageTables-1:0][TageBanks-1:0] tage_bank_req;
-  logic           [     TageTables-1:0][TageBanks-1:0] tage_bank_gnt;
-  tage_bank_rsp_t [     TageTables-1:0][TageBanks-1:0] tage_bank_rdata;
-  itt_bank_req_t  [      IttTables-1:0]                itt_bank_req;
-  logic           [      IttTables-1:0]                itt_bank_gnt;
-  itt_bank_rsp_t  [      IttTables-1:0]                itt_bank_rdata;
-  upd_fwd_t                                            upd_fwd;
+  btb_bank_req_t [BtbBanks-1:0] btb_bank_req;
+  logic [BtbBanks-1:0] btb_bank_gnt;
+  btb_bank_rsp_t [BtbBanks-1:0] btb_bank_rdata;
+  tgt_bank_req_t [TgtBanks-1:0] tgt_bank_req;
+  logic [TgtBanks-1:0] tgt_bank_gnt;
+  tgt_entry_t [TgtBanks-1:0] tgt_bank_rdata;
+  bim_bank_req_t [BimBanks-1:0] bim_bank_req;
+  logic [BimBanks-1:0] bim_bank_gnt;
+  bim_bank_rsp_t [BimBanks-1:0] bim_bank_rdata;
+  tage_bank_req_t [TageTables-1:0][TageBanks-1:0] tage_bank_req;
+  logic [TageTables-1:0][TageBanks-1:0] tage_bank_gnt;
+  tage_bank_rsp_t [TageTables-1:0][TageBanks-1:0] tage_bank_rdata;
+  itt_bank_req_t [IttTables-1:0] itt_bank_req;
+  logic [IttTables-1:0] itt_bank_gnt;
+  itt_bank_rsp_t [IttTables-1:0] itt_bank_rdata;
+  upd_fwd_t upd_fwd;
 
-  vp_stage_t                                           vp_s3_block;
-  vp_release_t    [VpLoadsPerBlock-1:0]                vp_release;
-  vp_verdict_t    [ WritebackPorts-1:0]                vp_verdict;
+  vp_stage_t vp_s3_block;
+  vp_release_t [VpLoadsPerBlock-1:0] vp_release;
+  vp_verdict_t [WritebackPorts-1:0] vp_verdict;
 
-  logic                                                stall;
+  logic stall;
 
-  pwr_work_t                                           pwr_work;
-  clock_en_t                                           clock_en;
-  logic           [ NumClockGroups-1:0]                group_clk;
-  logic                                                upd_busy;
-  logic                                                vp_busy;
+  pwr_work_t pwr_work;
+  clock_en_t clock_en;
+  logic [NumClockGroups-1:0] group_clk;
+  logic upd_busy;
+  logic vp_busy;
+  sbp_upd_pkg::upd_rd_count_t upd_sram_rd;
+  rd_count_t sram_rd_update;
+  rd_count_t sram_rd_ftq;
 
   // Release reset synchronously
   sbp_reset_sync u_reset_sync (
@@ -145,18 +148,20 @@ module sbp_top
   );
 
   sbp_pwr u_pwr (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .rst_ready_i (rst_ready),
-      .apb_req_i   (apb_req_i),
-      .apb_rsp_o   (apb_rsp_o),
-      .perf_i      (perf),
-      .sweep_busy_i(sweep_busy),
-      .stall_i     (stall),
-      .work_i      (pwr_work),
-      .cfg_o       (cfg),
-      .sweep_req_o (sweep_req),
-      .clock_en_o  (clock_en)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .rst_ready_i     (rst_ready),
+      .apb_req_i       (apb_req_i),
+      .apb_rsp_o       (apb_rsp_o),
+      .perf_i          (perf),
+      .sram_rd_update_i(sram_rd_update),
+      .sram_rd_ftq_i   (sram_rd_ftq),
+      .sweep_busy_i    (sweep_busy),
+      .stall_i         (stall),
+      .work_i          (pwr_work),
+      .cfg_o           (cfg),
+      .sweep_req_o     (sweep_req),
+      .clock_en_o      (clock_en)
   );
 
   // Collect the activity that gives each clock group work
@@ -449,8 +454,15 @@ module sbp_top
       .ubtb_mask_set_o  (ubtb_mask_set),
       .busy_o           (upd_busy),
       .perf_drop_o      (perf.update_drop),
-      .perf_discard_o   (perf.update_discard)
+      .perf_discard_o   (perf.update_discard),
+      .perf_sram_rd_o   (upd_sram_rd)
   );
+
+  // Count the reads of the FTQ's metadata register files, all read at retire
+  localparam int unsigned FtqMetaMacros = ($bits(pred_meta_t) + 63) / 64;
+
+  assign sram_rd_update = rd_count_t'(upd_sram_rd);
+  assign sram_rd_ftq    = retire_valid ? rd_count_t'(FtqMetaMacros) : '0;
 
   sbp_vp u_vp (
       .clk_i            (group_clk[GROUP_VP]),

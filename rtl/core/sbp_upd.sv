@@ -4,9 +4,10 @@
 
 module sbp_upd
   import sbp_pkg::*;
-  import sbp_hash_pkg::*;
   import sbp_upd_pkg::*;
-(
+#(
+    parameter int unsigned QueueDepth = UpdQueueDepth
+) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
     input  cfg_t                                           cfg_i,
@@ -32,24 +33,16 @@ module sbp_upd
     output ubtb_mask_set_t                                 ubtb_mask_set_o,
     output logic                                           busy_o,
     output logic                                           perf_drop_o,
-    output logic                                           perf_discard_o
+    output logic                                           perf_discard_o,
+    output upd_rd_count_t                                  perf_sram_rd_o
 );
 
-  localparam int unsigned SlotIdxWidth = $clog2(NumSlots);
   localparam int unsigned TageIdxMax = TageSets - 1;
 
-  typedef logic [SlotIdxWidth-1:0] slot_idx_t;
-  typedef logic [TageTableIdWidth-1:0] table_id_t;
-
-  // The target table is written blind, and the record's FTQ index, BTB way,
-  // ITTAGE alternate and ITTAGE hits play no part in the update rules.
+  // The target table is written blind
   logic unused_inputs;
   assign unused_inputs = ^{
     tgt_bank_rdata_i,
-    record_i.ftq_idx,
-    record_i.meta.btb.way,
-    record_i.meta.itt.alt,
-    record_i.meta.itt.hit,
     sweep_busy_i.vp,
     cfg_i.en_ubtb,
     cfg_i.en_ras,
@@ -58,262 +51,31 @@ module sbp_upd
   };
 
   //--------------------------------------------------------------------------
-  // Committed CFIs of the record
+  // Record decode
   //--------------------------------------------------------------------------
 
-  va_t                      pc;
-  logic      [NumSlots-1:0] cfi_valid;
-  logic      [NumSlots-1:0] cond_valid;
-  logic      [NumSlots-1:0] known;
-  slot_idx_t [NumSlots-1:0] known_slot;
-  logic      [NumSlots-1:0] btb_known;
-
-  assign pc = record_i.start_pc;
-
-  // Pair each committed conditional with the predicted slot at its offset
-  always_comb begin
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      cfi_valid[i]  = record_i.slot[i].valid && (record_i.slot[i].kind != CFI_NONE);
-      cond_valid[i] = record_i.slot[i].valid && (record_i.slot[i].kind == CFI_COND);
-      known[i]      = 1'b0;
-      known_slot[i] = '0;
-      btb_known[i]  = 1'b0;
-      for (int j = NumSlots - 1; j >= 0; j--) begin
-        if (record_i.pred_slot[j].valid && record_i.pred_slot[j].offset == record_i.slot[i].offset)
-        begin
-          // Prediction-time counters exist only when the S3 write happened
-          if (cond_valid[i] && record_i.meta_valid && record_i.pred_slot[j].kind == CFI_COND) begin
-            known[i]      = 1'b1;
-            known_slot[i] = slot_idx_t'(j);
-          end
-          if (record_i.pred_slot[j].kind == record_i.slot[i].kind &&
-              record_i.pred_slot[j].rvc == record_i.slot[i].rvc) begin
-            btb_known[i] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // BTB operation
-  //--------------------------------------------------------------------------
-
-  btb_op_t btb_op_new;
-  logic    btb_need;
-
-  always_comb begin
-    logic silent;
-    va_t  branch;
-
-    btb_op_new.set      = btb_set(pc);
-    btb_op_new.tag      = btb_tag(pc);
-    btb_op_new.tgt_row  = tgt_row(pc);
-    btb_op_new.tgt_tag  = tgt_tag(pc);
-    btb_op_new.has_load = record_i.has_value_load;
-
-    // Encode targets as the BTB holds them
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      branch = branch_pc(pc, record_i.slot[i].offset);
-      btb_op_new.cfi[i].valid = cfi_valid[i];
-      btb_op_new.cfi[i].offset = record_i.slot[i].offset;
-      btb_op_new.cfi[i].kind = record_i.slot[i].kind;
-      btb_op_new.cfi[i].rvc = record_i.slot[i].rvc;
-      btb_op_new.cfi[i].has_target = record_i.slot[i].taken && (record_i.slot[i].kind != CFI_RET);
-      btb_op_new.cfi[i].is_far = btb_op_new.cfi[i].has_target &&
-          !near_fits(branch, record_i.target[i]);
-      btb_op_new.cfi[i].distance     =
-          (btb_op_new.cfi[i].has_target && !btb_op_new.cfi[i].is_far) ?
-          near_offset(branch, record_i.target[i]) : '0;
-      btb_op_new.cfi[i].target = record_i.target[i][VaWidth-1:1];
-    end
-
-    // Predicted slots the block ran past without committing them
-    for (int unsigned j = 0; j < NumSlots; j++) begin
-      btb_op_new.stale[j]     = record_i.btb_hit && record_i.pred_slot[j].valid;
-      btb_op_new.stale_off[j] = record_i.pred_slot[j].offset;
-      for (int unsigned i = 0; i < NumSlots; i++) begin
-        if (cfi_valid[i] && record_i.slot[i].offset == record_i.pred_slot[j].offset) begin
-          btb_op_new.stale[j] = 1'b0;
-        end
-        if (cfi_valid[i] && record_i.slot[i].taken &&
-            record_i.slot[i].offset < record_i.pred_slot[j].offset) begin
-          btb_op_new.stale[j] = 1'b0;
-        end
-      end
-    end
-
-    silent = record_i.meta_valid && record_i.btb_hit && !record_i.mispredict && !(|btb_op_new.stale) &&
-        ((cfi_valid & ~btb_known) == '0) && (!record_i.has_value_load || record_i.hints.has_load);
-    btb_need = !silent && ((|cfi_valid) || record_i.has_value_load || (|btb_op_new.stale));
-  end
-
-  //--------------------------------------------------------------------------
-  // Bimodal operation
-  //--------------------------------------------------------------------------
-
-  bim_op_t bim_op_new;
-  logic    bim_need;
-
-  always_comb begin
-    logic [1:0] counter;
-    logic       settled;
-
-    bim_op_new.key = {bim_row(pc), bim_bank(pc)};
-    bim_need       = 1'b0;
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      bim_op_new.cond[i].valid = cond_valid[i];
-      bim_op_new.cond[i].offset = record_i.slot[i].offset;
-      bim_op_new.cond[i].taken = record_i.slot[i].taken;
-      counter = record_i.meta.tage.bim_ctr[known_slot[i]];
-      settled = known[i] && (record_i.slot[i].taken ? (counter == 2'd3) : (counter == 2'd0));
-      if (cond_valid[i] && !settled) begin
-        bim_need = 1'b1;
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // TAGE operations
-  //--------------------------------------------------------------------------
-
+  va_t                       pc;
+  btb_op_t                   btb_op_new;
+  logic                      btb_need;
+  bim_op_t                   bim_op_new;
+  logic                      bim_need;
   tage_op_t [TageTables-1:0] tage_op_new;
   logic     [TageTables-1:0] tage_need;
+  itt_op_t  [ IttTables-1:0] itt_op_new;
+  logic     [ IttTables-1:0] itt_need;
 
-  always_comb begin
-    tage_meta_t  meta;
-    slot_idx_t   j;
-    table_id_t   provider;
-    table_id_t   alt;
-    logic        taken;
-    logic        provider_taken;
-    logic        final_taken;
-    logic        useful_up;
-    logic        missed;
-    logic        use_alt_done;
-    int unsigned allocated;
-
-    meta         = record_i.meta.tage;
-    tage_need    = '0;
-    useful_up    = 1'b0;
-    missed       = 1'b0;
-    use_alt_done = 1'b0;
-    allocated    = 0;
-
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_op_new[t].idx          = meta.idx[t];
-      tage_op_new[t].tag          = meta.tag[t];
-      tage_op_new[t].way          = meta.hit_way[t];
-      tage_op_new[t].ctr_step     = {NumSlots{STEP_KEEP}};
-      tage_op_new[t].useful_step  = {NumSlots{STEP_KEEP}};
-      tage_op_new[t].use_alt_step = STEP_KEEP;
-      tage_op_new[t].alloc        = 1'b0;
-      tage_op_new[t].alloc_ctr    = {NumSlots{CtrWeakNotTaken}};
-    end
-
-    // New entries start weak in the committed direction of each slot
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      if (known[i]) begin
-        for (int unsigned t = 0; t < TageTables; t++) begin
-          tage_op_new[t].alloc_ctr[known_slot[i]] =
-              record_i.slot[i].taken ? CtrWeakTaken : CtrWeakNotTaken;
-        end
-      end
-    end
-
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      j              = known_slot[i];
-      provider       = meta.provider[j];
-      alt            = meta.alt[j];
-      taken          = record_i.slot[i].taken;
-      provider_taken = meta.provider_ctr[j][TageCtrWidth-1];
-      if (meta.use_alt[j]) begin
-        final_taken = meta.alt_taken[j];
-      end else if (provider != '0) begin
-        final_taken = provider_taken;
-      end else begin
-        final_taken = meta.bim_ctr[j][1];
-      end
-
-      if (known[i] && provider != '0) begin
-        // Provider counter unless already saturated that way
-        if (!(taken && meta.provider_ctr[j] == '1) && !(!taken && meta.provider_ctr[j] == '0)) begin
-          tage_op_new[provider-1].ctr_step[j] = step_toward(taken);
-        end
-
-        // Alternate of a new provider
-        if (meta.provider_new[j] && alt != '0) begin
-          tage_op_new[alt-1].ctr_step[j] = step_toward(taken);
-        end
-
-        // Usefulness and use-alt when provider and alternate disagree
-        if (provider_taken != meta.alt_taken[j]) begin
-          useful_up = provider_taken == taken;
-          if (!(useful_up && meta.provider_useful[j] == '1) &&
-              !(!useful_up && meta.provider_useful[j] == '0)) begin
-            tage_op_new[provider-1].useful_step[j] = useful_up ? STEP_UP : STEP_DOWN;
-          end
-          if (meta.provider_new[j] && !use_alt_done) begin
-            tage_op_new[provider-1].use_alt_step = step_toward(meta.alt_taken[j] == taken);
-            use_alt_done = 1'b1;
-          end
-        end
-      end
-
-      // Allocate above the provider for the first mispredicted slot
-      if (known[i] && final_taken != taken && !missed) begin
-        missed = 1'b1;
-        for (int unsigned t = 0; t < TageTables; t++) begin
-          if (t >= int'(provider) && !meta.hit[t] && allocated < 2) begin
-            tage_op_new[t].alloc = 1'b1;
-            allocated = allocated + 1;
-          end
-        end
-      end
-    end
-
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_need[t] = tage_op_new[t].alloc || (tage_op_new[t].use_alt_step != STEP_KEEP);
-      for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (tage_op_new[t].ctr_step[s] != STEP_KEEP || tage_op_new[t].useful_step[s] != STEP_KEEP) begin
-          tage_need[t] = 1'b1;
-        end
-      end
-    end
-  end
-
-  //--------------------------------------------------------------------------
-  // ITTAGE operations
-  //--------------------------------------------------------------------------
-
-  itt_op_t [IttTables-1:0] itt_op_new;
-  logic    [IttTables-1:0] itt_need;
-
-  always_comb begin
-    logic               indirect;
-    logic [VaWidth-2:0] target;
-    logic               settled;
-
-    indirect = 1'b0;
-    target   = '0;
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      if (cfi_valid[i] && record_i.slot[i].taken && is_indirect(record_i.slot[i].kind)) begin
-        indirect = 1'b1;
-        target   = record_i.target[i][VaWidth-1:1];
-      end
-    end
-
-    settled = (record_i.meta.itt.provider_conf == '1) && record_i.meta.itt.provider_useful &&
-        !record_i.mispredict;
-    for (int unsigned t = 0; t < IttTables; t++) begin
-      itt_op_new[t].idx = record_i.meta.itt.idx[t] & IttKeyWidth'(IttRows[t] - 1);
-      itt_op_new[t].tag = record_i.meta.itt.tag[t];
-      itt_op_new[t].alloc = record_i.mispredict && (int'(record_i.meta.itt.provider) == t);
-      itt_op_new[t].target = target;
-      itt_need[t]          = record_i.meta_valid && indirect && (itt_op_new[t].alloc ||
-          (int'(record_i.meta.itt.provider) == t + 1 && !settled));
-    end
-  end
+  sbp_upd_decode u_decode (
+      .record_i   (record_i),
+      .pc_o       (pc),
+      .btb_op_o   (btb_op_new),
+      .btb_need_o (btb_need),
+      .bim_op_o   (bim_op_new),
+      .bim_need_o (bim_need),
+      .tage_op_o  (tage_op_new),
+      .tage_need_o(tage_need),
+      .itt_op_o   (itt_op_new),
+      .itt_need_o (itt_need)
+  );
 
   //--------------------------------------------------------------------------
   // Queue intake
@@ -345,14 +107,10 @@ module sbp_upd
     end
   end
 
-  logic      [UpdSlotWidth:0] count_q;
-  upd_slot_t                  head_q;
-  upd_slot_t                  tail_q;
-  logic                       retire;
+  logic occupied;
 
   assign discard = (btb_need && !btb_on) || (bim_need && !bim_on) ||
       ((|tage_need) && !tage_on) || ((|itt_need) && !itt_on);
-  assign full = count_q == (UpdSlotWidth + 1)'(UpdQueueDepth);
   assign enqueue = record_valid_i && (|lane_need) && !full;
 
   assign perf_drop_o = record_valid_i && (|lane_need) && full;
@@ -362,166 +120,47 @@ module sbp_upd
   // Queue slots
   //--------------------------------------------------------------------------
 
-  logic      [     NumLanes-1:0][UpdQueueDepth-1:0] pending_q;
-  logic      [     NumLanes-1:0][UpdQueueDepth-1:0] pending_d;
-  logic      [     NumLanes-1:0]                    lane_valid_q;
-  upd_slot_t [     NumLanes-1:0]                    lane_slot_q;
-  logic      [     NumLanes-1:0]                    lane_done;
-  logic      [     NumLanes-1:0]                    lane_rows_busy;
+  logic     [   NumLanes-1:0]                   lane_valid;
+  logic     [   NumLanes-1:0]                   lane_next_valid;
+  logic     [   NumLanes-1:0]                   lane_done;
+  logic     [   NumLanes-1:0]                   lane_rows_busy;
+  btb_op_t                                      btb_head;
+  bim_op_t                                      bim_head;
+  tage_op_t [ TageTables-1:0]                   tage_head;
+  itt_op_t  [  IttTables-1:0]                   itt_head;
+  va_t      [ TageTables-1:0]                   tage_pc;
+  logic     [BtbSetWidth-1:0]                   btb_next_key;
+  logic     [BimKeyWidth-1:0]                   bim_next_key;
+  logic     [ TageTables-1:0][TageIdxWidth-1:0] tage_next_key;
+  logic     [  IttTables-1:0][ IttKeyWidth-1:0] itt_next_key;
 
-  btb_op_t   [UpdQueueDepth-1:0]                    btb_ops_q;
-  bim_op_t   [UpdQueueDepth-1:0]                    bim_ops_q;
-  tage_op_t  [   TageTables-1:0]                    tage_next_op;
-  itt_op_t   [    IttTables-1:0]                    itt_next_op;
-  va_t       [UpdQueueDepth-1:0]                    pc_q;
-
-  // Keep each lane's oldest pending slot in flops. The slot after it is
-  // searched from the current flops, so no search sits behind the apply.
-  logic      [     NumLanes-1:0]                    lane_next_valid;
-  upd_slot_t [     NumLanes-1:0]                    lane_next;
-  logic      [     NumLanes-1:0]                    lane_take_next;
-  logic      [     NumLanes-1:0]                    lane_take_new;
-  logic      [     NumLanes-1:0]                    lane_valid_d;
-  upd_slot_t [     NumLanes-1:0]                    lane_slot_d;
-
-  always_comb begin
-    upd_slot_t slot;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      lane_next_valid[l] = 1'b0;
-      lane_next[l]       = lane_slot_q[l];
-      for (int unsigned n = 1; n < UpdQueueDepth; n++) begin
-        slot = lane_slot_q[l] + upd_slot_t'(n);
-        if (!lane_next_valid[l] && pending_q[l][slot]) begin
-          lane_next_valid[l] = 1'b1;
-          lane_next[l]       = slot;
-        end
-      end
-
-      lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];
-      lane_take_new[l]  = (!lane_valid_q[l] || (lane_done[l] && !lane_next_valid[l])) &&
-          enqueue && lane_need[l];
-      lane_valid_d[l] = (lane_valid_q[l] && !lane_done[l]) || lane_take_next[l] || lane_take_new[l];
-      lane_slot_d[l] = lane_slot_q[l];
-      if (lane_take_next[l]) begin
-        lane_slot_d[l] = lane_next[l];
-      end else if (lane_take_new[l]) begin
-        lane_slot_d[l] = tail_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_valid_q <= '0;
-      lane_slot_q  <= '0;
-    end else begin
-      lane_valid_q <= lane_valid_d;
-      lane_slot_q  <= lane_slot_d;
-    end
-  end
-
-  // Copy the oldest operation of every lane next to its buffer
-  btb_op_t                   btb_head_q;
-  bim_op_t                   bim_head_q;
-  tage_op_t [TageTables-1:0] tage_head_q;
-  itt_op_t  [ IttTables-1:0] itt_head_q;
-
-  always_ff @(posedge clk_i) begin
-    if (lane_take_next[LaneBtb]) begin
-      btb_head_q <= btb_ops_q[lane_next[LaneBtb]];
-    end else if (lane_take_new[LaneBtb]) begin
-      btb_head_q <= btb_op_new;
-    end
-    if (lane_take_next[LaneBim]) begin
-      bim_head_q <= bim_ops_q[lane_next[LaneBim]];
-    end else if (lane_take_new[LaneBim]) begin
-      bim_head_q <= bim_op_new;
-    end
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      if (lane_take_next[LaneTage+t]) begin
-        tage_head_q[t] <= tage_next_op[t];
-      end else if (lane_take_new[LaneTage+t]) begin
-        tage_head_q[t] <= tage_op_new[t];
-      end
-    end
-    for (int unsigned t = 0; t < IttTables; t++) begin
-      if (lane_take_next[LaneItt+t]) begin
-        itt_head_q[t] <= itt_next_op[t];
-      end else if (lane_take_new[LaneItt+t]) begin
-        itt_head_q[t] <= itt_op_new[t];
-      end
-    end
-  end
-
-  logic head_busy;
-
-  always_comb begin
-    head_busy = 1'b0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      head_busy = head_busy | pending_q[l][head_q];
-    end
-  end
-
-  assign retire = (count_q != '0) && !head_busy;
-
-  always_comb begin
-    pending_d = pending_q;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (lane_done[l]) begin
-        pending_d[l][lane_slot_q[l]] = 1'b0;
-      end
-      if (enqueue) begin
-        pending_d[l][tail_q] = lane_need[l];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q   <= '0;
-      head_q    <= '0;
-      tail_q    <= '0;
-      pending_q <= '0;
-    end else begin
-      count_q   <= count_q + (UpdSlotWidth + 1)'(enqueue) - (UpdSlotWidth + 1)'(retire);
-      head_q    <= head_q + upd_slot_t'(retire);
-      tail_q    <= tail_q + upd_slot_t'(enqueue);
-      pending_q <= pending_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (enqueue) begin
-      btb_ops_q[tail_q] <= btb_op_new;
-      bim_ops_q[tail_q] <= bim_op_new;
-      pc_q[tail_q]      <= pc;
-    end
-  end
-
-  // Store TAGE and ITTAGE operations one table per array, each under 4 Kbit
-  for (genvar t = 0; t < TageTables; t++) begin : g_tage_ops
-    tage_op_t [UpdQueueDepth-1:0] ops_q;
-
-    always_ff @(posedge clk_i) begin
-      if (enqueue) begin
-        ops_q[tail_q] <= tage_op_new[t];
-      end
-    end
-
-    assign tage_next_op[t] = ops_q[lane_next[LaneTage+t]];
-  end
-
-  for (genvar t = 0; t < IttTables; t++) begin : g_itt_ops
-    itt_op_t [UpdQueueDepth-1:0] ops_q;
-
-    always_ff @(posedge clk_i) begin
-      if (enqueue) begin
-        ops_q[tail_q] <= itt_op_new[t];
-      end
-    end
-
-    assign itt_next_op[t] = ops_q[lane_next[LaneItt+t]];
-  end
+  sbp_upd_queue #(
+      .QueueDepth(QueueDepth)
+  ) u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enqueue_i      (enqueue),
+      .need_i         (lane_need),
+      .pc_i           (pc),
+      .btb_op_i       (btb_op_new),
+      .bim_op_i       (bim_op_new),
+      .tage_op_i      (tage_op_new),
+      .itt_op_i       (itt_op_new),
+      .full_o         (full),
+      .occupied_o     (occupied),
+      .done_i         (lane_done),
+      .valid_o        (lane_valid),
+      .next_valid_o   (lane_next_valid),
+      .btb_head_o     (btb_head),
+      .bim_head_o     (bim_head),
+      .tage_head_o    (tage_head),
+      .itt_head_o     (itt_head),
+      .tage_pc_o      (tage_pc),
+      .btb_next_key_o (btb_next_key),
+      .bim_next_key_o (bim_next_key),
+      .tage_next_key_o(tage_next_key),
+      .itt_next_key_o (itt_next_key)
+  );
 
   //--------------------------------------------------------------------------
   // Far-target write queues
@@ -586,7 +225,7 @@ module sbp_upd
   logic [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
   logic [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
 
-  assign btb_result = btb_apply(btb_line, btb_head_q);
+  assign btb_result = btb_apply(btb_line, btb_head);
 
   sbp_upd_wbb #(
       .Entries  (UpdWbbEntries),
@@ -599,15 +238,15 @@ module sbp_upd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (sweep_busy_i.btb),
-      .op_valid_i (lane_valid_q[LaneBtb]),
-      .op_key_i   (btb_head_q.set),
+      .op_valid_i (lane_valid[LaneBtb]),
+      .op_key_i   (btb_head.set),
       .op_ready_i (&tgt_room),
       .op_hit_o   (btb_hit),
       .op_line_o  (btb_line),
       .op_line_i  (btb_result.line),
       .op_done_o  (lane_done[LaneBtb]),
-      .pre_valid_i(lane_valid_q[LaneBtb] && lane_next_valid[LaneBtb]),
-      .pre_key_i  (btb_ops_q[lane_next[LaneBtb]].set),
+      .pre_valid_i(lane_next_valid[LaneBtb]),
+      .pre_key_i  (btb_next_key),
       .req_o      (btb_bank_req_o),
       .gnt_i      (btb_bank_gnt_i),
       .rsp_i      (btb_bank_rdata_i),
@@ -644,15 +283,15 @@ module sbp_upd
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (sweep_busy_i.bim),
-      .op_valid_i (lane_valid_q[LaneBim]),
-      .op_key_i   (bim_head_q.key),
+      .op_valid_i (lane_valid[LaneBim]),
+      .op_key_i   (bim_head.key),
       .op_ready_i (1'b1),
       .op_hit_o   (bim_hit),
       .op_line_o  (bim_line),
-      .op_line_i  (bim_apply(bim_line, bim_head_q)),
+      .op_line_i  (bim_apply(bim_line, bim_head)),
       .op_done_o  (lane_done[LaneBim]),
-      .pre_valid_i(lane_valid_q[LaneBim] && lane_next_valid[LaneBim]),
-      .pre_key_i  (bim_ops_q[lane_next[LaneBim]].key),
+      .pre_valid_i(lane_next_valid[LaneBim]),
+      .pre_key_i  (bim_next_key),
       .req_o      (bim_bank_req_o),
       .gnt_i      (bim_bank_gnt_i),
       .rsp_i      (bim_bank_rdata_i),
@@ -694,11 +333,11 @@ module sbp_upd
     logic [ TageIdxWidth-1:0]                   key;
 
     // Ageing runs only while the lane has no queued operation
-    assign tage_age[t]           = !lane_valid_q[LaneTage+t] && age_active_q[t];
-    assign tage_valid[t]         = lane_valid_q[LaneTage+t] || tage_age[t];
-    assign key                   = tage_age[t] ? age_set_q[t] : tage_head_q[t].idx;
-    assign tage_alloc[t]         = !tage_age[t] && tage_head_q[t].alloc;
-    assign tage_result[t]        = tage_apply(tage_line[t], tage_head_q[t], tage_age[t]);
+    assign tage_age[t]           = !lane_valid[LaneTage+t] && age_active_q[t];
+    assign tage_valid[t]         = lane_valid[LaneTage+t] || tage_age[t];
+    assign key                   = tage_age[t] ? age_set_q[t] : tage_head[t].idx;
+    assign tage_alloc[t]         = !tage_age[t] && tage_head[t].alloc;
+    assign tage_result[t]        = tage_apply(tage_line[t], tage_head[t], tage_age[t]);
     assign tage_installed[t]     = tage_done[t] && tage_alloc[t] && tage_result[t].installed;
     assign tage_failed[t]        = tage_done[t] && tage_alloc[t] && tage_result[t].failed;
     assign lane_done[LaneTage+t] = tage_done[t] && !tage_age[t];
@@ -721,8 +360,8 @@ module sbp_upd
         .op_line_o  (tage_line[t]),
         .op_line_i  (tage_result[t].line),
         .op_done_o  (tage_done[t]),
-        .pre_valid_i(lane_valid_q[LaneTage+t] && lane_next_valid[LaneTage+t]),
-        .pre_key_i  (tage_next_op[t].idx),
+        .pre_valid_i(lane_next_valid[LaneTage+t]),
+        .pre_key_i  (tage_next_key[t]),
         .req_o      (tage_bank_req_o[t]),
         .gnt_i      (tage_bank_gnt_i[t]),
         .rsp_i      (tage_bank_rdata_i[t]),
@@ -741,26 +380,25 @@ module sbp_upd
 
   // Allocations of blocks with one start PC share the micro-BTB mask port,
   // others wait a cycle
-  logic      mask_owner_valid;
-  upd_slot_t mask_owner;
+  logic mask_owner_valid;
+  va_t  mask_owner_pc;
 
   always_comb begin
     mask_owner_valid = 1'b0;
-    mask_owner       = '0;
+    mask_owner_pc    = tage_pc[0];
     for (int t = TageTables - 1; t >= 0; t--) begin
       if (tage_alloc[t] && tage_hit[t]) begin
         mask_owner_valid = 1'b1;
-        mask_owner       = lane_slot_q[LaneTage+t];
+        mask_owner_pc    = tage_pc[t];
       end
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_ready[t] = !tage_alloc[t] ||
-          (mask_owner_valid && pc_q[lane_slot_q[LaneTage+t]] == pc_q[mask_owner]);
+      tage_ready[t] = !tage_alloc[t] || (mask_owner_valid && tage_pc[t] == mask_owner_pc);
     end
   end
 
   assign ubtb_mask_set_o.valid    = |tage_installed;
-  assign ubtb_mask_set_o.start_pc = pc_q[mask_owner];
+  assign ubtb_mask_set_o.start_pc = mask_owner_pc;
   assign ubtb_mask_set_o.set_mask = tage_installed;
 
   // Halve usefulness of every set after enough failed allocations
@@ -794,9 +432,9 @@ module sbp_upd
 
   // Ask for the clock while any work is held
   // A lane's operation always sits in an occupied slot, so the slot count
-  // covers the lanes. Valid rows that are not marked change only by an
-  // operation or a sweep.
-  assign busy_o = (count_q != '0) || (|tgt_pending) || (|age_active_q) || (|lane_rows_busy);
+  // covers the lanes. A buffer row reads, waits or writes back only for a
+  // queued operation or an ageing pass, so the rows need no term of their own.
+  assign busy_o = occupied || (|tgt_pending) || (|age_active_q);
 
   //--------------------------------------------------------------------------
   // ITTAGE lanes
@@ -811,7 +449,7 @@ module sbp_upd
     logic    [UpdWbbEntries-1:0][IttKeyWidth-1:0] fwd_key;
     logic    [UpdWbbEntries-1:0][IttLineBits-1:0] fwd_line;
 
-    assign op = itt_head_q[t];
+    assign op = itt_head[t];
 
     sbp_upd_wbb #(
         .Entries  (UpdWbbEntries),
@@ -824,15 +462,15 @@ module sbp_upd
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (sweep_busy_i.ittage),
-        .op_valid_i (lane_valid_q[LaneItt+t]),
+        .op_valid_i (lane_valid[LaneItt+t]),
         .op_key_i   (op.idx),
         .op_ready_i (1'b1),
         .op_hit_o   (itt_hit[t]),
         .op_line_o  (line),
         .op_line_i  (itt_apply(line, op)),
         .op_done_o  (lane_done[LaneItt+t]),
-        .pre_valid_i(lane_valid_q[LaneItt+t] && lane_next_valid[LaneItt+t]),
-        .pre_key_i  (itt_next_op[t].idx),
+        .pre_valid_i(lane_next_valid[LaneItt+t]),
+        .pre_key_i  (itt_next_key[t]),
         .req_o      (itt_bank_req_o[t]),
         .gnt_i      (itt_bank_gnt_i[t]),
         .rsp_i      (itt_bank_rdata_i[t]),
@@ -850,61 +488,58 @@ module sbp_upd
   end
 
   //--------------------------------------------------------------------------
+  // Read enables
+  //--------------------------------------------------------------------------
+
+  // Count the granted bank reads of every lane
+  always_comb begin
+    perf_sram_rd_o = '0;
+    for (int unsigned b = 0; b < BtbBanks; b++) begin
+      perf_sram_rd_o += upd_rd_count_t'(btb_bank_req_o[b].valid && !btb_bank_req_o[b].write &&
+                                         btb_bank_gnt_i[b]);
+    end
+    for (int unsigned b = 0; b < BimBanks; b++) begin
+      perf_sram_rd_o += upd_rd_count_t'(bim_bank_req_o[b].valid && !bim_bank_req_o[b].write &&
+                                         bim_bank_gnt_i[b]);
+    end
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      for (int unsigned b = 0; b < TageBanks; b++) begin
+        perf_sram_rd_o += upd_rd_count_t'(tage_bank_req_o[t][b].valid &&
+                                           !tage_bank_req_o[t][b].write && tage_bank_gnt_i[t][b]);
+      end
+    end
+    for (int unsigned t = 0; t < IttTables; t++) begin
+      perf_sram_rd_o += upd_rd_count_t'(itt_bank_req_o[t].valid && !itt_bank_req_o[t].write &&
+                                         itt_bank_gnt_i[t]);
+    end
+  end
+
+  //--------------------------------------------------------------------------
   // Assertions
   //--------------------------------------------------------------------------
 
   // Lanes answer hits through op_done, so the hit flags only feed the mask port
   logic unused_hits;
-  assign unused_hits = ^{btb_hit, bim_hit, itt_hit};
+  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_busy};
 
 `ifdef SBP_ASSERT_ON
-  logic      [NumLanes-1:0] pending_outside;
-  logic      [NumLanes-1:0] oldest_valid;
-  upd_slot_t [NumLanes-1:0] oldest_slot;
+  // Keep every busy buffer row behind busy_o
+  logic [NumLanes-1:0] lane_ageing;
 
-  // Search the oldest pending slot the long way for comparison
   always_comb begin
-    upd_slot_t slot;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      oldest_valid[l] = 1'b0;
-      oldest_slot[l]  = '0;
-      for (int unsigned n = 0; n < UpdQueueDepth; n++) begin
-        slot = head_q + upd_slot_t'(n);
-        if (!oldest_valid[l] && pending_q[l][slot]) begin
-          oldest_valid[l] = 1'b1;
-          oldest_slot[l]  = slot;
-        end
-      end
+    lane_ageing = '0;
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      lane_ageing[LaneTage+t] = age_active_q[t];
     end
   end
 
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
-    `SBP_ASSERT(LaneValid_A, lane_valid_q[l] == oldest_valid[l])
-    `SBP_ASSERT(LaneSlot_A, !lane_valid_q[l] || lane_slot_q[l] == oldest_slot[l])
-  end
-
-  // A pending bit never sits in a free slot
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      pending_outside[l] = 1'b0;
-      for (int unsigned n = 0; n < UpdQueueDepth; n++) begin
-        if (pending_q[l][head_q+upd_slot_t'(n)] && n >= int'(count_q)) begin
-          pending_outside[l] = 1'b1;
-        end
-      end
-    end
-  end
-
-  `SBP_ASSERT(CountRange_A, count_q <= (UpdSlotWidth + 1)'(UpdQueueDepth))
-  `SBP_ASSERT(TailFollowsHead_A, tail_q == head_q + upd_slot_t'(count_q))
-  `SBP_ASSERT(PendingInQueue_A, pending_outside == '0)
+  `SBP_ASSERT(RowsNeedWork_A, (lane_rows_busy & ~lane_valid & ~lane_ageing) == '0)
 `endif
 
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
-  `SBP_ASSERT_NEVER(DoneWithoutOp_A, |(lane_done & ~lane_valid_q))
-  `SBP_ASSERT(LaneInSlot_A, (|lane_valid_q) |-> count_q != '0)
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)
-  `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o})
+  `SBP_ASSERT(ReadsGranted_A, perf_sram_rd_o <= upd_rd_count_t'(UpdMaxReads))
+  `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o, perf_sram_rd_o})
   `SBP_ASSERT_KNOWN(MaskSetKnown_A, ubtb_mask_set_o.valid)
   `SBP_COVER(QueueFull_C, full && record_valid_i)
   `SBP_COVER(AgeingStarts_C, $rose(|age_active_q))

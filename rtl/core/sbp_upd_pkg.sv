@@ -7,8 +7,7 @@ package sbp_upd_pkg;
 
   import sbp_pkg::*;
 
-  // Update queue and its per-table lanes
-  localparam int unsigned UpdSlotWidth = $clog2(UpdQueueDepth);
+  // Per-table lanes of the update queue
   localparam int unsigned LaneBtb = 0;
   localparam int unsigned LaneBim = 1;
   localparam int unsigned LaneTage = 2;
@@ -29,7 +28,10 @@ package sbp_upd_pkg;
   localparam int unsigned IttKeyWidth = 8;
   localparam int unsigned IttRows[IttTables] = '{128, 128, 256};
 
-  typedef logic [UpdSlotWidth-1:0] upd_slot_t;
+  // Granted bank reads per cycle: two fills each for the BTB and bimodal
+  // lanes, one per tagged bank and one per ITTAGE table
+  localparam int unsigned UpdMaxReads = 2 + 2 + TageTables * TageBanks + IttTables;
+  typedef logic [$clog2(UpdMaxReads+1)-1:0] upd_rd_count_t;
 
   // Write-back buffer row states
   typedef enum logic [1:0] {

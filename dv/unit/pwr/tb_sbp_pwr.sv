@@ -3,6 +3,7 @@
 module tb_sbp_pwr;
   import sbp_pkg::*;
   import sbp_pwr_pkg::pwr_work_t;
+  import sbp_pwr_pkg::rd_count_t;
 
   // Register map as published in the register documentation
   localparam logic [11:0] RegId = 12'h000;
@@ -11,7 +12,7 @@ module tb_sbp_pwr;
   localparam logic [11:0] RegStatus = 12'h014;
   localparam logic [11:0] RegCmd = 12'h018;
   localparam logic [11:0] RegCounter = 12'h100;
-  localparam int Counters = 28;
+  localparam int Counters = 30;
   localparam logic [31:0] IdReset = 32'h5342_5055;
   localparam logic [31:0] VersionReset = 32'h0001_0000;
   localparam logic [31:0] CtrlReset = 32'h0000_013f;
@@ -26,6 +27,8 @@ module tb_sbp_pwr;
   apb_req_t          apb_req;
   apb_rsp_t          apb_rsp;
   perf_evt_t         perf;
+  rd_count_t         sram_rd_update;
+  rd_count_t         sram_rd_ftq;
   sweep_busy_t       sweep_busy;
   logic              stall;
   cfg_t              cfg;
@@ -39,7 +42,9 @@ module tb_sbp_pwr;
       .rst_ready_i (rst_n),
       .apb_req_i   (apb_req),
       .apb_rsp_o   (apb_rsp),
-      .perf_i      (perf),
+      .perf_i          (perf),
+      .sram_rd_update_i(sram_rd_update),
+      .sram_rd_ftq_i   (sram_rd_ftq),
       .sweep_busy_i(sweep_busy),
       .stall_i     (stall),
       .work_i      (work),
@@ -58,8 +63,8 @@ module tb_sbp_pwr;
       12'h01c,
       12'h020,
       12'h0fc,
-      12'h1e0,
-      12'h1e4,
+      12'h1f0,
+      12'h1f4,
       12'h1fc,
       12'h200,
       12'h800,
@@ -190,7 +195,8 @@ module tb_sbp_pwr;
       12: return 64'(perf.sram_rd_vp);
       13:
       return 64'(perf.sram_rd_btb) + 64'(perf.sram_rd_bim) + 64'(perf.sram_rd_tage)
-          + 64'(perf.sram_rd_ittage) + 64'(perf.sram_rd_vp);
+          + 64'(perf.sram_rd_ittage) + 64'(perf.sram_rd_vp) + 64'(sram_rd_update)
+          + 64'(sram_rd_ftq);
       14: return 64'(perf.update_drop);
       15: return 64'(perf.update_discard);
       16: return 64'(perf.train_drop);
@@ -201,6 +207,8 @@ module tb_sbp_pwr;
       21: return 64'(stall);
       22: return 64'd1;
       23, 24, 25, 26, 27: return 64'(!model_clock_en() [index-23]);
+      28: return 64'(sram_rd_update);
+      29: return 64'(sram_rd_ftq);
       default: return 64'd0;
     endcase
   endfunction
@@ -343,6 +351,8 @@ module tb_sbp_pwr;
     perf.vp_correct = 2'($urandom);
     perf.vp_flush = ($urandom_range(15) == 0);
     perf.committed = 4'($urandom_range(8));
+    sram_rd_update = ($urandom_range(3) == 0) ? rd_count_t'($urandom) : rd_count_t'($urandom_range(3));
+    sram_rd_ftq = ($urandom_range(3) == 0) ? rd_count_t'($urandom) : rd_count_t'(5 * $urandom_range(1));
     stall = ($urandom_range(3) == 0);
     sweep_busy = 5'($urandom);
     drive_random_work(8);
@@ -360,6 +370,8 @@ module tb_sbp_pwr;
 
   task automatic idle_inputs();
     perf = '0;
+    sram_rd_update = '0;
+    sram_rd_ftq = '0;
     stall = 1'b0;
     sweep_busy = '0;
     work = '0;
@@ -437,7 +449,7 @@ module tb_sbp_pwr;
       logic error;
       read_reg(RegCounter + 12'(8 * n), rdata, error);
       read_reg(RegCounter + 12'(8 * n + 4), rdata, error);
-      if (n < 22 || n == 23) begin
+      if (n < 22 || n == 23 || n >= 28) begin
         expect_equal($sformatf("counter %0d after reset", n), 64'(rdata), 64'd0);
       end
     end
@@ -617,7 +629,7 @@ module tb_sbp_pwr;
     idle_inputs();
     expect_write(RegCmd, 32'h2, 4'h1, 1'b0);
     for (int n = 0; n < Counters; n++) begin
-      if (n < 22 || n == 23) begin
+      if (n < 22 || n == 23 || n >= 28) begin
         expect_read(RegCounter + 12'(8 * n), 32'h0, 1'b0);
         expect_read(RegCounter + 12'(8 * n + 4), 32'h0, 1'b0);
       end

@@ -1,10 +1,13 @@
 // Update engine testbench
 
-module tb_sbp_upd;
+module tb_sbp_upd #(
+    // A queue smaller than the package's, as the proofs use, may drop records
+    // in the hot and hotrow phases, which then only compare the tables
+    parameter int unsigned QueueDepth = 16
+);
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
 
-  localparam int unsigned QueueDepth = 16;
   localparam int unsigned AgeThreshold = 256;
   localparam int unsigned DrainCycles = 3000;
   localparam int unsigned AgeDrainCycles = 8000;
@@ -46,6 +49,7 @@ module tb_sbp_upd;
   ubtb_mask_set_t                                 mask_set;
   logic                                           perf_drop;
   logic                                           perf_discard;
+  sbp_upd_pkg::upd_rd_count_t                     perf_sram_rd;
   logic                                           busy;
 
   // Clock the engine only in reset and in cycles with a record, a sweep or
@@ -86,7 +90,9 @@ module tb_sbp_upd;
     end
   end
 
-  sbp_upd u_dut (
+  sbp_upd #(
+      .QueueDepth(QueueDepth)
+  ) u_dut (
       .clk_i            (upd_clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
@@ -112,7 +118,8 @@ module tb_sbp_upd;
       .ubtb_mask_set_o  (mask_set),
       .busy_o           (busy),
       .perf_drop_o      (perf_drop),
-      .perf_discard_o   (perf_discard)
+      .perf_discard_o   (perf_discard),
+      .perf_sram_rd_o   (perf_sram_rd)
   );
 
   //--------------------------------------------------------------------------
@@ -191,6 +198,51 @@ module tb_sbp_upd;
       bim_gnt  = '0;
       tage_gnt = '0;
       itt_gnt  = '0;
+    end
+  end
+
+  // Check the read count against the reads the bank models serve
+  int unsigned served_reads;
+  int unsigned reads_total;
+
+  always_comb begin
+    served_reads = 0;
+    for (int b = 0; b < BtbBanks; b++) served_reads += int'(btb_gnt[b] && !btb_req[b].write);
+    for (int b = 0; b < BimBanks; b++) served_reads += int'(bim_gnt[b] && !bim_req[b].write);
+    for (int t = 0; t < TageTables; t++)
+    for (int b = 0; b < TageBanks; b++) served_reads += int'(tage_gnt[t][b] && !tage_req[t][b].write);
+    for (int t = 0; t < IttTables; t++) served_reads += int'(itt_gnt[t] && !itt_req[t].write);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reads_total += served_reads;
+      if (int'(perf_sram_rd) != served_reads) begin
+        fail($sformatf("perf_sram_rd_o %0d, %0d reads granted", perf_sram_rd, served_reads));
+      end
+    end
+  end
+
+  // Check the drain bound: with no record, lookup or sweep from cycle c on,
+  // the queue is empty at the start of cycle c + DrainBound
+  localparam int unsigned DrainBound = 13 * QueueDepth + 2;
+
+  int unsigned quiet_cycles;
+  int unsigned longest_drain;
+  logic        any_lookup;
+
+  assign any_lookup = (|btb_busy) || (|tgt_busy) || (|bim_busy) || (|tage_busy) || (|itt_busy);
+
+  always @(posedge clk) begin
+    if (!rst_n || record_valid || any_lookup || (|sweep_busy) || !u_dut.occupied) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles + 1 > longest_drain) longest_drain <= quiet_cycles + 1;
+      if (quiet_cycles == DrainBound) begin
+        fail($sformatf("queue still occupied %0d cycles after records and lookups stopped",
+                       DrainBound));
+      end
     end
   end
 
@@ -1108,7 +1160,7 @@ module tb_sbp_upd;
     drops_before = records_dropped;
     stream(1000, 0, 1);
     idle(200);
-    if (records_dropped != drops_before)
+    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth)
       fail($sformatf("hotrow: %0d records dropped", records_dropped - drops_before));
     compare_tables("hotrow");
     hot_rows = 0;
@@ -1261,7 +1313,7 @@ module tb_sbp_upd;
     set_busy(95, 20, 95, 95, 95);
     stream(2000, 0, 1);
     set_busy(0, 0, 0, 0, 0);
-    if (records_dropped != drops_before)
+    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth)
       fail($sformatf("hot window dropped %0d records", records_dropped - drops_before));
     idle(DrainCycles);
     expect_quiet("hot");
@@ -1332,6 +1384,9 @@ module tb_sbp_upd;
     $display("summary: %0d records, %0d dropped, %0d discarded, %0d ageing sweeps", records_sent,
              records_dropped, records_discarded, ref_ageings);
     $display("summary: engine clock stopped in %0d cycles", gated_cycles);
+    $display("summary: %0d granted reads counted, longest drain %0d cycles (bound %0d)", reads_total,
+             longest_drain, DrainBound);
+    if (reads_total == 0) fail("no granted read was counted");
     if (gated_cycles == 0) fail("the engine clock never stopped, so busy_o was not exercised");
     if (errors == 0) $display("PASS: tb_sbp_upd");
     else $display("FAIL: tb_sbp_upd (%0d errors)", errors);
