@@ -19,6 +19,7 @@ UNITS = {
     "sbp_bank_port": ("btb", "unit_btb"), "sbp_ras": ("ras", "unit_ras"), "sbp_hist": ("hist", "unit_hist"),
     "sbp_ftq": ("ftq", "unit_ftq"), "sbp_ftq_retire": ("ftq", "unit_ftq"), "sbp_upd": ("upd", "unit_upd"),
     "sbp_upd_pkg": ("upd", "unit_upd"), "sbp_upd_wbb": ("upd", "unit_upd"),
+    "sbp_upd_decode": ("upd", "unit_upd"), "sbp_upd_queue": ("upd", "unit_upd"),
     "sbp_vp": ("vp", "unit_vp"), "sbp_vp_record": ("vp", "unit_vp"), "sbp_vp_store": ("vp", "unit_vp"),
     "sbp_vp_trainq": ("vp", "unit_vp"), "sbp_vpv": ("vpv", "unit_vp"), "sbp_pwr": ("pwr", "unit_pwr"),
     "sbp_pwr_pkg": ("pwr", "unit_pwr"),
