@@ -259,15 +259,6 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``lane_need[LaneBim] = bim_need;``
      - unit_upd
      - killed
-   * - 19
-     - upd
-     - ``sbp_upd.sv:398``
-     - data
-     - reset_value
-     - ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``
-     - ``lane_take_next[l] = '0;``
-     - unit_upd
-     - killed (assertion)
    * - 20
      - upd
      - ``sbp_upd.sv:780``
@@ -406,7 +397,9 @@ Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid &&
 
 Mutant 25 (``sbp_vp_record.sv``, ``flip_constant_bit``, ``query_count_o[w] = '0;``) was killed by ``unit_vp``. Its line is gone since the record adds its in-flight counts in a tree of pairs, so the row was removed, and mutant 34 was drawn with seed ``starboard-mutants-6`` as one control line.
 
-The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file.
+Mutant 19 (``sbp_upd.sv``, ``reset_value``, ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``) was killed by ``unit_upd``. Its line is gone since the lane pointers moved to ``sbp_upd_queue`` when the update engine was split, so the row was removed, and mutant 35 was drawn with seed ``starboard-mutants-7`` as one data line.
+
+The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (to lines 101 and 387). Both are found by their text, as before. The proof of mutant 20 now reads ``sbp_upd_decode.sv`` and ``sbp_upd_queue.sv`` as well, and leaves ``mask_owner_pc`` unmatched in place of ``mask_owner``, the slot that the start PC was read from before the split.
 
 Known limitations
 -----------------
@@ -414,5 +407,5 @@ Known limitations
 * Every result above comes from one run of each mutant. The run took 24 min 37 s on a shared machine with two mutants at a time, which is more than the ten minutes aimed at for CI. Most of each run is the Verilator build of the unit testbench.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 19, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
+* 7 kills come from design assertions that the tests enable (06, 09, 10, 12, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
 * The proof of mutant 20 took 608 s against its limit of 1,200 s. eqy was tried first for it, and its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.

@@ -178,7 +178,7 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
 
 Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
 
-Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure.
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The last two rows were run on the update engine's unit testbench, which has no reference model to turn off.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +217,12 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: a request is applied without the in-flight and valid checks
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
+   * - ``sbp_upd``: ``busy_o`` without its buffer-row term (before the term was removed)
+     - ``unit_upd``, seeds 1 to 6
+     - None. The test passes, and every seed stops the engine clock in exactly as many cycles as with the term, which is why the term was removed (see the update engine chapter)
+   * - ``sbp_upd_wbb``: a fill for the next key starts whether or not the lane has a next operation
+     - ``unit_upd``, seed 1
+     - ``RowsNeedWork_A`` at 75 ns, in the sparse phase
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
