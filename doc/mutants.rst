@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 34 and 35 were drawn after that run, and their results come from their own runs of ``make test-mutant_34`` and ``make test-mutant_35``. Mutant 20 was proved again on the split update engine with ``make test-mutant_20``, and mutant 18, whose line also moved, was not run again. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 34 and 35 were drawn after that run, and their results come from their own runs of ``make test-mutant_34`` and ``make test-mutant_35``. Mutant 20 was proved again on the split update engine with ``make test-mutant_20``, and mutant 18, whose line also moved, was killed again by its own run of ``make test-mutant_18``. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -366,6 +366,15 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``assign sweep_busy_o = sweep_busy;``
      - ``assign sweep_busy_o = '0;``
      - unit_vp
+     - killed
+   * - 35
+     - pipe
+     - ``sbp_pipe.sv:187``
+     - data
+     - reset_value
+     - ``assign lookup_o = '{valid: s1_fire, pc: s1_pc, ftq_idx: ftq_tail_i, en: s1_en};``
+     - ``assign lookup_o = '0;``
+     - unit_pipe
      - killed
 
 

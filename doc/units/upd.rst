@@ -338,7 +338,7 @@ The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and
 
 In every cycle the testbench compares ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
 
-``make test-unit_upd`` then builds the testbench again with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
+``make test-unit_upd_depths`` builds the testbench with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 
@@ -356,5 +356,5 @@ Known limitations
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * ``make test-top_zero_bubble`` still drops 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settles. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depths 16, 4 and 2. Neither has been proved, and the random phases reach drains of at most 49 cycles, far below the bound of 210.
+* The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depth 16 and by ``make test-unit_upd_depths`` at 4 and 2. Neither has been proved, and the random phases reach drains of at most 49 cycles, far below the bound of 210.
 * Timing has been checked after synthesis only. The unit run of ``make synth-upd`` stops at its per-unit path-class check before the floorplan step, so no timing after placement exists for the unit.

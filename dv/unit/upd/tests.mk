@@ -10,9 +10,9 @@ UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_ga
 UPD_TB_SMALL_DEPTHS ?= 4 2
 UPD_TB_SMALL_SEEDS  ?= 1 2
 
-TESTS += unit_upd
+TESTS += unit_upd unit_upd_depths
 
-.PHONY: test-unit_upd
+.PHONY: test-unit_upd test-unit_upd_depths
 test-unit_upd:
 	@echo "unit_upd: building in $(UPD_TB_DIR)"
 	@mkdir -p $(UPD_TB_DIR)
@@ -25,8 +25,10 @@ test-unit_upd:
 	  echo "unit_upd: seed $$seed"; \
 	  $(UPD_TB_DIR)/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done
+
+test-unit_upd_depths:
 	@for depth in $(UPD_TB_SMALL_DEPTHS); do \
-	  echo "unit_upd: building with a queue of $$depth in $(UPD_TB_DIR)/depth$$depth"; \
+	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_DIR)/depth$$depth"; \
 	  mkdir -p $(UPD_TB_DIR)/depth$$depth; \
 	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
 	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal -GQueueDepth=$$depth \
@@ -34,7 +36,7 @@ test-unit_upd:
 	    --Mdir $(UPD_TB_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_DIR)/depth$$depth/build.log 2>&1 \
 	    || { tail -n 40 $(UPD_TB_DIR)/depth$$depth/build.log; exit 1; }; \
 	  for seed in $(UPD_TB_SMALL_SEEDS); do \
-	    echo "unit_upd: queue of $$depth, seed $$seed"; \
+	    echo "unit_upd_depths: queue of $$depth, seed $$seed"; \
 	    $(UPD_TB_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done; \
 	done
