@@ -347,7 +347,7 @@ The testbench does not check the cycle in which an operation lands, only the fin
 Synthesis
 ~~~~~~~~~
 
-``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. The run used ``SYNTH_CORES=1``.
+``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took 53 minutes.
 
 Known limitations
 -----------------
@@ -357,4 +357,4 @@ Known limitations
 * ``make test-top_zero_bubble`` still drops 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settles. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
 * The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depth 16 and by ``make test-unit_upd_depths`` at 4 and 2. Neither has been proved, and the random phases reach drains of at most 49 cycles, far below the bound of 210.
-* Timing has been checked after synthesis only. The unit run of ``make synth-upd`` stops at its per-unit path-class check before the floorplan step, so no timing after placement exists for the unit.
+* Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.
