@@ -155,7 +155,7 @@ Let cycle *c* be the first of a run of cycles without a record, without a lookup
 * The BTB lane waits at most one cycle for room in the far-target queues, because each queue then writes one entry a cycle and an apply adds at most one.
 * A TAGE allocation that waits for the micro-BTB mask port lets a lower-numbered lane apply an allocation in each cycle it waits. A record allocates in at most two tables, so a lane waits at most 2 *D* such cycles.
 
-Every lane has therefore applied its at most *D* operations within 12 *D* + 1 cycles, and the slots are freed one per cycle from the head after that. The bound does not cover the usefulness ageing, which needs no queue slot, or the far-target writes and buffered rows, which ``busy_o`` keeps clocked.
+Every lane has therefore applied its at most *D* operations within 12 *D* + 1 cycles, and the slots are freed one per cycle from the head after that. The bound is for the queue slots alone. Far-target writes still queued then drain at one a cycle per bank, usefulness ageing goes on without a slot, and dirty rows stay in the buffers until they are evicted.
 
 Lanes
 -----
