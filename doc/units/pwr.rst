@@ -300,7 +300,7 @@ The SRAM read counters count read enables, one for each macro that is read in a 
 
 A granted update read is counted even when its row installs from a lookup read in the same cycle and the read data is ignored (see the update engine chapter), because the macro is still read. A lookup and an update never read one bank in the same cycle, because a lookup of a bank blocks its grant, so no read is counted twice.
 
-Over the whole workload set, ``make test-top_power_reads`` counted 3,606.1 reads per 1,000 instructions with gating and 8,555.8 without, a ratio of 0.421 against the limit of 0.5. The FTQ's metadata reads add about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs. ``make test-top_power_mispredict`` in the same runs counted 18,312 conditional mispredictions with gating and 18,349 without, a rise of −0.20% against the limit of 1%. Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.523) and ``pointer_chase`` (0.510). The same FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high (``pointer_chase``, 0.481 before) or where the FTQ reads are large against the lookup reads (``narrow_wide``, about 1,480 FTQ reads per 1,000 instructions). The per-program figures under `Choice of scheme`_ were measured before counters 28 and 29 existed and sum counters 8 to 12 only.
+Over the whole workload set, ``make test-top_power_reads`` counted 3,606.1 reads per 1,000 instructions with gating and 8,555.8 without, a ratio of 0.421 against the limit of 0.5. The FTQ's metadata reads add about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs. ``make test-top_power_mispredict``, which runs the same phases, counted 18,312 conditional mispredictions with gating and 18,349 without, a rise of −0.20% against the limit of 1%. Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.523) and ``pointer_chase`` (0.510). The same FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high (``pointer_chase``, 0.481 before) or where the FTQ reads are large against the lookup reads (``narrow_wide``, about 1,480 FTQ reads per 1,000 instructions). The per-program figures under `Choice of scheme`_ were measured before counters 28 and 29 existed and sum counters 8 to 12 only.
 
 Clock gating
 ------------
