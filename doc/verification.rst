@@ -182,7 +182,7 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
 
 Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. It reads the 32 levels of the design's stack in every cycle for the check after a redirect. The copies hold 48 entries each and exist in simulation only.
 
-Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed.
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed. The two rows of the update engine were run on its unit testbench, which has no reference model to turn off.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,12 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
      - ``unit_ftq``
      - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault, and 6,196 comparison errors over the run
+   * - ``sbp_upd``: ``busy_o`` without its buffer-row term (before the term was removed)
+     - ``unit_upd``, seeds 1 to 6
+     - None. The test passes, and every seed stops the engine clock in exactly as many cycles as with the term, which is why the term was removed (see the update engine chapter)
+   * - ``sbp_upd_wbb``: a fill for the next key starts whether or not the lane has a next operation
+     - ``unit_upd``, seed 1
+     - ``RowsNeedWork_A`` at 75 ns, in the sparse phase
 
 The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The wide-way rule was checked in the same way on seed 1 of three scenarios. The cycle is the testbench's cycle after the reset sweep.
 
