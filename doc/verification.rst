@@ -101,6 +101,7 @@ The port model is exact for these rules:
 * an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
 * redirects for indexes that are not in flight are ignored (never sent, squashed, or retired at least nine cycles plus the queue position after the last older commit);
+* in ``test-top_redirect_race``, where no value flush request can hold a retire, the head retires in the cycle after its last commit and at most one block retires a cycle, so a request for a block that retires in the request cycle or the next must be ignored and one for a completed block that retires later must be applied;
 * a value flush request exactly one cycle after a mismatching writeback, naming the oldest mismatch and carrying the written-back value, and never after a matching writeback or for a load squashed in the writeback cycle;
 * commits only for indexes in flight, in program order, packed from lane 0;
 * a rename hit only on a lane that made a request in the cycle before;
@@ -220,7 +221,7 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
-Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.
+Return-stack levels below the top are compared only when they come back to the top. A deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``, because none of them sends a request whose entry is squashed or retires between the request and its apply. ``top_redirect_race`` sends such requests. Whether it and the FTQ unit testbench catch that fault in the RTL has not been run here. Against the reference model alone, with the same check removed from ``RefFtq``, ``top_redirect_race`` failed in its first racing request.
 
 Tests
 -----
@@ -346,6 +347,9 @@ Tests
    * - ``test-top_ignored``
      - Backend and predecode redirects for indexes that are not in flight, including squashed and retired ones.
      - 20 sent and confirmed by the model
+   * - ``test-top_redirect_race``
+     - Program ``mixed`` with value prediction disabled, so that no value flush request holds a retire and the port model knows the cycle of every retire from the commits. The harness sends backend and predecode requests, at random, for a block that retires in the request cycle, that retires in the next cycle, or whose last instruction commits in the request cycle, and for a block that an older backend redirect or predecode correction applied in the request cycle squashes. Each request names an entry that is in flight when it is sent and no longer valid or retiring when it is applied, so it must be ignored. No block may start at its target in the four cycles after it, a request for a squashed block may raise no fetch flush in the next cycle, ``REDIRECT_IGNORED`` must count at least every such request and equal the port model's count, and the reference model must agree in lockstep.
+     - 100 blocks retiring in the request cycle, 100 in the next, 100 committing their last instruction in the request cycle, 100 squashed by a backend redirect, 20 by a predecode correction
    * - ``test-top_predictors_off``
      - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
      - 100 stray writebacks, 20 blocks with a non-CFI at offset 15

@@ -14,6 +14,7 @@
 #include "ref_compare.h"
 #include "ref_top.h"
 #include "sbp_apb.h"
+#include "sbp_race.h"
 #include "sbp_regs.h"
 
 namespace sbp {
@@ -103,8 +104,10 @@ class Phase {
         core_(trace, spec.core, seed, log, model_),
         apb_(log),
         rng_(seed ^ 0x9e3779b97f4a7c15ull),
+        race_(log, seed),
         reference_(reference_of(dut)) {
     model_.next_line_only = spec.predictors_off;
+    model_.exact_retire = spec.redirect_race;
     auto victim = trace.marks.find("victim");
     if (victim != trace.marks.end() && !victim->second.empty()) victim_pc_ = victim->second.front();
   }
@@ -144,6 +147,7 @@ class Phase {
   Core core_;
   ApbMaster apb_;
   std::mt19937_64 rng_;
+  RedirectRace race_;
   uint64_t cycle_ = 0;
   bool first_cycle_ = false;
   int resets_done_ = 0;
@@ -216,6 +220,7 @@ void Phase::reset_cycles(int low_cycles) {
   model_.reset();
   core_.reset();
   apb_.reset();
+  race_.reset();
 
   // Hold reset, then two cycles for the synchronizer
   for (int i = 0; i < low_cycles + 2; i++) {
@@ -352,6 +357,7 @@ void Phase::tick() {
   if (cycle_ == release_cycle_) in.fetch_ready = true;
   if (spec_.full_ftq) full_ftq_step(in);
   if (spec_.ignored && !core_.finished()) inject_ignored(in);
+  if (spec_.redirect_race && !core_.finished() && !first_cycle_) race_.inject(cycle_, in, model_);
   if (spec_.stray_writebacks && !core_.finished() && cycle_ % 13 == 0) core_.stray_writeback(in);
   apb_.drive(in.apb);
 
@@ -375,7 +381,9 @@ void Phase::tick() {
   }
   if (verbose_) print_cycle(in, out);
   if (reference_) watch_reference();
+  if (spec_.redirect_race) race_.before_step(cycle_, in, out, model_);
   model_.step(cycle_, in, out);
+  if (spec_.redirect_race) race_.after_step(model_);
   core_.observe(cycle_, in, out);
   apb_.sample(cycle_, out.apb);
   dut_.clock();
@@ -889,6 +897,7 @@ PhaseResult Phase::run() {
   s["window_load_rate"] = span ? static_cast<double>(c.window_loads) / static_cast<double>(span) : 0;
   s["window_commit_cycles"] = static_cast<double>(span);
   for (const auto &[name, value] : figures_) s[name] = value;
+  if (spec_.redirect_race) race_.report(s);
   if (spec_.stall_length > 0 && idle_first_.size() == 9 && idle_last_.size() == 9) {
     for (const char *name : kIdleCounters) {
       s[std::string("idle_delta_") + name] = static_cast<double>(idle_last_[name].value - idle_first_[name].value);

@@ -73,6 +73,7 @@ struct TestSpec {
   bool first_cycle = false;
   bool junk_in_reset = false;
   bool ignored = false;
+  bool redirect_race = false;  // requests for entries that retire or are squashed before the apply
   bool apb = false;
   bool full_ftq = false;
   bool stray_writebacks = false;

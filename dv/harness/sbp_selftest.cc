@@ -307,7 +307,7 @@ int main(int argc, char **argv) {
   // The harness against the reference model alone
   const char *tests[] = {"top_override", "top_redirects", "top_ras_calls", "top_ras_recursion", "top_history", "top_straddle",
                          "top_reset", "top_value_stride", "top_value_dr7", "top_value_squash",
-                         "top_ignored", "top_predictors_off", "top_apb"};
+                         "top_ignored", "top_predictors_off", "top_apb", "top_redirect_race"};
   for (const char *name : tests) {
     if (!only.empty() && only != name) continue;
     TestSpec spec;

@@ -268,7 +268,8 @@ std::vector<std::string> test_names() {
           "top_value_ring",       "top_value_stride_cycle", "top_value_cycle_cross", "top_value_two_per_cycle",
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
-          "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4"};
+          "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
+          "top_redirect_race"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
@@ -391,6 +392,25 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.ignored = true;
     core.fetch_ready = 1.0;
     spec.covers = {{"ignored_sent", 20}, {"ignored_expected", 20}};
+  } else if (name == "top_redirect_race") {
+    spec.programs = {"mixed"};
+    spec.seed = 53;
+    spec.max_insts = 30000;
+    spec.redirect_race = true;
+    spec.ctrl_clear = SBP_CTRL_VP_EN;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"race_retire_now", 100}, {"race_retire_next", 100}, {"race_retire_commit", 100},
+                   {"race_squash_be", 100}, {"race_squash_pd", 20}};
+    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      // Every request that raced its entry is counted as ignored
+      for (const PhaseResult &run : runs) {
+        double ignored = counter_of(run, "redirect_ignored");
+        double sent = run.stats.at("race_sent");
+        printf("  %.0f racing requests, REDIRECT_IGNORED %.0f\n", sent, ignored);
+        if (ignored < sent) fail("REDIRECT_IGNORED " + std::to_string(static_cast<int64_t>(ignored)) +
+                                 " is below the " + std::to_string(static_cast<int64_t>(sent)) + " racing requests");
+      }
+    });
   } else if (name == "top_predictors_off") {
     spec.programs = {"mixed", "straddle"};
     spec.seed = 25;

@@ -9,6 +9,7 @@ HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/
                    $(REF_DIR)/*.cc $(REF_DIR)/*.h) sw/sbp_regs.h
 HARNESS_CXX   := $(MODEL_DIR)/sbp_trace.cc $(MODEL_DIR)/sbp_port_model.cc $(HARNESS_DIR)/sbp_core.cc \
                  $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_tests.cc $(HARNESS_DIR)/sbp_sim_main.cc \
+                 $(HARNESS_DIR)/sbp_race.cc \
                  $(wildcard $(REF_DIR)/*.cc)
 HARNESS_RUN   := +verilator+rand+reset+2
 
@@ -25,7 +26,8 @@ HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top
                  top_bimodal_bias top_ittage_dispatch top_new_branch top_ras_edges top_rvc_edge \
                  top_value_cross top_value_inflight top_value_cycle3 top_value_ring top_value_stride_cycle \
                  top_value_cycle_cross top_value_two_per_cycle top_gating_loop_exit top_gating_ubtb_overflow \
-                 top_idle top_idle_forced top_sweep top_tage_useful top_random_1 top_random_2 top_random_3 top_random_4
+                 top_idle top_idle_forced top_sweep top_tage_useful top_random_1 top_random_2 top_random_3 top_random_4 \
+                 top_redirect_race
 
 # The tests that measure a stated target judge the design alone, so that a
 # met target keeps failing CI on its own when it regresses. Each runs again in
@@ -54,7 +56,8 @@ $(HARNESS_BUILD)/selftest: $(HARNESS_SRCS)
 	@mkdir -p $(HARNESS_BUILD)
 	g++ -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(REF_DIR) -I$(HARNESS_DIR) -Isw \
 	  $(wildcard $(MODEL_DIR)/*.cc $(REF_DIR)/*.cc) \
-	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_tests.cc $(HARNESS_DIR)/sbp_selftest.cc -o $@
+	  $(HARNESS_DIR)/sbp_core.cc $(HARNESS_DIR)/sbp_bench.cc $(HARNESS_DIR)/sbp_tests.cc $(HARNESS_DIR)/sbp_race.cc \
+	  $(HARNESS_DIR)/sbp_selftest.cc -o $@
 
 test-harness_selftest: $(HARNESS_BUILD)/selftest
 	$(HARNESS_BUILD)/selftest

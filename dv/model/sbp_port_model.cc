@@ -69,6 +69,52 @@ bool PortModel::retired(int pos, uint64_t cycle) const {
   return cycle > latest + static_cast<uint64_t>(pos) + 9;
 }
 
+// Without value flush holds the head retires in the cycle after it completes,
+// one block a cycle. A block cut by a redirect is marked complete only when
+// the redirect is applied, so its retire and every younger one count as unknown.
+uint64_t PortModel::retire_cycle(int pos, uint64_t cycle, const PortsIn *in) const {
+  if (!exact_retire) return 0;
+  uint64_t at = 0;
+  for (int older = 0; older <= pos; older++) {
+    const Block &block = blocks_[older];
+    uint64_t done = 0;
+    if (block.complete) {
+      if (block.cut || block.hold_offset >= 0) return 0;
+      done = block.complete_cycle;
+    } else {
+      bool last = false;
+      for (int lane = 0; in && lane < kCommitLanes; lane++) {
+        const CommitLane &commit = in->commit[lane];
+        last = last || (commit.valid && commit.last && commit.ftq_idx == block.idx);
+      }
+      if (!last) return 0;
+      done = cycle;
+    }
+    at = std::max(done + 1, at + 1);
+  }
+  return at;
+}
+
+std::vector<PortModel::BlockView> PortModel::view(uint64_t cycle, const PortsIn &in) const {
+  std::vector<BlockView> blocks;
+  for (size_t pos = 0; pos < blocks_.size(); pos++) {
+    const Block &block = blocks_[pos];
+    BlockView seen;
+    seen.idx = block.idx;
+    seen.fb = block.fb;
+    seen.complete = block.complete;
+    seen.high_committed = block.high_committed;
+    for (const CommitLane &lane : in.commit) {
+      if (!lane.valid || lane.ftq_idx != block.idx || block.complete) continue;
+      seen.high_committed = lane.offset;
+      seen.completes_now = seen.completes_now || lane.last;
+    }
+    seen.retire = retire_cycle(static_cast<int>(pos), cycle, &in);
+    blocks.push_back(seen);
+  }
+  return blocks;
+}
+
 int PortModel::position(int idx, bool include_complete) const {
   for (size_t pos = 0; pos < blocks_.size(); pos++) {
     if (blocks_[pos].idx == idx && (include_complete || !blocks_[pos].complete)) {
@@ -208,6 +254,7 @@ void PortModel::accept_redirect(uint64_t cycle, int pos, const Redirect &redirec
   if (offset <= block.high_committed && !block.complete) {
     block.complete = true;
     block.complete_cycle = cycle;
+    block.cut = true;
   }
   if (block.hold_offset >= 0 && offset <= block.hold_offset) block.hold_offset = -1;
   for (size_t a = 0; a < answers_.size();) {
@@ -293,6 +340,9 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
     status = kOut;
   } else if (!blocks_[pos].complete) {
     status = kIn;
+  } else if (uint64_t retire = retire_cycle(pos, cycle, nullptr)) {
+    // Applied in the next cycle only when the block is still valid and does not retire then
+    status = retire <= cycle + 1 ? kOut : kIn;
   } else if (blocks_[pos].hold_offset >= 0 || blocks_[pos].complete_cycle == cycle) {
     status = kIn;
   } else if (retired(pos, cycle)) {
@@ -387,6 +437,7 @@ void PortModel::check_vflush(uint64_t cycle, const PortsOut &out) {
                             std::to_string(want.offset) + " value " + hex(want.value));
     }
     if (out.vflush_valid) {
+      if (exact_retire) log_.error(cycle, "value flush request in a run that takes retire cycles as exact");
       stats_.vflush_seen++;
       int pos = position(want.ftq_idx, true);
       if (pos >= 0) blocks_[pos].hold_offset = want.offset;

@@ -70,6 +70,7 @@ class PortModel {
   explicit PortModel(Log &log) : log_(log) {}
 
   bool next_line_only = false;  // every predictor disabled: blocks are next-line
+  bool exact_retire = false;    // no value flush request can hold a retire, so retire cycles follow from commits
   bool boot_known = false;
   uint64_t boot_addr = 0;
 
@@ -83,6 +84,17 @@ class PortModel {
   // The index is neither transferred and unfinished nor next on the fetch port
   bool not_in_flight(int idx) const;
 
+  // A transferred block, with the commit lanes of this cycle applied
+  struct BlockView {
+    int idx = 0;
+    FetchBlock fb;
+    bool complete = false;
+    bool completes_now = false;  // its last instruction commits in this cycle
+    int high_committed = -1;
+    uint64_t retire = 0;         // cycle of its retire with exact_retire, else 0
+  };
+  std::vector<BlockView> view(uint64_t cycle, const PortsIn &in) const;
+
  private:
   struct Block {
     int idx = 0;
@@ -91,6 +103,7 @@ class PortModel {
     int high_committed = -1;
     uint64_t complete_cycle = 0;
     int hold_offset = -1;  // outstanding value flush
+    bool cut = false;      // completed by a redirect at or below its highest committed offset
     uint64_t offered = 0;  // first cycle on the fetch port
   };
   struct LoadAnswer {
@@ -126,6 +139,7 @@ class PortModel {
   void check_block_shape(uint64_t cycle, const FetchBlock &fb);
   void drop_from(size_t pos);
   bool retired(int pos, uint64_t cycle) const;
+  uint64_t retire_cycle(int pos, uint64_t cycle, const PortsIn *in) const;
   int classify_mispredict(int pos, const BeRedirect &be) const;
   void count_accepted(const Redirect &redirect);
 

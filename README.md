@@ -100,7 +100,7 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 - The SRAM read figures count lookup chip enables and the value training's row fetches, not the update engine's read-modify-write accesses or the sweeps.
 - The value predictor holds its releases after a drop that finds no free drop mark. The `overflow` scenario of `unit_vp` loses marks, but no test has a confident prediction in S4 or S5 when a hold starts, and the scenario also passes on the design before the hold was added.
 - Of the four terms of the update engine's busy output, the testbench shows that the ageing and far-target terms are needed; a copy without the buffer-row term still passes.
-- The top-level assertions compare return-stack levels below the top only when they come back to the top, and no top-level test sends a redirect whose entry retires or is squashed between the request and its apply.
+- The top-level assertions compare return-stack levels below the top only when they come back to the top.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
 - Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. No placement or routing has been run, and `make pnr` does not exist yet.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
