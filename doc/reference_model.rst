@@ -26,7 +26,7 @@ The model is split into one class per design unit, so that each class can be rea
      - ``sbp_ftq``: entries, fetch port and bypass, registered redirects and their corrected push, commit accumulation, retire, update records.
    * - ``RefPwr``
      - ``ref_pwr``
-     - ``sbp_pwr``: APB4 transfers, ``CTRL``, ``STATUS``, ``CMD``, the 28 counters, the high-word latch and the clock-group enables, each held for one cycle after the last work of its group.
+     - ``sbp_pwr``: APB4 transfers, ``CTRL``, ``STATUS``, ``CMD``, the 30 counters, the high-word latch and the clock-group enables, each held for one cycle after the last work of its group.
    * - ``RefUbtb``, ``RefHist``, ``RefRas``
      - ``ref_ubtb``, ``ref_hist``, ``ref_ras``
      - Micro-BTB and window hints, global and path history with the folds, return stack.

@@ -135,7 +135,7 @@ Every counter is read at the end of a run without resets and compared with its d
    * - ``CYCLE``
      - Cycles from the first cycle after reset to the cycle before the capture (setup) cycle of the read.
    * - ``SRAM_RD_TOTAL``
-     - The sum of the five SRAM read counters.
+     - The sum of the seven SRAM read counters.
    * - ``LOOKUP``, ``OVERRIDE``
      - At least the blocks transferred for the first time, and at least the override flushes (a block overridden before its transfer raises no flush).
    * - ``IDLE``, ``GATED_PIPE`` to ``GATED_VPV``

@@ -49,6 +49,8 @@ RegMap register_map() {
       {"sram_rd_ittage", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_ITTAGE)},
       {"sram_rd_vp", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_VP)},
       {"sram_rd_total", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_TOTAL)},
+      {"sram_rd_update", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_UPDATE)},
+      {"sram_rd_ftq", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_FTQ)},
       {"update_drop", SBP_COUNTER_LO(SBP_CNT_UPDATE_DROP)},
       {"update_discard", SBP_COUNTER_LO(SBP_CNT_UPDATE_DISCARD)},
       {"train_drop", SBP_COUNTER_LO(SBP_CNT_TRAIN_DROP)},
@@ -996,10 +998,11 @@ std::vector<std::string> check_counters(const PhaseResult &result, const std::ve
     range(name, 0, counter_of(result, "cycle"), "at most the cycle count");
   }
   double parts = 0;
-  for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
+  for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp",
+                           "sram_rd_update", "sram_rd_ftq"}) {
     parts += counter_of(result, name);
   }
-  exact("sram_rd_total", parts, "sum of the five SRAM read counters");
+  exact("sram_rd_total", parts, "sum of the seven SRAM read counters");
   return problems;
 }
 

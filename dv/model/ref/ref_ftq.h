@@ -65,6 +65,9 @@ struct FtqFetchOut {
 
 class RefFtq {
  public:
+  // Register files of 64 bits that hold the predictor metadata, all read at a retire
+  static constexpr unsigned MetaMacros = 5;
+
   RefFtq() { reset(); }
 
   void reset();

@@ -312,6 +312,8 @@ struct PerfEvt {
   uint8_t sram_rd_tage = 0;
   uint8_t sram_rd_ittage = 0;
   uint8_t sram_rd_vp = 0;
+  uint8_t sram_rd_update = 0;
+  uint8_t sram_rd_ftq = 0;
   bool update_drop = false;
   bool update_discard = false;
   bool train_drop = false;

@@ -123,8 +123,11 @@ std::array<uint64_t, RefPwr::NumCounters> RefPwr::increments(const PwrIn &in) co
   add[SBP_CNT_SRAM_RD_TAGE] = perf.sram_rd_tage;
   add[SBP_CNT_SRAM_RD_ITTAGE] = perf.sram_rd_ittage;
   add[SBP_CNT_SRAM_RD_VP] = perf.sram_rd_vp;
+  add[SBP_CNT_SRAM_RD_UPDATE] = perf.sram_rd_update;
+  add[SBP_CNT_SRAM_RD_FTQ] = perf.sram_rd_ftq;
   add[SBP_CNT_SRAM_RD_TOTAL] = add[SBP_CNT_SRAM_RD_BTB] + add[SBP_CNT_SRAM_RD_BIM] + add[SBP_CNT_SRAM_RD_TAGE] +
-                               add[SBP_CNT_SRAM_RD_ITTAGE] + add[SBP_CNT_SRAM_RD_VP];
+                               add[SBP_CNT_SRAM_RD_ITTAGE] + add[SBP_CNT_SRAM_RD_VP] + add[SBP_CNT_SRAM_RD_UPDATE] +
+                               add[SBP_CNT_SRAM_RD_FTQ];
   add[SBP_CNT_UPDATE_DROP] = perf.update_drop;
   add[SBP_CNT_UPDATE_DISCARD] = perf.update_discard;
   add[SBP_CNT_TRAIN_DROP] = perf.train_drop;

@@ -232,6 +232,8 @@ void RefTop::evaluate(const PortsIn &in) {
   perf.sram_rd_tage = tage_.perf_sram_rd_tage();
   perf.sram_rd_ittage = ittage_.perf_sram_rd();
   perf.sram_rd_vp = w.vp.perf_sram_rd;
+  perf.sram_rd_update = RefUpd::granted_reads(w.upd, ui);
+  perf.sram_rd_ftq = w.ftq.retire_valid ? RefFtq::MetaMacros : 0;
   perf.update_drop = w.upd.perf_drop;
   perf.update_discard = w.upd.perf_discard;
   perf.train_drop = w.vp.perf_train_drop;

@@ -900,6 +900,30 @@ void RefUpd::clock(const UpdIn &in) {
   if (decoded.discard && !(decoded.work != 0 && occupancy == UpdQueueDepth)) ++stats_.discards;
 }
 
+// The target-table banks are only written, so they add no read
+uint8_t RefUpd::granted_reads(const UpdOut &out, const UpdIn &in) {
+  unsigned reads = 0;
+  for (unsigned bank = 0; bank < BtbBanks; ++bank) {
+    const BtbBankReq &req = out.btb_bank_req[bank];
+    reads += req.valid && !req.write && in.btb_bank_gnt[bank];
+  }
+  for (unsigned bank = 0; bank < BimBanks; ++bank) {
+    const BimBankReq &req = out.bim_bank_req[bank];
+    reads += req.valid && !req.write && in.bim_bank_gnt[bank];
+  }
+  for (unsigned table = 0; table < TageTables; ++table) {
+    for (unsigned bank = 0; bank < TageBanks; ++bank) {
+      const TageBankReq &req = out.tage_bank_req[table][bank];
+      reads += req.valid && !req.write && in.tage_bank_gnt[table][bank];
+    }
+  }
+  for (unsigned table = 0; table < IttTables; ++table) {
+    const IttBankReq &req = out.itt_bank_req[table];
+    reads += req.valid && !req.write && in.itt_bank_gnt[table];
+  }
+  return static_cast<uint8_t>(reads);
+}
+
 void RefUpd::bank_answers(const UpdOut &out, const RefBtb &btb, const RefTage &tage, const RefIttage &ittage,
                           UpdIn &in) {
   for (unsigned bank = 0; bank < BtbBanks; ++bank) {

@@ -103,6 +103,9 @@ class RefUpd {
   bool ageing(unsigned table) const { return ageing_[table]; }
   unsigned age_count() const { return age_count_; }
 
+  // Granted read requests on the BTB, bimodal, TAGE and ITTAGE banks, after bank_answers()
+  static uint8_t granted_reads(const UpdOut &out, const UpdIn &in);
+
   // Grants and read data of the table units' bank ports, after their evaluate_s1()
   static void bank_answers(const UpdOut &out, const RefBtb &btb, const RefTage &tage, const RefIttage &ittage,
                            UpdIn &in);
