@@ -93,9 +93,9 @@ void RedirectRace::before_step(uint64_t cycle, const PortsIn &in, const PortsOut
                             std::to_string(sent.idx) + ", which an older redirect squashed before the apply");
     }
     if (cycle > sent.cycle && out.fetch_valid && out.fetch.start_pc == kStaleTarget) {
-      log_.error(cycle, "fetch block " + std::to_string(out.fetch.ftq_idx) + " starts at the target of the request for block " +
-                            std::to_string(sent.idx) + " sent in cycle " + std::to_string(sent.cycle) +
-                            ", which had to be ignored");
+      log_.error(cycle, "fetch block " + std::to_string(out.fetch.ftq_idx) +
+                            " starts at the target of the request for block " + std::to_string(sent.idx) +
+                            " sent in cycle " + std::to_string(sent.cycle) + ", which had to be ignored");
     }
   }
   open_.erase(std::remove_if(open_.begin(), open_.end(),
