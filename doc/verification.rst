@@ -221,7 +221,7 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
-Return-stack levels below the top are compared only when they come back to the top. A deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``, because none of them sends a request whose entry is squashed or retires between the request and its apply. ``top_redirect_race`` sends such requests. Whether it and the FTQ unit testbench catch that fault in the RTL has not been run here. Against the reference model alone, with the same check removed from ``RefFtq``, ``top_redirect_race`` failed in its first racing request.
+Return-stack levels below the top are compared only when they come back to the top. A deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``, because none of them sends a request whose entry is squashed or retires between the request and its apply. ``top_redirect_race`` sends such requests. Whether it and the FTQ unit testbench catch that fault in the RTL has not been run here. Run against the reference model alone, on a copy of ``RefFtq`` whose apply kept only the in-flight check, ``top_redirect_race`` failed at its first racing request (cycle 15), and on a copy that dropped only the retire check it failed at cycle 39. These copies are test bugs and are not part of the model.
 
 Tests
 -----
