@@ -256,6 +256,7 @@ int main(int argc, char **argv) {
   }
   for (int i = 1; i < argc; i++) {
     if (!strncmp(argv[i], "+seed=", 6)) spec.seed = strtoull(argv[i] + 6, nullptr, 0);
+    if (!strncmp(argv[i], "+max_insts=", 11)) spec.max_insts = strtoull(argv[i] + 11, nullptr, 0);
   }
   printf("%s: seed %llu\n", spec.name.c_str(), static_cast<unsigned long long>(spec.seed));
   VerilatedDut dut(context.get());

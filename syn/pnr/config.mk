@@ -1,0 +1,24 @@
+# Starboard-BPU layout on ASAP7
+
+# Take the sources, macros, corners and floorplan from the synthesis config
+include $(SBP_ORFS_DIR)/config.mk
+
+export SDC_FILE = $(SBP_PNR_DIR)/constraint.sdc
+
+# Time the reset tree and the clock tree once CTS has built them
+export PRE_CTS_TCL  = $(SBP_PNR_DIR)/reset_timing.tcl
+export POST_CTS_TCL = $(SBP_PNR_DIR)/clock_timing.tcl
+
+# Repair a little past zero slack
+# The repairs work on estimated wires, and the final figures come from the
+# routed wires, so both repairs aim 20 ps above the limit.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 20
+
+# Leave room between the cells for the repair buffers
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Place the pins one track apart
+# A unit alone has far more ports per cell than the whole design, and at the
+# default two tracks its pins do not fit around a die sized for its cells.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Lay out one top on ASAP7
+set -euo pipefail
+
+top=${1:?usage: run.sh <top module>}
+filelist=${PNR_FILELIST:-rtl/sbp.f}
+limit=${PNR_TIME_LIMIT:-7200}
+root=$(pwd)
+work=$root/${PNR_WORK:-build/pnr}/$top
+pnr_dir=$root/syn/pnr
+cores=${PNR_CORES:-4}
+((cores > 4)) && cores=4
+
+if [[ -z ${FLOW_HOME:-} || ! -f $FLOW_HOME/Makefile ]]; then
+  echo "pnr: FLOW_HOME does not point at the OpenROAD flow" >&2
+  exit 1
+fi
+
+# Stop the caller's make variables from reaching the flow
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+export SBP_TOP=$top
+export SBP_PNR_DIR=$pnr_dir
+export SBP_ORFS_DIR=$root/syn/orfs
+SBP_VERILOG_FILES=$(python3 "$SBP_ORFS_DIR/filelist.py" --files "$filelist")
+SBP_INCLUDE_DIRS=$(python3 "$SBP_ORFS_DIR/filelist.py" --incdirs "$filelist")
+export SBP_VERILOG_FILES SBP_INCLUDE_DIRS
+export TMPDIR=/tmp
+[[ -z ${TERM:-} || $TERM == dumb ]] && export TERM=xterm
+
+rm -rf "$work"
+mkdir -p "$work"
+git -C "$root" describe --always --dirty >"$work/commit.txt"
+
+orfs() {
+  timeout "$limit" make -C "$FLOW_HOME" --no-print-directory \
+    DESIGN_CONFIG="$pnr_dir/config.mk" WORK_HOME="$work" NUM_CORES="$cores" "$@"
+}
+
+# Run one step, log it, and stop on failure or time-out
+step() {
+  local name=$1
+  shift
+  local started=$SECONDS
+  echo "pnr: $top: $name"
+  local status=0
+  orfs "$@" >"$work/$name.log" 2>&1 || status=$?
+  if ((status == 124)); then
+    echo "pnr: $top: $name timed out after ${limit}s, see $work/$name.log" >&2
+  elif ((status != 0)); then
+    tail -n 30 "$work/$name.log" >&2
+    echo "pnr: $top: $name failed, see $work/$name.log" >&2
+  else
+    echo "pnr: $top: $name done in $((SECONDS - started)) s"
+  fi
+  return $status
+}
+
+# Run the flow, then report whatever it reached
+status=0
+for name in synth floorplan place cts route finish; do
+  step $name $name || { status=$?; break; }
+done
+if ((status == 0)); then
+  step report run RUN_SCRIPT="$pnr_dir/report.tcl" RUN_LOG_NAME_STEM=sbp_layout || status=$?
+fi
+python3 "$pnr_dir/summary.py" "$work" || status=1
+exit $status

@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+# One line per layout run
+
+import os
+import re
+import sys
+
+FIGURES = ("cells", "macros", "unrouted_nets", "setup_wns_wc", "hold_wns_bc")
+
+
+def read_run(work):
+    top = os.path.basename(os.path.normpath(work))
+    reports = os.path.join(work, "reports", "asap7", top, "base")
+    row = {"unit": top, "problems": []}
+
+    # Read the figures of the layout report
+    layout = os.path.join(reports, "sbp_layout.rpt")
+    figures = {}
+    if os.path.isfile(layout):
+        for line in open(layout):
+            match = re.fullmatch(r"(\w+) (-?\d+(?:\.\d+)?)", line.strip())
+            if not match:
+                row["problems"].append(f"unparsed line in sbp_layout.rpt: {line.strip()}")
+                continue
+            figures[match.group(1)] = float(match.group(2))
+    else:
+        row["problems"].append("no sbp_layout.rpt")
+    for name in FIGURES:
+        if name not in figures:
+            row["problems"].append(f"no {name} figure")
+    row.update(figures)
+
+    # Count the router's DRC violations
+    drc = os.path.join(reports, "5_route_drc.rpt")
+    if os.path.isfile(drc):
+        row["drc"] = sum(1 for line in open(drc) if line.startswith("violation type"))
+    else:
+        row["problems"].append("no 5_route_drc.rpt")
+
+    # Judge the run
+    failed = list(row["problems"])
+    if row.get("unrouted_nets", 0) != 0:
+        failed.append("unrouted nets")
+    if row.get("drc", 0) != 0:
+        failed.append("router DRC violations")
+    if row.get("setup_wns_wc", 0) < 0:
+        failed.append("setup slack at WC")
+    if row.get("hold_wns_bc", 0) < 0:
+        failed.append("hold slack at BC")
+    row["result"] = "fail (" + ", ".join(failed) + ")" if failed else "pass"
+    return row
+
+
+def show(value, form):
+    return "-" if value is None else format(value, form)
+
+
+def main():
+    if len(sys.argv) < 2:
+        sys.exit("usage: summary.py <layout work directory>...")
+    print(f"{'unit':16} {'cells':>8} {'setup WNS WC':>13} {'hold WNS BC':>12} "
+          f"{'DRC':>6} {'unrouted':>9}  result")
+    passed = True
+    for work in sys.argv[1:]:
+        row = read_run(work)
+        passed &= row["result"] == "pass"
+        print(f"{row['unit']:16} {show(row.get('cells'), '8.0f')} "
+              f"{show(row.get('setup_wns_wc'), '13.1f')} {show(row.get('hold_wns_bc'), '12.1f')} "
+              f"{show(row.get('drc'), '6d')} {show(row.get('unrouted_nets'), '9.0f')}  {row['result']}")
+    sys.exit(0 if passed else 1)
+
+
+if __name__ == "__main__":
+    main()
