@@ -52,7 +52,8 @@ def read_run(work):
 
 
 def show(value, form):
-    return "-" if value is None else format(value, form)
+    width = int(re.match(r"\d+", form).group(0))
+    return "-".rjust(width) if value is None else format(value, form)
 
 
 def main():
