@@ -16,9 +16,11 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 PNR_UNITS := pipe ubtb hist ras ftq btb tage ittage upd vp vpv pwr
 PNR_WORK  ?= build/pnr
 
-# Lay out the value predictor as its four submodules
-PNR_TOPS_vp := sbp_vp_pattern sbp_vp_store sbp_vp_record sbp_vp_trainq
-pnr_tops     = $(or $(PNR_TOPS_$(1)),sbp_$(1))
+# Lay out the value predictor as its four submodules and the FTQ at a third
+# of its depth
+PNR_TOPS_vp    := sbp_vp_pattern sbp_vp_store sbp_vp_record sbp_vp_trainq
+PNR_PARAMS_ftq := Depth 16
+pnr_tops        = $(or $(PNR_TOPS_$(1)),sbp_$(1))
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS))
 
@@ -32,7 +34,9 @@ pnr:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@status=0; \
-	for top in $(call pnr_tops,$*); do PNR_WORK=$(PNR_WORK) syn/pnr/run.sh $$top || status=1; done; \
+	for top in $(call pnr_tops,$*); do \
+	  PNR_WORK=$(PNR_WORK) PNR_PARAMS="$(PNR_PARAMS_$*)" syn/pnr/run.sh $$top || status=1; \
+	done; \
 	exit $$status
 
 # List the finished runs of the work directory

@@ -4,16 +4,16 @@
 
 module sbp_reset_x_tb;
 
+  reg clk_i = 1'b0;
+  reg rst_ni;
+
+  `include "sbp_top_ports.vh"
+
   localparam integer ResetCycles = 16;
   localparam integer RunCycles = 1000;
   localparam integer RenameLanes = 2;
   localparam integer RenameRspWidth = `SBP_WIDTH_rename_rsp_o / RenameLanes;
   localparam integer Controls = 5 + RenameLanes;
-
-  reg clk_i = 1'b0;
-  reg rst_ni;
-
-  `include "sbp_top_ports.vh"
 
   // Collect the control outputs
   // The rename hit is the top bit of each lane, and the APB response ends

@@ -28,9 +28,16 @@ export SBP_VERILOG_FILES SBP_INCLUDE_DIRS
 export TMPDIR=/tmp
 [[ -z ${TERM:-} || $TERM == dumb ]] && export TERM=xterm
 
+# Set the top's parameters for a layout at reduced size
+if [[ -n ${PNR_PARAMS:-} ]]; then
+  export VERILOG_TOP_PARAMS=$PNR_PARAMS
+fi
+
 rm -rf "$work"
 mkdir -p "$work"
 git -C "$root" describe --always --dirty >"$work/commit.txt"
+echo "${PNR_PARAMS:-}" >"$work/params.txt"
+echo "pnr: $top from $filelist on $cores cores, at most ${limit}s a step${PNR_PARAMS:+, parameters $PNR_PARAMS}"
 
 orfs() {
   timeout "$limit" make -C "$FLOW_HOME" --no-print-directory \

@@ -13,6 +13,11 @@ def read_run(work):
     reports = os.path.join(work, "reports", "asap7", top, "base")
     row = {"unit": top, "problems": []}
 
+    # Name the parameters of a run at reduced size
+    params = os.path.join(work, "params.txt")
+    if os.path.isfile(params) and open(params).read().strip():
+        row["unit"] += " (" + open(params).read().strip() + ")"
+
     # Read the figures of the layout report
     layout = os.path.join(reports, "sbp_layout.rpt")
     figures = {}
@@ -59,13 +64,13 @@ def show(value, form):
 def main():
     if len(sys.argv) < 2:
         sys.exit("usage: summary.py <layout work directory>...")
-    print(f"{'unit':16} {'cells':>8} {'setup WNS WC':>13} {'hold WNS BC':>12} "
+    print(f"{'unit':24} {'cells':>8} {'setup WNS WC':>13} {'hold WNS BC':>12} "
           f"{'DRC':>6} {'unrouted':>9}  result")
     passed = True
     for work in sys.argv[1:]:
         row = read_run(work)
         passed &= row["result"] == "pass"
-        print(f"{row['unit']:16} {show(row.get('cells'), '8.0f')} "
+        print(f"{row['unit']:24} {show(row.get('cells'), '8.0f')} "
               f"{show(row.get('setup_wns_wc'), '13.1f')} {show(row.get('hold_wns_bc'), '12.1f')} "
               f"{show(row.get('drc'), '6d')} {show(row.get('unrouted_nets'), '9.0f')}  {row['result']}")
     sys.exit(0 if passed else 1)
