@@ -22,9 +22,6 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 export SBP_TOP=$top
 export SBP_PNR_DIR=$pnr_dir
 export SBP_ORFS_DIR=$root/syn/orfs
-SBP_VERILOG_FILES=$(python3 "$SBP_ORFS_DIR/filelist.py" --files "$filelist")
-SBP_INCLUDE_DIRS=$(python3 "$SBP_ORFS_DIR/filelist.py" --incdirs "$filelist")
-export SBP_VERILOG_FILES SBP_INCLUDE_DIRS
 export TMPDIR=/tmp
 [[ -z ${TERM:-} || $TERM == dumb ]] && export TERM=xterm
 
@@ -37,6 +34,23 @@ rm -rf "$work"
 mkdir -p "$work"
 git -C "$root" describe --always --dirty >"$work/commit.txt"
 echo "${PNR_PARAMS:-}" >"$work/params.txt"
+
+# Lay out a copy of the sources
+# The flow runs one make per step, and each make checks the sources again, so
+# an edit during a run would restart it from synthesis on other sources.
+copy_source() {
+  local relative=${1#"$root"/}
+  mkdir -p "$(dirname "$work/src/${relative#/}")"
+  cp -r "$1" "$work/src/${relative#/}"
+  echo "$work/src/${relative#/}"
+}
+files=$(python3 "$SBP_ORFS_DIR/filelist.py" --files "$filelist")
+incdirs=$(python3 "$SBP_ORFS_DIR/filelist.py" --incdirs "$filelist")
+SBP_VERILOG_FILES=$(for file in $files; do copy_source "$file"; done)
+SBP_INCLUDE_DIRS=$(for dir in $incdirs; do copy_source "$dir"; done)
+SBP_VERILOG_FILES=${SBP_VERILOG_FILES//$'\n'/ }
+SBP_INCLUDE_DIRS=${SBP_INCLUDE_DIRS//$'\n'/ }
+export SBP_VERILOG_FILES SBP_INCLUDE_DIRS
 echo "pnr: $top from $filelist on $cores cores, at most ${limit}s a step${PNR_PARAMS:+, parameters $PNR_PARAMS}"
 
 orfs() {

@@ -35,12 +35,19 @@ def read_run(work):
             row["problems"].append(f"no {name} figure")
     row.update(figures)
 
-    # Count the router's DRC violations
+    # Take the router's last DRC count and check it against its report
+    log = os.path.join(work, "logs", "asap7", top, "base", "5_2_route.log")
     drc = os.path.join(reports, "5_route_drc.rpt")
-    if os.path.isfile(drc):
-        row["drc"] = sum(1 for line in open(drc) if line.startswith("violation type"))
-    else:
+    counts = re.findall(r"Number of violations = (\d+)\.", open(log).read()) if os.path.isfile(log) else []
+    if not counts:
+        row["problems"].append("no violation count in 5_2_route.log")
+    elif not os.path.isfile(drc):
         row["problems"].append("no 5_route_drc.rpt")
+    else:
+        row["drc"] = int(counts[-1])
+        listed = sum(1 for line in open(drc) if line.startswith("violation type"))
+        if listed != row["drc"]:
+            row["problems"].append(f"5_route_drc.rpt lists {listed} violations, the log {row['drc']}")
 
     # Judge the run
     failed = list(row["problems"])
