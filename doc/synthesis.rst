@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and timed at 333 MHz (3,000 ps) at the slow corner. Every table over 4 Kbit is an ASAP7 fakeram or fakeregfile macro, which the RAM wrappers in ``rtl/prim`` select when ``SBP_ASAP7_MACROS`` is defined. Everything else is standard cells of the RVT library. The flow stops after the floorplan step, so no figure below includes placement or wire delay.
+The design is synthesized for the ASAP7 PDK with the stock OpenROAD flow and timed at 333 MHz (3,000 ps) at the slow corner. Every table over 4 Kbit is an ASAP7 fakeram or fakeregfile macro, which the RAM wrappers in ``rtl/prim`` select when ``SBP_ASAP7_MACROS`` is defined. Everything else is standard cells of the RVT library. ``make synth`` stops after the floorplan step, so its figures include no placement or wire delay. The units are placed and routed one at a time by ``make pnr`` (see `Layout`_), and the synthesized netlist is simulated by ``make netlist-test`` (see `Gate-level simulation`_).
 
 Running the flow
 ----------------
@@ -922,7 +922,202 @@ After the floorplan step (``timing_floorplan``), the worst setup slack is -3,385
      - 1,497.6
      - 1,497.6
 
+Layout
+------
+
+``make pnr-<unit>`` lays out one unit with the stock flow, from synthesis through floorplan, placement, clock tree synthesis and routing to the final report at both corners. ``make pnr`` lays out every unit, one after another, and then lists all the runs. Neither target is part of CI. A unit of 30,000 cells takes about an hour to route and a unit of 60,000 cells needs about 18 GB, so you should run one layout at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Work
+   * - ``make pnr``
+     - Every unit below, then one line per run
+   * - ``make pnr-<unit>``
+     - One unit (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``)
+   * - ``make pnr-summary``
+     - One line for every run in the work directory, without running the flow
+
+The script ``syn/pnr/run.sh`` starts from an empty work directory, records the commit in ``commit.txt`` and keeps the log of each step as ``build/pnr/<top>/<step>.log``. The steps are ``synth``, ``floorplan``, ``place``, ``cts``, ``route`` and ``finish`` of the flow, and ``report``, which loads the routed design with the parasitics that the flow extracted and writes ``sbp_layout.rpt`` and ``sbp_layout_paths.rpt`` in the flow's report directory. A failed or timed-out step ends the run, and the run is still listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_FILELIST``
+     - ``rtl/sbp.f``
+     - File list to lay out
+   * - ``PNR_TIME_LIMIT``
+     - 7200
+     - Limit of each step in seconds
+   * - ``PNR_WORK``
+     - ``build/pnr``
+     - Work directory, with one subdirectory per top
+   * - ``PNR_CORES``
+     - 4
+     - Cores the flow may use, at most 4
+   * - ``PNR_PARAMS``
+     - Empty
+     - Parameters of the top as names and values (``Depth 16``), for a layout at reduced size. The script writes them in ``params.txt`` and the summary shows them after the unit.
+
+Layout settings
+~~~~~~~~~~~~~~~
+
+``syn/pnr/config.mk`` includes the synthesis settings of ``syn/orfs/config.mk``, so the layout uses the same macros, corners, mapping script and floorplan size (see `Flow settings`_). It changes the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value
+   * - ``SDC_FILE``
+     - ``syn/pnr/constraint.sdc``
+   * - ``PRE_CTS_TCL``
+     - ``syn/pnr/reset_timing.tcl``, which removes the reset false path
+   * - ``POST_CTS_TCL``
+     - ``syn/pnr/clock_timing.tcl``, which propagates the clocks
+   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 20 ps each, so the repairs on estimated wires aim a little above zero slack
+   * - ``PLACE_DENSITY_LB_ADDON``
+     - 0.10, to leave room for the repair buffers
+   * - ``PLACE_PINS_ARGS``
+     - ``-min_distance 1 -min_distance_in_tracks``
+
+A unit alone has many more ports per cell than the whole design. At the flow's default spacing of two tracks, the 1,888 pins of ``sbp_pipe`` did not fit around its die, so the pins are placed one track apart.
+
+Layout constraints
+~~~~~~~~~~~~~~~~~~
+
+``syn/pnr/constraint.sdc`` has the clock, port delays, driving cell and load of the synthesis constraints (see `Constraints`_). Every input except ``clk_i`` has a maximum delay of 600 ps and a minimum delay of 100 ps, and so does every output. Placement buffers the reset nets, so the reset false path is needed only up to placement. The flow writes the constraints out again after every step and reads that copy in the next step, so a condition inside the SDC would be read only once. The exception is therefore removed by the hook that runs before clock tree synthesis, and the hook that runs after it propagates the clocks. Both changes are part of the constraints that the flow writes after CTS, and every later step, the final report included, checks recovery and removal through the reset tree with propagated clocks.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+A run passes when every one of these holds on the routed design.
+
+- Every signal net with two or more pins has a wire.
+- The detailed router reports no DRC violation (``5_route_drc.rpt``).
+- The worst setup slack at the WC corner is not negative, recovery included.
+- The worst hold slack at the BC corner is not negative, removal included.
+
+``syn/pnr/summary.py`` reads the reports of each run and prints one line with the unit, the cell count (without fill, tap and end cells), the worst setup slack at WC, the worst hold slack at BC, the DRC count, the unrouted nets and the result. A missing report, a missing figure or a line it cannot parse fails the run. The timing fixes for a failing unit belong in its RTL. The clock, the port delays and the macro timing are never changed to make a unit pass.
+
+Units laid out
+~~~~~~~~~~~~~~
+
+A unit is laid out as its own top. The table gives the standard cells of each unit in the last whole-design synthesis (commit ``9239645``). Six units are past about 40,000 cells. Only ``sbp_ftq`` takes its size as a parameter (``Depth``), which the flow sets through ``VERILOG_TOP_PARAMS``. The sizes of the other units are constants of the packages, so a smaller copy of them cannot be laid out without a change to the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Unit
+     - Cells
+     - Laid out as
+   * - ``sbp_pipe``, ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``, ``sbp_pwr``, ``sbp_ras``
+     - 3,446 to 31,797
+     - The whole unit
+   * - ``sbp_vp``
+     - 122,673
+     - Its four submodules, ``sbp_vp_pattern``, ``sbp_vp_store``, ``sbp_vp_record`` and ``sbp_vp_trainq``. The glue logic of ``sbp_vp`` itself is not laid out.
+   * - ``sbp_ftq``
+     - 125,444
+     - The whole unit at a depth of 16 entries instead of 48 (``PNR_PARAMS_ftq`` in ``syn/synth.mk``). The entries hold most of its cells, so this copy should be near 42,000 cells.
+   * - ``sbp_ubtb``, ``sbp_hist``
+     - 44,921 and 50,730
+     - The whole unit, a little past the limit
+   * - ``sbp_vpv``, ``sbp_upd``
+     - 80,011 and 153,786
+     - The whole unit. Neither has a submodule that holds most of its cells, and at this size a layout needs more memory than a machine of 24 GB has.
+
+Layout runs
+~~~~~~~~~~~
+
+Each row is one run of ``make pnr-<unit>``, read by ``syn/pnr/summary.py``. The commit is the one the sources were taken from. Slacks are in picoseconds on the routed design with extracted parasitics, setup at WC and hold at BC, both with recovery and removal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 9 11 11 8 9 28
+
+   * - Unit
+     - Commit
+     - Cells
+     - Setup WNS, WC
+     - Hold WNS, BC
+     - DRC
+     - Unrouted
+     - Result
+   * - ``sbp_pipe``
+     - ``c53638f``
+     - 5,294
+     - 505.9
+     - 39.4
+     - 0
+     - 0
+     - Pass
+
+``sbp_pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing, on a machine shared with other jobs. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port. Its worst hold path runs from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started the flow again from synthesis. Since then ``run.sh`` lays out a copy of the sources in ``build/pnr/<top>/src``.
+
+The other units have not been laid out yet. ``sbp_ittage`` (commit ``3d44577``) was still being placed when this table was written, and ``sbp_btb``, ``sbp_tage``, ``sbp_pwr``, ``sbp_ras``, ``sbp_ubtb``, ``sbp_hist``, ``sbp_ftq``, ``sbp_upd``, the four submodules of ``sbp_vp`` and ``sbp_vpv`` were not started. ``make pnr`` as a whole has not been run.
+
+Gate-level simulation
+---------------------
+
+``make netlist-test`` simulates the whole-design netlist that ``make synth`` wrote, in two parts. It takes ``NETLIST``, by default ``1_synth.v`` or, where the flow writes none, ``1_2_yosys.v`` in ``build/synth/sbp_top/results/asap7/sbp_top/base``, and fails when that file does not exist. The netlist's top is renamed ``sbp_top_gates`` in ``build/netlist``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Work
+   * - ``netlist-harness``
+     - Builds the netlist into the Verilator harness of the top-level tests and runs ``NETLIST_TEST`` (``top_zero_bubble``) in lockstep with the reference model, with at most ``NETLIST_INSTS`` (30,000) instructions of each program
+   * - ``netlist-reset-x``
+     - Simulates the netlist in Icarus Verilog from an unknown state through reset and checks that the control outputs are known in each of the 1,000 cycles after reset
+   * - ``netlist-test``
+     - Both
+
+The harness is built from the same C++ sources and options as for the RTL. ``dv/netlist/sbp_top_shell.sv`` is a top named ``sbp_top`` with the RTL's ports, which instantiates the netlist and shows the update record under its RTL name (``upd_valid``, ``upd_record``), taken from the input ports of the netlist's ``u_upd`` module. The harness runs the test with all of its checks, so the 30,000 instructions are chosen to leave the throughput check of ``top_zero_bubble`` enough cycles after its measurement start (cycle 4,000). With 20,000 instructions the RTL measures 0.908 and fails it, and with 30,000 it measures 0.972 and 0.975 in 16,950 cycles.
+
+The Icarus testbench (``dv/netlist/sbp_reset_x_tb.sv``) holds ``rst_ni`` low for 16 cycles, with every other input at zero except ``fetch_ready_i`` (one) and ``boot_addr_i``, and then releases it. Every flop and memory starts unknown. In the middle of each cycle after reset it checks ``fetch_valid_o``, ``fetch_flush_valid_o``, ``vflush_valid_o``, the hit bit of each rename lane, and ``pready`` and ``pslverr`` of the APB response. ``dv/netlist/ports.py`` writes the port declarations of the testbench from the netlist.
+
+Cell and macro models
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Cells
+     - Verilator
+     - Icarus Verilog
+   * - Combinational standard cells
+     - The platform's models (``AO``, ``INVBUF``, ``OA``, ``SIMPLE``)
+     - The platform's models
+   * - Flops, latches and clock gates
+     - ``dv/netlist/models/asap7_seq_cells.v``
+     - The platform's models (``SEQ``)
+   * - fakeram and fakeregfile macros
+     - ``dv/netlist/models``
+     - ``dv/netlist/models``
+
+The platform's sequential cells are built from sequential UDP tables and from the delayed signals of their timing checks. Verilator simulates neither, so the harness uses models with the same ports and function, in which set wins over clear as in the platform's flop. Icarus Verilog reads the platform's sequential cells without its ``-gspecify`` option and makes the delayed signals copies of the originals.
+
+The macro models behave as the RAM wrappers' behavioural models in ``rtl/prim``, against which the design was verified. A fakeram reads a row when it is enabled and not writing, writes the whole row when it is enabled and writing, and holds its read data otherwise. A fakeregfile writes the masked bits and reads on its read enable. The platform's own models are not used. Its ``fakeram7_128x64`` is an empty black box, and its fakeregfile models have the ports of a single-port RAM rather than the separate read and write ports of the macros' libraries. Its other fakeram models make the read data unknown in every cycle the macro is disabled, read during a write, and store the OR of the new and the old row on a write.
+
+Results
+~~~~~~~
+
+``make netlist-test`` has not yet finished on the whole-design netlist, so there is no gate-level result. Both parts were started on the Yosys netlist (``1_2_yosys.v``, 118 MB) of a ``make synth`` run of commit ``c53638f``, whose harness and reference model sources match those of this branch apart from ``+max_insts``. The netlist contains 51,940 ``DFFHQx4``, 37,403 ``DFFASRHQNx1`` and 41 ``ICGx1`` cells and 46 macros, all of which have models. On a machine shared with seven other jobs, the Verilator front end of ``netlist-harness`` had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped. The Icarus Verilog compile of ``netlist-reset-x`` was still running at 9 GB after 14 minutes. The testbench and ``ports.py`` were checked in Icarus Verilog on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test and known outputs pass it. The harness shell was checked with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``.
+
 What was not run
 ----------------
 
-Placement, clock tree synthesis, routing and the gate-level simulation are not part of ``make synth`` and were not run. The units that were synthesized alone are listed in `Runs of the current design`_, each with its commit.
+Placement, clock tree synthesis and routing are not part of ``make synth``. The units laid out by ``make pnr`` are listed in `Layout runs`_, and the state of the gate-level simulation is given in `Gate-level simulation`_. The units that were synthesized alone are listed in `Runs of the current design`_, each with its commit.
