@@ -1061,10 +1061,34 @@ Each row is one run of ``make pnr-<unit>``, read by ``syn/pnr/summary.py``. The 
      - 0
      - 0
      - Pass
+   * - ``sbp_ittage``
+     - ``3d44577``
+     - Not reached
+     - Not reached
+     - Not reached
+     - Not reached
+     - Not reached
+     - Fail, CTS stopped on the hold buffer limit
 
 ``sbp_pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing, on a machine shared with other jobs. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port. Its worst hold path runs from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started the flow again from synthesis. Since then ``run.sh`` lays out a copy of the sources in ``build/pnr/<top>/src``.
 
-The other units have not been laid out yet. ``sbp_ittage`` (commit ``3d44577``) was still being placed when this table was written, and ``sbp_btb``, ``sbp_tage``, ``sbp_pwr``, ``sbp_ras``, ``sbp_ubtb``, ``sbp_hist``, ``sbp_ftq``, ``sbp_upd``, the four submodules of ``sbp_vp`` and ``sbp_vpv`` were not started. ``make pnr`` as a whole has not been run.
+``sbp_ittage`` (commit ``3d44577``) failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later. A rerun of CTS on the placed design, stopped before repair, gives these worst hold paths at BC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``bank_req_i[76]``
+     - ``g_table[1]`` macro, ``wd_in[2]`` (50 ps hold time, 118 ps clock latency)
+     - -29.9
+   * - ``rst_ni``
+     - ``s3_entry_q[162]`` removal
+     - -22.6
+
+The other units have not been laid out. ``sbp_btb``, ``sbp_tage``, ``sbp_pwr``, ``sbp_ras``, ``sbp_ubtb``, ``sbp_hist``, ``sbp_ftq``, ``sbp_upd``, the four submodules of ``sbp_vp`` and ``sbp_vpv`` were not started, and ``make pnr`` as a whole has not been run.
 
 Gate-level simulation
 ---------------------
@@ -1115,7 +1139,20 @@ The macro models behave as the RAM wrappers' behavioural models in ``rtl/prim``,
 Results
 ~~~~~~~
 
-``make netlist-test`` has not yet finished on the whole-design netlist, so there is no gate-level result. Both parts were started on the Yosys netlist (``1_2_yosys.v``, 118 MB) of a ``make synth`` run of commit ``c53638f``, whose harness and reference model sources match those of this branch apart from ``+max_insts``. The netlist contains 51,940 ``DFFHQx4``, 37,403 ``DFFASRHQNx1`` and 41 ``ICGx1`` cells and 46 macros, all of which have models. On a machine shared with seven other jobs, the Verilator front end of ``netlist-harness`` had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped. The Icarus Verilog compile of ``netlist-reset-x`` was still running at 9 GB after 14 minutes. The testbench and ``ports.py`` were checked in Icarus Verilog on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test and known outputs pass it. The harness shell was checked with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``.
+Both parts were run on the Yosys netlist (``1_2_yosys.v``, 118 MB) of a ``make synth`` run of commit ``c53638f``, whose harness and reference model sources match those of this branch apart from ``+max_insts``. The netlist contains 51,940 ``DFFHQx4``, 37,403 ``DFFASRHQNx1`` and 41 ``ICGx1`` cells and 46 macros, all of which have models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Result
+   * - ``netlist-reset-x``
+     - Passed. Every one of the seven control outputs was known at the end of reset and in all 1,000 cycles after it. The Icarus Verilog compile took about 18 minutes and 9.9 GB, and the simulation about 8 minutes, on a machine shared with seven other jobs.
+   * - ``netlist-harness``
+     - Not run. The Verilator front end had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped to free memory for the Icarus Verilog run. No gate-level lockstep result exists yet.
+
+``make netlist-test`` as a whole therefore has no result. The harness shell was checked only with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``. The testbench and ``ports.py`` were also checked on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test.
 
 What was not run
 ----------------

@@ -94,7 +94,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design (commit `d35da27`, ABC area script) finished its Yosys step in 3,278 s with 89,388 registers, 46 macros and no flop array over 4,096 bits, but fails timing as synthesized by 218,124.4 ps, and the run was stopped in the floorplan step. Yosys had merged the reset synchronizer's data copy into its last stage, so the 37,403-load reset net also fed the S1 logic; its slew spoils most other paths too (worst path without the synchronizer -1,230.5 ps). The value predictor's S3 path fails by 658.6 ps through the record's 48-entry count. Both causes were changed afterwards (a self-holding copy in `sbp_reset_sync`, a tree of pairs for the count) and not synthesized again. Units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement): `sbp_pipe` 972.8 ps, `sbp_ubtb` 738.6, `sbp_btb` 1,513.2, `sbp_tage` 1,214.2, `sbp_ittage` 1,494.7, `sbp_pwr` 1,568.1, `sbp_upd` 336.8 and `sbp_vpv` 77.6 ps of slack on `d35da27`; `sbp_vp` fails by 514.8 ps on a later commit, on the count path above. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. No other unit has been laid out yet, and `make netlist-test` has not yet finished on the whole-design netlist.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design (commit `d35da27`, ABC area script) finished its Yosys step in 3,278 s with 89,388 registers, 46 macros and no flop array over 4,096 bits, but fails timing as synthesized by 218,124.4 ps, and the run was stopped in the floorplan step. Yosys had merged the reset synchronizer's data copy into its last stage, so the 37,403-load reset net also fed the S1 logic; its slew spoils most other paths too (worst path without the synchronizer -1,230.5 ps). The value predictor's S3 path fails by 658.6 ps through the record's 48-entry count. Both causes were changed afterwards (a self-holding copy in `sbp_reset_sync`, a tree of pairs for the count) and not synthesized again. Units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement): `sbp_pipe` 972.8 ps, `sbp_ubtb` 738.6, `sbp_btb` 1,513.2, `sbp_tage` 1,214.2, `sbp_ittage` 1,494.7, `sbp_pwr` 1,568.1, `sbp_upd` 336.8 and `sbp_vpv` 77.6 ps of slack on `d35da27`; `sbp_vp` fails by 514.8 ps on a later commit, on the count path above. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. `make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC, `bank_req_i[76]` to a table macro's `wd_in[2]`). No other unit has been laid out yet. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not been run.
 
 ## Known issues
 
@@ -104,7 +104,7 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 - Of the four terms of the update engine's busy output, the testbench shows that the ageing and far-target terms are needed; a copy without the buffer-row term still passes.
 - The top-level assertions compare return-stack levels below the top only when they come back to the top, and no top-level test sends a redirect whose entry retires or is squashed between the request and its apply.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
-- Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. Of the units, only `sbp_pipe` has been placed and routed, and the gate-level simulation of the whole-design netlist (`make netlist-test`) has not run to the end (see `doc/synthesis.rst`). `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
+- Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. Of the units, only `sbp_pipe` has been placed and routed, `sbp_ittage` fails hold repair in CTS, and the gate-level lockstep run of the whole-design netlist (`make netlist-harness`) has not been run (see `doc/synthesis.rst`). `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
 - Coverage and formal targets do not exist yet.
