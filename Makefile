@@ -9,11 +9,12 @@ FILELIST  := rtl/sbp.f
 RTL_SRCS  := $(sort $(wildcard rtl/*/*.sv rtl/*/*.svh))
 BUILD_DIR ?= build/infra
 
-VERILATOR ?= verilator
-SLANG     ?= slang
-YOSYS     ?= yosys
-VERIBLE   ?= verible-verilog-format
-PYTHON    ?= python3
+VERILATOR          ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SLANG              ?= slang
+YOSYS              ?= yosys
+VERIBLE            ?= verible-verilog-format
+PYTHON             ?= python3
 
 # Tests and mutants register themselves from their tests.mk fragments. A
 # fragment appends its name to TESTS or MUTANTS and defines test-<name>. A
@@ -24,10 +25,26 @@ MUTANTS      :=
 TEST_PREREQS :=
 TEST_ARGS    ?=
 
+# Coverage builds. With COVERAGE set, every simulator is built with line and
+# branch coverage into its own folder and each run writes its data under
+# COV_DATA. Tests that simulate no RTL are named in COV_NO_RTL.
+COVERAGE   ?=
+COV_DIR    := $(BUILD_DIR)/coverage
+COV_DATA   := $(COV_DIR)/data
+COV_SUFFIX := $(if $(COVERAGE),_cov)
+COV_FLAGS  := $(if $(COVERAGE),--coverage-line)
+COV_NO_RTL := harness_selftest vp_storage traces_purpose
+cov_file    = $(if $(COVERAGE),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+
+ifneq ($(COVERAGE),)
+$(shell mkdir -p $(COV_DATA))
+endif
+
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format format elab test mutants list-tests clean
+.PHONY: all lint lint-verilator lint-slang lint-format format elab test coverage coverage-report mutants list-tests \
+  clean
 
 all: lint elab test
 
@@ -66,7 +83,25 @@ elab:
 
 # Run the unit and top-level tests
 test: $(TEST_PREREQS)
+	$(if $(COVERAGE),rm -f $(COV_DATA)/*.dat)
 	$(PYTHON) dv/run_tests.py --logs $(BUILD_DIR)/tests $(TEST_ARGS) $(TESTS)
+
+# Run the tests with coverage, then merge and check the data
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
+
+# Merge, annotate and check the data of the last coverage run
+coverage-report:
+	@echo "coverage: merging $(COV_DATA)"
+	@rm -rf $(COV_DIR)/merged.dat $(COV_DIR)/annotated
+	@ls $(COV_DATA)/*.dat >/dev/null 2>&1 || { echo "coverage: no data in $(COV_DATA)"; echo "0 passed, 1 failed"; exit 1; }
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-points --annotate-min 1 $(COV_DIR)/merged.dat
+	$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --runs $(COV_DATA) --logs $(BUILD_DIR)/tests \
+	  --gaps $(COV_DIR)/gaps.txt --no-data $(COV_NO_RTL) --tests $(TESTS)
 
 # Run every mutant against its test or proof
 mutants:

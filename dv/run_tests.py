@@ -6,6 +6,7 @@ import os
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
@@ -25,6 +26,12 @@ def read_known(path):
 
 
 def run(name, logs, timeout, env):
+    start = time.monotonic()
+    status = launch(name, logs, timeout, env)
+    return name, status, time.monotonic() - start
+
+
+def launch(name, logs, timeout, env):
     with open(logs / f"{name}.log", "w") as log:
         proc = subprocess.Popen(["make", "-s", f"test-{name}"], cwd=ROOT, env=env, stdout=log,
                                 stderr=subprocess.STDOUT, start_new_session=True)
@@ -34,8 +41,8 @@ def run(name, logs, timeout, env):
             # Kill the whole group, because make leaves its children behind
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return name, f"time-out after {timeout} s"
-    return name, "pass" if code == 0 else f"exit {code}"
+            return f"time-out after {timeout} s"
+    return "pass" if code == 0 else f"exit {code}"
 
 
 def main():
@@ -43,7 +50,7 @@ def main():
     parser.add_argument("tests", nargs="*")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_failures.txt")
     parser.add_argument("--logs", type=Path, default=ROOT / "build" / "infra" / "tests")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("-t", "--timeout", type=int, default=900, help="limit per test in seconds")
     parser.add_argument("-k", "--only", action="append", default=[], help="run tests whose name contains this")
     args = parser.parse_args()
@@ -71,16 +78,17 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = [pool.submit(run, name, args.logs, args.timeout, env) for name in tests]
         for job in as_completed(jobs):
-            name, status = job.result()
+            name, status, seconds = job.result()
             if status == "pass":
                 passed.append(name)
-                print(f"PASS   {name}" + (" (listed as a known failure)" if name in known else ""), flush=True)
+                print(f"PASS   {name} {seconds:.0f} s" + (" (listed as a known failure)" if name in known else ""),
+                      flush=True)
             elif name in known:
                 known_failed.append(name)
-                print(f"KNOWN  {name} ({status})", flush=True)
+                print(f"KNOWN  {name} {seconds:.0f} s ({status})", flush=True)
             else:
                 failed.append(name)
-                print(f"FAIL   {name} ({status}), log {args.logs / name}.log", flush=True)
+                print(f"FAIL   {name} {seconds:.0f} s ({status}), log {args.logs / name}.log", flush=True)
                 tail = (args.logs / f"{name}.log").read_text(errors="replace").splitlines()[-30:]
                 print("\n".join("    " + line for line in tail), flush=True)
 

@@ -11,6 +11,9 @@
 #include "ref_compare.h"
 #include "sbp_bench.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 using namespace sbp;
 
@@ -286,6 +289,11 @@ int main(int argc, char **argv) {
     printf("FAIL design assertions fired during the run\n");
     failures++;
   }
+
+  // Write the coverage data to the file named by +verilator+coverage+file+
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%s: %s\n", spec.name.c_str(), failures ? "FAILED" : "PASSED");
   return failures ? 1 : 0;
 }

@@ -2,7 +2,7 @@
 
 HARNESS_DIR   := dv/harness
 MODEL_DIR     := dv/model
-HARNESS_BUILD := build/harness
+HARNESS_BUILD := build/harness$(COV_SUFFIX)
 HARNESS_SIM   := $(HARNESS_BUILD)/obj/Vsbp_top
 REF_DIR       := $(MODEL_DIR)/ref
 HARNESS_SRCS  := $(wildcard $(HARNESS_DIR)/*.cc $(HARNESS_DIR)/*.h $(MODEL_DIR)/*.cc $(MODEL_DIR)/*.h \
@@ -45,7 +45,7 @@ harness-sim:
 $(HARNESS_SIM): $(HARNESS_SRCS) $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@echo "harness: building $@"
 	$(VERILATOR) --cc --exe --build -j 2 -F $(FILELIST) --top-module $(TOP) \
-	  --assert +define+SBP_ASSERT_ON --x-initial unique --x-assign unique -Wno-fatal \
+	  --assert +define+SBP_ASSERT_ON $(COV_FLAGS) --x-initial unique --x-assign unique -Wno-fatal \
 	  -Mdir $(HARNESS_BUILD)/obj -o Vsbp_top \
 	  -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/$(MODEL_DIR) -I$(CURDIR)/$(REF_DIR) -I$(CURDIR)/$(HARNESS_DIR) -I$(CURDIR)/sw" \
 	  $(addprefix $(CURDIR)/,$(HARNESS_CXX))
@@ -60,9 +60,9 @@ test-harness_selftest: $(HARNESS_BUILD)/selftest
 	$(HARNESS_BUILD)/selftest
 
 $(addprefix test-,$(HARNESS_TESTS)): test-%: harness-sim
-	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) \
+	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) $(call cov_file,$*) \
 	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED)) $(if $(filter $*,$(TARGET_TESTS)),+no_ref)
 
 $(addprefix test-,$(REF_TWINS)): test-%_ref: harness-sim
-	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) \
+	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) $(call cov_file,$*_ref) \
 	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED))

@@ -12,8 +12,15 @@ ifeq ($(strip $(MUTANT_IDS)),)
 $(error no mutants read from $(MUTANT_TABLE))
 endif
 
+# Start the proofs and the mutants of the longest unit tests first, so that
+# none of them is left running alone at the end
+MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(shell awk -F'\t' '/^[0-9]/ {print $$1}' dv/mutants/equivalent.tsv))
+MUTANT_SLOW   := $(shell awk -F'\t' '/^[0-9]/ && $$9 ~ /^unit_(vp|upd)$$/ {print $$1}' $(MUTANT_TABLE))
+MUTANT_ORDER  := $(MUTANT_PROOFS) $(filter-out $(MUTANT_PROOFS),$(MUTANT_SLOW)) \
+                 $(filter-out $(MUTANT_PROOFS) $(MUTANT_SLOW),$(MUTANT_IDS))
+
 # Pass only when the mutant is killed or proved equivalent
-MUTANTS += $(addprefix mutant_,$(MUTANT_IDS))
+MUTANTS += $(addprefix mutant_,$(MUTANT_ORDER))
 
 .PHONY: $(addprefix test-mutant_,$(MUTANT_IDS))
 $(addprefix test-mutant_,$(MUTANT_IDS)): test-mutant_%:
@@ -21,7 +28,7 @@ $(addprefix test-mutant_,$(MUTANT_IDS)): test-mutant_%:
 	  --proof-limit $(MUTANT_PROOF_LIMIT) $*
 
 # ITTAGE testbench with the idle answer checks bound in
-ITT_PORTS_DIR  := build/mutants/unit_ittage_ports
+ITT_PORTS_DIR  := build/mutants/unit_ittage_ports$(COV_SUFFIX)
 ITT_PORTS_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
                   rtl/core/sbp_bank_port.sv rtl/core/sbp_ittage.sv dv/mutants/sbp_ittage_ports.sv dv/unit/ittage/tb_sbp_ittage.sv
 
@@ -31,14 +38,14 @@ TESTS += unit_ittage_ports
 test-unit_ittage_ports:
 	@echo "unit_ittage_ports: building in $(ITT_PORTS_DIR)"
 	@mkdir -p $(ITT_PORTS_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(ITT_PORTS_SRCS) --top-module tb_sbp_ittage \
 	  --Mdir $(ITT_PORTS_DIR) -o Vtb_sbp_ittage > $(ITT_PORTS_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(ITT_PORTS_DIR)/build.log; exit 1; }
 	@for seed in 1 2 3; do \
 	  echo "unit_ittage_ports: seed $$seed"; \
-	  $(ITT_PORTS_DIR)/Vtb_sbp_ittage +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	  $(ITT_PORTS_DIR)/Vtb_sbp_ittage +verilator+rand+reset+2 $(call cov_file,unit_ittage_ports.seed$${seed}) +verilator+seed+$$seed +seed=$$seed \
 	    > $(ITT_PORTS_DIR)/seed$$seed.log 2>&1; status=$$?; cat $(ITT_PORTS_DIR)/seed$$seed.log; \
 	  [ $$status -eq 0 ] || exit 1; \
 	  grep -Eq "sbp_ittage_ports: [1-9][0-9]* cycles without a provider checked" $(ITT_PORTS_DIR)/seed$$seed.log \
@@ -48,7 +55,7 @@ test-unit_ittage_ports:
 	done
 
 # TAGE lookups over buffered rows
-TAGE_FWD_DIR  := build/mutants/unit_tage_fwd
+TAGE_FWD_DIR  := build/mutants/unit_tage_fwd$(COV_SUFFIX)
 TAGE_FWD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
                  rtl/core/sbp_bank_port.sv rtl/core/sbp_tage.sv dv/mutants/tb_sbp_tage_fwd.sv
 
@@ -58,12 +65,12 @@ TESTS += unit_tage_fwd
 test-unit_tage_fwd:
 	@echo "unit_tage_fwd: building in $(TAGE_FWD_DIR)"
 	@mkdir -p $(TAGE_FWD_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
 	  -Irtl/include lint/sbp.vlt $(TAGE_FWD_SRCS) --top-module tb_sbp_tage_fwd \
 	  --Mdir $(TAGE_FWD_DIR) -o Vtb_sbp_tage_fwd > $(TAGE_FWD_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TAGE_FWD_DIR)/build.log; exit 1; }
 	@for seed in 1 2; do \
 	  echo "unit_tage_fwd: seed $$seed"; \
-	  $(TAGE_FWD_DIR)/Vtb_sbp_tage_fwd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	  $(TAGE_FWD_DIR)/Vtb_sbp_tage_fwd +verilator+rand+reset+2 $(call cov_file,unit_tage_fwd.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done

@@ -1,6 +1,6 @@
 # Power unit testbench
 
-PWR_TB_DIR   := build/infra/unit_pwr
+PWR_TB_DIR   := build/infra/unit_pwr$(COV_SUFFIX)
 PWR_TB_SEEDS := 1 2 3
 PWR_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_pwr_pkg.sv \
                 rtl/core/sbp_pwr.sv dv/unit/pwr/tb_sbp_pwr.sv
@@ -15,22 +15,22 @@ test-unit_pwr:
 	$(PYTHON) dv/unit/pwr/check_regs.py
 	@echo "unit_pwr: building in $(PWR_TB_DIR)"
 	@mkdir -p $(PWR_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
 	  -Irtl/include lint/sbp.vlt $(PWR_TB_SRCS) --top-module tb_sbp_pwr \
 	  --Mdir $(PWR_TB_DIR) -o Vtb_sbp_pwr > $(PWR_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
 	@for seed in $(PWR_TB_SEEDS); do \
 	  echo "unit_pwr: seed $$seed"; \
-	  $(PWR_TB_DIR)/Vtb_sbp_pwr +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+	  $(PWR_TB_DIR)/Vtb_sbp_pwr +verilator+rand+reset+2 $(call cov_file,unit_pwr.seed$${seed}) +seed=$$seed || exit 1; \
 	done
 	@echo "unit_pwr: building the presence filter testbench"
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
 	  -Irtl/include lint/sbp.vlt $(FILTER_TB_SRCS) --top-module tb_sbp_pwr_filter \
 	  --Mdir $(PWR_TB_DIR)/filter -o Vtb_sbp_pwr_filter > $(PWR_TB_DIR)/filter_build.log 2>&1 \
 	  || { tail -n 40 $(PWR_TB_DIR)/filter_build.log; exit 1; }
 	@for seed in $(PWR_TB_SEEDS); do \
 	  echo "unit_pwr: presence filter, seed $$seed"; \
-	  $(PWR_TB_DIR)/filter/Vtb_sbp_pwr_filter +verilator+rand+reset+2 +seed=$$seed || exit 1; \
+	  $(PWR_TB_DIR)/filter/Vtb_sbp_pwr_filter +verilator+rand+reset+2 $(call cov_file,unit_pwr.filter.seed$${seed}) +seed=$$seed || exit 1; \
 	done

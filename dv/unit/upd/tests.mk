@@ -1,6 +1,6 @@
 # Update engine unit testbench
 
-UPD_TB_DIR   := build/upd/unit_upd
+UPD_TB_DIR   := build/upd/unit_upd$(COV_SUFFIX)
 UPD_TB_SEEDS ?= 1 2 3 4 5 6
 UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_upd_pkg.sv \
                 rtl/core/sbp_upd_wbb.sv rtl/core/sbp_upd.sv dv/unit/upd/tb_sbp_upd.sv
@@ -11,12 +11,12 @@ TESTS += unit_upd
 test-unit_upd:
 	@echo "unit_upd: building in $(UPD_TB_DIR)"
 	@mkdir -p $(UPD_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
 	  --Mdir $(UPD_TB_DIR) -o Vtb_sbp_upd > $(UPD_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(UPD_TB_DIR)/build.log; exit 1; }
 	@for seed in $(UPD_TB_SEEDS); do \
 	  echo "unit_upd: seed $$seed"; \
-	  $(UPD_TB_DIR)/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	  $(UPD_TB_DIR)/Vtb_sbp_upd +verilator+rand+reset+2 $(call cov_file,unit_upd.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done

@@ -1,6 +1,6 @@
 # Value predictor unit testbench
 
-VP_TB_DIR       ?= build/vp/unit_vp
+VP_TB_DIR       ?= build/vp/unit_vp$(COV_SUFFIX)
 VP_TB_SEEDS     := 1 2
 VP_TB_SCENARIOS := counter landing flush twin cross multiset hammer tracker context switch widen dual cut reuse overflow
 VP_TB_SRCS      := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_vp_pkg.sv rtl/prim/sbp_sram_sp.sv \
@@ -14,7 +14,7 @@ TESTS += unit_vp vp_storage
 test-unit_vp:
 	@echo "unit_vp: building in $(VP_TB_DIR)"
 	@mkdir -p $(VP_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(VP_TB_SRCS) --top-module tb_sbp_vp \
 	  --Mdir $(VP_TB_DIR) -o Vtb_sbp_vp > $(VP_TB_DIR)/build.log 2>&1 \
@@ -22,7 +22,7 @@ test-unit_vp:
 	@for seed in $(VP_TB_SEEDS); do \
 	  for scenario in $(VP_TB_SCENARIOS); do \
 	    echo "unit_vp: scenario $$scenario, seed $$seed"; \
-	    $(VP_TB_DIR)/Vtb_sbp_vp +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    $(VP_TB_DIR)/Vtb_sbp_vp +verilator+rand+reset+2 $(call cov_file,unit_vp.$${scenario}.seed$${seed}) +verilator+seed+$$seed \
 	      +scenario=$$scenario || exit 1; \
 	  done; \
 	done
