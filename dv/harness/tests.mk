@@ -35,6 +35,10 @@ REF_TWINS    := top_zero_bubble_ref top_redirect_latency_ref top_power_reads_ref
 
 TESTS += harness_selftest $(HARNESS_TESTS) $(REF_TWINS)
 
+# Build the simulator before the runner starts, so that no test's time limit
+# counts its build
+TEST_PREREQS += harness-sim
+
 .PHONY: harness-sim test-harness_selftest $(addprefix test-,$(HARNESS_TESTS) $(REF_TWINS))
 
 # Build the simulator once; parallel test runs wait on the lock
