@@ -27,12 +27,14 @@ TEST_ARGS    ?=
 
 # Coverage builds. With COVERAGE set, every simulator is built with line and
 # branch coverage into its own folder and each run writes its data under
-# COV_DATA. Tests that simulate no RTL are named in COV_NO_RTL.
+# COV_DATA. Tests that simulate no RTL are named in COV_NO_RTL. The coverage
+# counters keep Verilator from splitting some signals of sbp_pipe, and the
+# UNOPTFLAT warning that follows only concerns simulation speed.
 COVERAGE   ?=
 COV_DIR    := $(BUILD_DIR)/coverage
 COV_DATA   := $(COV_DIR)/data
 COV_SUFFIX := $(if $(COVERAGE),_cov)
-COV_FLAGS  := $(if $(COVERAGE),--coverage-line)
+COV_FLAGS  := $(if $(COVERAGE),--coverage-line -Wno-UNOPTFLAT)
 COV_NO_RTL := harness_selftest vp_storage traces_purpose
 cov_file    = $(if $(COVERAGE),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 

@@ -393,6 +393,80 @@ Results
 
 One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 44 of the 45 top-level tests, and every lockstep run finished with no difference. ``test-top_value_two_per_cycle`` fails on its own check (see `Known issues`_) and is listed in ``dv/known_failures.txt``. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` on simulators built with Verilator's ``--coverage-line``, merges the data of every run with ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. Each coverage simulator is built into its own folder, named as the normal one with a ``_cov`` suffix, and each run writes ``build/infra/coverage/data/<test>.<run>.dat``. You can also run ``make test COVERAGE=1``, which prints the usual ``N passed, N failed`` line, and then ``make coverage-report``, which checks the data of that run without running the tests again.
+
+Only the files of ``rtl/sbp.f`` are counted. Verilator's line coverage holds two kinds of point, and the report gives one figure for each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Points counted
+   * - Line
+     - Points of type ``line``: one for each straight run of statements in a procedural block, including each ``case`` item and each ``else if`` arm. A continuous assignment carries no line point.
+   * - Branch
+     - Points of type ``branch``: the two arms of every ``if`` (the ``if`` arm and the ``else`` arm, which is counted even when the source has no ``else``) and the two arms of every ``?:`` conditional (``cond_then`` and ``cond_else``), including those in continuous assignments.
+
+A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan reads zero or cannot be found in its test's log. A unit below 90% is marked in the report but does not fail the check on its own. The report ends with ``N passed, N failed`` over these checks, one for each cover point.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The only row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. No unit is left out.
+
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Output under ``build/infra/coverage/``
+     - Content
+   * - ``merged.dat``
+     - The data of every run, merged by ``verilator_coverage --write``
+   * - ``annotated/``
+     - Every source file annotated by ``verilator_coverage --annotate --annotate-points``, with the count of each point
+   * - ``gaps.txt``
+     - Every line and branch point of the shipped RTL that no test reached, by unit and file
+
+CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. COVERAGE_COST_SENTENCE
+
+COVERAGE_RESULTS
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the Debian packages that the workloads need, checks that the other tools are on the path, and then runs each step below even when an earlier one failed. It prints the time of every step and ends with one ``N passed, N failed`` line over all of them. Lint and elab count as one check each, and every other step adds the counts of its own summary line. A step that prints no summary counts as one failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Step
+     - Command
+     - Checks
+   * - lint
+     - ``make lint``
+     - Verilator, slang and Verible over the RTL
+   * - elab
+     - ``make elab``
+     - The Yosys netlist checks
+   * - test
+     - ``make test COVERAGE=1``
+     - Every unit and top-level test, on coverage simulators
+   * - coverage
+     - ``make coverage-report``
+     - The line and branch figures and every cover point, from the test step's data
+   * - formal
+     - ``make formal``
+     - The formal proofs
+   * - mutants
+     - ``make mutants``
+     - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
+
+Each mutant runs only the test named in its row (or the test added for it), and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. The equivalence proofs and the mutants of the value predictor and update engine start first, because they take longest.
+
 Known issues
 ------------
 

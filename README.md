@@ -48,7 +48,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 ## Running
 
-The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test` and `make mutants`, and ends with one `N passed, N failed` line over all of them. On an 8-core machine it took 26 minutes and ended with `90 passed, 0 failed` (lint and elab count as one check each; `make test` 59 passed and `make mutants` 29 passed, with `top_value_two_per_cycle` and mutant 30, listed in `dv/known_failures.txt` and `dv/mutants/known_failures.txt`, reported as known).
+The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. CI_TIMES
 
 | Command | What it does |
 | --- | --- |
@@ -56,6 +56,8 @@ The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slan
 | `make format` | Formats the RTL in place with Verible |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Builds the workload traces, then runs every unit and top-level test and prints `N passed, N failed` |
+| `make coverage` | Runs every test with line and branch coverage, then checks the figures and cover points (see the Coverage section of the Verification chapter) |
+| `make coverage-report` | Checks the coverage data of the last `make test COVERAGE=1` or `make coverage` without running the tests |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (see `doc/mutants.rst`) |
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
