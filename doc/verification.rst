@@ -398,7 +398,7 @@ Coverage
 
 ``make coverage`` runs every test of ``make test`` on simulators built with Verilator's ``--coverage-line``, merges the data of every run with ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. Each coverage simulator is built into its own folder, named as the normal one with a ``_cov`` suffix, and each run writes ``build/infra/coverage/data/<test>.<run>.dat``. You can also run ``make test COVERAGE=1``, which prints the usual ``N passed, N failed`` line, and then ``make coverage-report``, which checks the data of that run without running the tests again.
 
-Only the files of ``rtl/sbp.f`` are counted. Verilator's line coverage holds two kinds of point, and the report gives one figure for each:
+Only the files of ``rtl/sbp.f`` are counted. Verilator's ``--coverage-line`` produces two kinds of point, and the report gives one figure for each:
 
 .. list-table::
    :header-rows: 1
@@ -430,9 +430,79 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
    * - ``gaps.txt``
      - Every line and branch point of the shipped RTL that no test reached, by unit and file
 
-CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. COVERAGE_COST_SENTENCE
+CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-COVERAGE_RESULTS
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on commit ``77712f9``. The data of ``unit_pipe`` comes from a rerun with the warning setting of the next commit, which changes no RTL, because its coverage build stopped on ``UNOPTFLAT`` in that run. On that commit ``unit_pwr`` stops before its build, because ``sw/sbp_regs.h`` names 30 counters and the register package 28, and the four random tests stop within 6,400 cycles at a read of counter 28 or 29 that answers ``pslverr``. The power unit's figures therefore come from the top-level tests alone, the random tests' cover points ``resets``, ``replays`` and (for two seeds) ``validated`` read zero, and ``make coverage`` fails on that commit for those reasons and for the missing ``unit_pwr`` data. The other 87 of the 97 cover points were reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Line points reached
+     - Branch points reached
+   * - ``sbp_btb``
+     - 17 of 17 (100%)
+     - 30 of 30 (100%)
+   * - ``sbp_ftq``, ``sbp_ftq_retire``
+     - 40 of 40 (100%)
+     - 102 of 102 (100%)
+   * - ``sbp_hist``
+     - 24 of 29 (82.8%)
+     - 28 of 28 (100%)
+   * - ``sbp_ittage``
+     - 11 of 11 (100%)
+     - 24 of 24 (100%)
+   * - ``sbp_pipe``
+     - 25 of 25 (100%)
+     - 38 of 38 (100%)
+   * - ``sbp_pwr``, ``sbp_pwr_filter``
+     - 32 of 32 (100%)
+     - 26 of 30 (86.7%)
+   * - ``sbp_ras``
+     - 12 of 12 (100%)
+     - 30 of 30 (100%)
+   * - ``sbp_tage``
+     - 22 of 22 (100%)
+     - 38 of 38 (100%)
+   * - ``sbp_ubtb``, ``sbp_ubtb_hints``
+     - 29 of 30 (96.7%)
+     - 33 of 34 (97.1%)
+   * - ``sbp_upd``, ``sbp_upd_wbb``
+     - 83 of 83 (100%)
+     - 108 of 108 (100%)
+   * - ``sbp_vp`` and its parts
+     - 120 of 121 (99.2%)
+     - 178 of 178 (100%)
+   * - ``sbp_vpv``
+     - 30 of 30 (100%)
+     - 24 of 24 (100%)
+   * - ``sbp_top``
+     - 11 of 11 (100%)
+     - none
+   * - ``sbp_bank_port`` and the four primitives
+     - 7 of 7 (100%)
+     - 16 of 16 (100%)
+   * - Whole design
+     - 463 of 470 (98.5%)
+     - 675 of 680 (99.3%)
+
+These points were not reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Points not reached
+   * - ``sbp_hist``
+     - The line points of the constant functions ``out_position``, ``out_positions`` and ``fold_mask`` (lines 35 to 47 and 135 to 142). They are evaluated only during elaboration, for parameters, so no run can reach them. They are not excluded, because the unit is under 90%.
+   * - ``sbp_pwr``
+     - The ``if`` arms at line 169 (a write that clears the latched high counter word) and at lines 300, 303 and 307 (clear-all and counter writes of both words). No top-level test writes a counter, and ``unit_pwr`` did not run on this commit.
+   * - ``sbp_ubtb``
+     - The ``else if (taken)`` arm of ``end_of`` (line 123), a taken 4-byte CFI that ends before the last halfword.
+   * - ``sbp_vp_store``
+     - The ``else if (head_valid_i && !enable_i)`` arm (lines 314 to 316), a training that reaches the store while the value predictor is disabled.
 
 Continuous integration
 ----------------------

@@ -48,7 +48,9 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 ## Running
 
-The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. CI_TIMES
+The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
+
+One run on a clean clone of commit `77712f9` (this branch merged with the main line of that time) on the 8-core machine took 83 minutes and ended with `172 passed, 19 failed`. The steps took 88 s (lint), 159 s (elab), 2,996 s (test), 7 s (coverage), 0 s (formal) and 1,715 s (mutants). Other jobs shared the machine at a load average of 25 to 30 for the whole run, so these times are an upper bound. The failures were the four random tests, `unit_pwr` and `unit_pipe` in the test step, 11 checks of the coverage step (the missing `unit_pwr` data and 10 cover points of the random tests), the missing `make formal` target, and mutant 13, whose test is `unit_pwr`. `unit_pipe` stopped on a Verilator warning of its coverage build, which the next commit turns off. A run under `taskset -c 0,1` (two cores) on another clean clone of the same commit, started at the same time, took 44 s (lint), 141 s (elab) and 5,414 s (test), with the same test and coverage results. It was stopped as its mutants step began, 100 minutes after the start, so no full two-core time was measured. Its mutants run one at a time there, and they took 1,715 s four at a time on eight cores, so the whole run on two cores would not finish well inside 120 minutes under that load.
 
 | Command | What it does |
 | --- | --- |
@@ -107,7 +109,8 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 - Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. No placement or routing has been run, and `make pnr` does not exist yet.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
-- Coverage and formal targets do not exist yet.
+- On commit `77712f9`, `make coverage` fails. `unit_pwr` stops because `sw/sbp_regs.h` names 30 counters and the register package 28, and the four random tests stop at a read of counter 28 or 29 that answers `pslverr`, so their cover points `resets`, `replays` and some `validated` read zero. Line and branch coverage are 98.5% and 99.3%, and `sbp_hist` (82.8% of line points, all in constant functions evaluated at elaboration) and `sbp_pwr` (86.7% of branch points) are under 90% (see the Coverage section of the Verification chapter).
+- `make formal` does not exist on that commit, so CI counts its step as one failure.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
 ## Documents
