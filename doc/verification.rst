@@ -450,6 +450,150 @@ Results
 
 One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 44 of the 45 top-level tests, and every lockstep run finished with no difference. ``test-top_value_two_per_cycle`` fails on its own check (see `Known issues`_) and is listed in ``dv/known_failures.txt``. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` on simulators built with Verilator's ``--coverage-line``, merges the data of every run with ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. Each coverage simulator is built into its own folder, named as the normal one with a ``_cov`` suffix, and each run writes ``build/infra/coverage/data/<test>.<run>.dat``. You can also run ``make test COVERAGE=1``, which prints the usual ``N passed, N failed`` line, and then ``make coverage-report``, which checks the data of that run without running the tests again.
+
+Only the files of ``rtl/sbp.f`` are counted. Verilator's ``--coverage-line`` produces two kinds of point, and the report gives one figure for each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Points counted
+   * - Line
+     - Points of type ``line``: one for each straight run of statements in a procedural block, including each ``case`` item and each ``else if`` arm. A continuous assignment carries no line point.
+   * - Branch
+     - Points of type ``branch``: the two arms of every ``if`` (the ``if`` arm and the ``else`` arm, which is counted even when the source has no ``else``) and the two arms of every ``?:`` conditional (``cond_then`` and ``cond_else``), including those in continuous assignments.
+
+A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan reads zero or cannot be found in its test's log. A unit below 90% is marked in the report but does not fail the check on its own. The report ends with ``N passed, N failed`` over these checks, one for each cover point.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The only row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. No unit is left out.
+
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Output under ``build/infra/coverage/``
+     - Content
+   * - ``merged.dat``
+     - The data of every run, merged by ``verilator_coverage --write``
+   * - ``annotated/``
+     - Every source file annotated by ``verilator_coverage --annotate --annotate-points``, with the count of each point
+   * - ``gaps.txt``
+     - Every line and branch point of the shipped RTL that no test reached, by unit and file
+
+CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
+
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on commit ``77712f9``. The data of ``unit_pipe`` comes from a rerun with the warning setting of the next commit, which changes no RTL, because its coverage build stopped on ``UNOPTFLAT`` in that run. On that commit ``unit_pwr`` stops before its build, because ``sw/sbp_regs.h`` names 30 counters and the register package 28, and the four random tests stop within 6,400 cycles at a read of counter 28 or 29 that answers ``pslverr``. The power unit's figures therefore come from the top-level tests alone, the random tests' cover points ``resets``, ``replays`` and (for two seeds) ``validated`` read zero, and ``make coverage`` fails on that commit for those reasons and for the missing ``unit_pwr`` data. The other 87 of the 97 cover points were reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Line points reached
+     - Branch points reached
+   * - ``sbp_btb``
+     - 17 of 17 (100%)
+     - 30 of 30 (100%)
+   * - ``sbp_ftq``, ``sbp_ftq_retire``
+     - 40 of 40 (100%)
+     - 102 of 102 (100%)
+   * - ``sbp_hist``
+     - 24 of 29 (82.8%)
+     - 28 of 28 (100%)
+   * - ``sbp_ittage``
+     - 11 of 11 (100%)
+     - 24 of 24 (100%)
+   * - ``sbp_pipe``
+     - 25 of 25 (100%)
+     - 38 of 38 (100%)
+   * - ``sbp_pwr``, ``sbp_pwr_filter``
+     - 32 of 32 (100%)
+     - 26 of 30 (86.7%)
+   * - ``sbp_ras``
+     - 12 of 12 (100%)
+     - 30 of 30 (100%)
+   * - ``sbp_tage``
+     - 22 of 22 (100%)
+     - 38 of 38 (100%)
+   * - ``sbp_ubtb``, ``sbp_ubtb_hints``
+     - 29 of 30 (96.7%)
+     - 33 of 34 (97.1%)
+   * - ``sbp_upd``, ``sbp_upd_wbb``
+     - 83 of 83 (100%)
+     - 108 of 108 (100%)
+   * - ``sbp_vp`` and its parts
+     - 120 of 121 (99.2%)
+     - 178 of 178 (100%)
+   * - ``sbp_vpv``
+     - 30 of 30 (100%)
+     - 24 of 24 (100%)
+   * - ``sbp_top``
+     - 11 of 11 (100%)
+     - none
+   * - ``sbp_bank_port`` and the four primitives
+     - 7 of 7 (100%)
+     - 16 of 16 (100%)
+   * - Whole design
+     - 463 of 470 (98.5%)
+     - 675 of 680 (99.3%)
+
+These points were not reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Points not reached
+   * - ``sbp_hist``
+     - The line points of the constant functions ``out_position``, ``out_positions`` and ``fold_mask`` (lines 35 to 47 and 135 to 142). They are evaluated only during elaboration, for parameters, so no run can reach them. They are not excluded, because the unit is under 90%.
+   * - ``sbp_pwr``
+     - The ``if`` arms at line 169 (a write that clears the latched high counter word) and at lines 300, 303 and 307 (clear-all and counter writes of both words). No top-level test writes a counter, and ``unit_pwr`` did not run on this commit.
+   * - ``sbp_ubtb``
+     - The ``else if (taken)`` arm of ``end_of`` (line 123), a taken 4-byte CFI that ends before the last halfword.
+   * - ``sbp_vp_store``
+     - The ``else if (head_valid_i && !enable_i)`` arm (lines 314 to 316), a training that reaches the store while the value predictor is disabled.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` installs the Debian packages that the workloads need, checks that the other tools are on the path, and then runs each step below even when an earlier one failed. It prints the time of every step and ends with one ``N passed, N failed`` line over all of them. Lint and elab count as one check each, and every other step adds the counts of its own summary line. A step that prints no summary counts as one failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Step
+     - Command
+     - Checks
+   * - lint
+     - ``make lint``
+     - Verilator, slang and Verible over the RTL
+   * - elab
+     - ``make elab``
+     - The Yosys netlist checks
+   * - test
+     - ``make test COVERAGE=1``
+     - Every unit and top-level test, on coverage simulators
+   * - coverage
+     - ``make coverage-report``
+     - The line and branch figures and every cover point, from the test step's data
+   * - formal
+     - ``make formal``
+     - The formal proofs
+   * - mutants
+     - ``make mutants``
+     - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
+
+Each mutant runs only the test named in its row (or the test added for it), and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. The equivalence proofs and the mutants of the value predictor and update engine start first, because they take longest.
+
 Known issues
 ------------
 

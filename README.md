@@ -48,7 +48,9 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 ## Running
 
-The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test` and `make mutants`, and ends with one `N passed, N failed` line over all of them. On an 8-core machine it took 26 minutes and ended with `90 passed, 0 failed` (lint and elab count as one check each; `make test` 59 passed and `make mutants` 29 passed, with `top_value_two_per_cycle` and mutant 30, listed in `dv/known_failures.txt` and `dv/mutants/known_failures.txt`, reported as known).
+The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
+
+One run on a clean clone of commit `77712f9` (this branch merged with the main line of that time) on the 8-core machine took 83 minutes and ended with `172 passed, 19 failed`. The steps took 88 s (lint), 159 s (elab), 2,996 s (test), 7 s (coverage), 0 s (formal) and 1,715 s (mutants). Other jobs shared the machine at a load average of 25 to 30 for the whole run, so these times are an upper bound. The failures were the four random tests, `unit_pwr` and `unit_pipe` in the test step, 11 checks of the coverage step (the missing `unit_pwr` data and 10 cover points of the random tests), the missing `make formal` target, and mutant 13, whose test is `unit_pwr`. `unit_pipe` stopped on a Verilator warning of its coverage build, which the next commit turns off. A run under `taskset -c 0,1` (two cores) on another clean clone of the same commit, started at the same time, took 44 s (lint), 141 s (elab) and 5,414 s (test), with the same test and coverage results. It was stopped as its mutants step began, 100 minutes after the start, so no full two-core time was measured. Its mutants run one at a time there, and they took 1,715 s four at a time on eight cores, so the whole run on two cores would not finish well inside 120 minutes under that load.
 
 | Command | What it does |
 | --- | --- |
@@ -56,6 +58,8 @@ The design and tests need Verilator 5.052, slang, Verible, Yosys with `read_slan
 | `make format` | Formats the RTL in place with Verible |
 | `make elab` | Yosys reads the whole design and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Builds the workload traces, then runs every unit and top-level test and prints `N passed, N failed` |
+| `make coverage` | Runs every test with line and branch coverage, then checks the figures and cover points (see the Coverage section of the Verification chapter) |
+| `make coverage-report` | Checks the coverage data of the last `make test COVERAGE=1` or `make coverage` without running the tests |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (see `doc/mutants.rst`) |
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
@@ -107,7 +111,8 @@ Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.r
 - Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. Of the units, only `sbp_pipe` has been placed and routed, `sbp_ittage` fails hold repair in CTS, and the gate-level lockstep run of the whole-design netlist (`make netlist-harness`) has not been run (see `doc/synthesis.rst`). `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
-- Coverage and formal targets do not exist yet.
+- On commit `77712f9`, `make coverage` fails. `unit_pwr` stops because `sw/sbp_regs.h` names 30 counters and the register package 28, and the four random tests stop at a read of counter 28 or 29 that answers `pslverr`, so their cover points `resets`, `replays` and some `validated` read zero. Line and branch coverage are 98.5% and 99.3%, and `sbp_hist` (82.8% of line points, all in constant functions evaluated at elaboration) and `sbp_pwr` (86.7% of branch points) are under 90% (see the Coverage section of the Verification chapter).
+- `make formal` does not exist on that commit, so CI counts its step as one failure.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
 ## Documents
