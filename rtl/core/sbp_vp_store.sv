@@ -99,7 +99,6 @@ module sbp_vp_store
   logic [    VpWbbSlots-1:0] s1_match;
   logic [    VpWbbSlots-1:0] s2_match;
   logic [    VpWbbSlots-1:0] head_match;
-  logic [    VpWbbSlots-1:0] pinned;
   logic                      s1_hit;
   logic                      s1_read;
   logic                      head_hit;
@@ -110,11 +109,9 @@ module sbp_vp_store
     head_slot = '0;
     s2_slot   = '0;
     for (int i = 0; i < VpWbbSlots; i++) begin
-      s1_match[i] = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
-      s2_match[i] = wbb_valid_q[i] && wbb_set_q[i] == s2_set_i;
+      s1_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
+      s2_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s2_set_i;
       head_match[i] = wbb_valid_q[i] && wbb_set_q[i] == head_i.set;
-      pinned[i] = (s1_look_i && wbb_set_q[i] == s1_set_i) ||
-          (s2_look_i && wbb_set_q[i] == s2_set_i) || (s3_look_i && wbb_set_q[i] == s3_set_i);
       if (head_match[i]) begin
         head_slot = VpWbbSlotWidth'(i);
       end
@@ -147,22 +144,14 @@ module sbp_vp_store
     return pick;
   endfunction
 
-  // Pick a slot to fill
-  slot_pick_t                      free_pick;
-  slot_pick_t                      clean_pick;
-  logic                            free_found;
-  logic       [VpWbbSlotWidth-1:0] free_slot;
-  logic                            clean_found;
-  logic       [VpWbbSlotWidth-1:0] clean_slot;
-  logic       [       VpBanks-1:0] bank_taken;
-  logic       [    VpWbbSlots-1:0] reusable;
-  logic       [    VpWbbSlots-1:0] installing;
+  // Slot state that does not depend on the S1 lookup
+  logic [VpWbbSlots-1:0] installing;
+  logic [VpWbbSlots-1:0] stage_pinned;
+  logic [VpWbbSlots-1:0] open_slots;
+  logic [VpWbbSlots-1:0] dirty_slots;
+  logic                  arb_active;
 
   always_comb begin
-    bank_taken = '0;
-    if (s1_read) begin
-      bank_taken[bank_of(s1_set_i)] = 1'b1;
-    end
     installing = '0;
     if (fill_wait_q) begin
       installing[fill_slot_q] = 1'b1;
@@ -170,32 +159,24 @@ module sbp_vp_store
 
     // A clean slot that the head lands on must not be refetched, or its training is lost
     for (int i = 0; i < VpWbbSlots; i++) begin
-      reusable[i] = !installing[i] && !(head_valid_i && head_match[i]) &&
-          (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !pinned[i]));
-    end
-
-    // Prefer an invalid slot, then one not recently used, then any
-    free_pick = lowest_slot(reusable & ~wbb_valid_q);
-    if (!free_pick.found) begin
-      free_pick = lowest_slot(reusable & ~wbb_used_q);
-    end
-    if (!free_pick.found) begin
-      free_pick = lowest_slot(reusable);
+      stage_pinned[i] = (s2_look_i && wbb_set_q[i] == s2_set_i) ||
+          (s3_look_i && wbb_set_q[i] == s3_set_i);
+      open_slots[i] = !installing[i] && !(head_valid_i && head_match[i]) &&
+          (!wbb_valid_q[i] || (!wbb_dirty_q[i] && !stage_pinned[i]));
+      dirty_slots[i] = wbb_valid_q[i] && wbb_dirty_q[i] && !stage_pinned[i] && !installing[i] &&
+          !(head_valid_i && head_match[i]);
     end
   end
 
-  assign free_found = free_pick.found;
-  assign free_slot  = free_pick.slot;
+  assign arb_active = !sweep_busy_q && !sweep_start_i && !(head_valid_i && !enable_i);
 
-  // Fetch for the head, else for the entry behind it when the head cannot start
-  logic        second_hit;
-  logic        head_fetching;
-  logic        head_needs;
-  logic        second_needs;
-  logic        head_can;
-  logic        second_can;
-  logic        fetch_want;
-  vp_set_idx_t fetch_set;
+  // Find what the head and the entry behind it need
+  logic second_hit;
+  logic head_fetching;
+  logic head_needs;
+  logic second_needs;
+  logic head_shared;
+  logic second_shared;
 
   always_comb begin
     second_hit = 1'b0;
@@ -208,36 +189,107 @@ module sbp_vp_store
     head_needs = head_valid_i && !head_hit && !head_fetching;
     second_needs = second_valid_i && !second_hit && second_i.set != head_i.set &&
         !(fill_wait_q && fill_set_q == second_i.set);
-    head_can = head_needs &&
-        ((s1_read && s1_set_i == head_i.set) || !bank_taken[bank_of(head_i.set)]);
-    second_can = second_needs &&
-        ((s1_read && s1_set_i == second_i.set) || !bank_taken[bank_of(second_i.set)]);
-    fetch_want = head_can || second_can;
-    fetch_set = head_can ? head_i.set : second_i.set;
+    head_shared = s1_set_i == head_i.set;
+    second_shared = s1_set_i == second_i.set;
   end
 
-  // Pick a dirty slot to clean, away from the landing and from the banks this cycle reads
-  logic                  fetch_reads;
-  logic [VpWbbSlots-1:0] cleanable;
+  // Arbitrate the banks for every case of the S1 lookup
+  // The lookup valid settles late in S1, because an S3 override squashes the S1 block in the same
+  // cycle. Each case is worked out in full beforehand, and the valid only picks one of them.
+  vp_arb_t [VpArbCases-1:0] arb_case;
 
-  assign fetch_reads = fetch_want && free_found && !(s1_read && s1_set_i == fetch_set);
+  for (genvar c = 0; c < VpArbCases; c++) begin : g_arb
+    localparam logic Reads = c >= VpArbRead;
+    localparam logic [VpBankWidth-1:0] ReadBank = VpBankWidth'(c - VpArbRead);
 
-  always_comb begin
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      cleanable[i] = wbb_valid_q[i] && wbb_dirty_q[i] && !pinned[i] && !installing[i] &&
-          !(head_valid_i && head_match[i]) && !bank_taken[bank_of(wbb_set_q[i])] &&
-          !(fetch_reads && bank_of(fetch_set) == bank_of(wbb_set_q[i]));
+    logic        [VpWbbSlots-1:0] pin;
+    logic        [VpWbbSlots-1:0] reusable;
+    logic        [VpWbbSlots-1:0] cleanable;
+    slot_pick_t                   free_pick;
+    slot_pick_t                   clean_pick;
+    logic                         head_can;
+    logic                         second_can;
+    vp_set_idx_t                  case_fetch_set;
+    vp_set_idx_t                  case_clean_set;
+    logic                         case_shared;
+    vp_arb_t                      outcome;
+
+    // Pin the slot of a lookup that the buffer serves
+    assign pin = c == VpArbBuffered ? s1_match : '0;
+
+    always_comb begin
+      // Prefer an invalid slot, then one not recently used, then any
+      reusable  = open_slots & ~pin;
+      free_pick = lowest_slot(reusable & ~wbb_valid_q);
+      if (!free_pick.found) begin
+        free_pick = lowest_slot(reusable & ~wbb_used_q);
+      end
+      if (!free_pick.found) begin
+        free_pick = lowest_slot(reusable);
+      end
+
+      // Fetch for the head, else for the entry behind it when the head cannot start
+      head_can = head_needs && (!Reads || head_shared || bank_of(head_i.set) != ReadBank);
+      second_can = second_needs && (!Reads || second_shared || bank_of(second_i.set) != ReadBank);
+      case_fetch_set = head_can ? head_i.set : second_i.set;
+      case_shared = Reads && (head_can ? head_shared : second_shared);
+      outcome.head_first = head_can;
+      outcome.fetch = arb_active && (head_can || second_can) && free_pick.found;
+      outcome.fill_read = outcome.fetch && !case_shared;
+      outcome.fill_slot = free_pick.slot;
+
+      // Pick a dirty slot to clean, away from the banks this cycle reads
+      for (int i = 0; i < VpWbbSlots; i++) begin
+        cleanable[i] = dirty_slots[i] && !pin[i] && !(Reads && bank_of(wbb_set_q[i]) == ReadBank) &&
+            !(outcome.fill_read && bank_of(case_fetch_set) == bank_of(wbb_set_q[i]));
+      end
+      clean_pick = lowest_slot(cleanable & ~wbb_used_q);
+      if (!clean_pick.found) begin
+        clean_pick = lowest_slot(cleanable);
+      end
+      outcome.clean = arb_active && $countones(reusable) < 2 && clean_pick.found;
+      outcome.clean_slot = clean_pick.slot;
+      case_clean_set = wbb_set_q[clean_pick.slot];
+
+      // Address the banks
+      for (int b = 0; b < VpBanks; b++) begin
+        outcome.ce[b]   = 1'b0;
+        outcome.we[b]   = 1'b0;
+        outcome.addr[b] = row_of(s1_set_i);
+        if (Reads && ReadBank == VpBankWidth'(b)) begin
+          outcome.ce[b] = 1'b1;
+        end else if (outcome.fill_read && bank_of(case_fetch_set) == VpBankWidth'(b)) begin
+          outcome.ce[b]   = 1'b1;
+          outcome.addr[b] = row_of(case_fetch_set);
+        end else if (outcome.clean && bank_of(case_clean_set) == VpBankWidth'(b)) begin
+          outcome.ce[b]   = 1'b1;
+          outcome.we[b]   = 1'b1;
+          outcome.addr[b] = row_of(case_clean_set);
+        end
+      end
     end
 
-    // Prefer a slot not recently used
-    clean_pick = lowest_slot(cleanable & ~wbb_used_q);
-    if (!clean_pick.found) begin
-      clean_pick = lowest_slot(cleanable);
-    end
+    assign arb_case[c] = outcome;
   end
 
-  assign clean_found = clean_pick.found;
-  assign clean_slot  = clean_pick.slot;
+  // Select the case of the lookup
+  vp_arb_t     [       VpBanks-1:0] arb_read;
+  vp_arb_t                          arb;
+  vp_arb_t                          arb_looked;
+  logic                             s1_early_read;
+  logic                             fill_read;
+  logic                             clean_write;
+  logic        [VpWbbSlotWidth-1:0] clean_slot;
+  vp_set_idx_t                      fetch_set;
+
+  assign s1_early_read = !s1_hit && !sweep_busy_q;
+  assign arb_read = arb_case[VpArbCases-1:VpArbRead];
+  assign arb_looked = s1_early_read ? arb_read[bank_of(s1_set_i)] : arb_case[VpArbBuffered];
+  assign arb = s1_look_i ? arb_looked : arb_case[VpArbIdle];
+  assign fill_read = arb.fill_read;
+  assign clean_write = arb.clean;
+  assign clean_slot = arb.clean_slot;
+  assign fetch_set = arb.head_first ? head_i.set : second_i.set;
 
   // Land the head, and the second with it when both stay in their own ways of one set, or when
   // the second loses the wide way behind a head that keeps its own
@@ -302,9 +354,6 @@ module sbp_vp_store
   end
 
   // Install a fetched row and start the next fetch
-  logic fill_read;
-  logic clean_write;
-  logic piggyback;
   logic land_fill;
   logic landing;
   logic pair;
@@ -320,9 +369,6 @@ module sbp_vp_store
     fill_wait_d = 1'b0;
     fill_set_d = fill_set_q;
     fill_slot_d = fill_slot_q;
-    fill_read = 1'b0;
-    clean_write = 1'b0;
-    piggyback = 1'b0;
     land_fill = 1'b0;
     landing = 1'b0;
     pair = 1'b0;
@@ -380,19 +426,16 @@ module sbp_vp_store
       end
 
       // Ride on a lookup of the same set, else take a free bank cycle
-      if (fetch_want && free_found) begin
-        piggyback = s1_read && s1_set_i == fetch_set;
-        fill_read = !piggyback;
+      if (arb.fetch) begin
         fill_wait_d = 1'b1;
         fill_set_d = fetch_set;
-        fill_slot_d = free_slot;
-        wbb_valid_d[free_slot] = 1'b0;
-        wbb_used_d[free_slot] = 1'b0;
+        fill_slot_d = arb.fill_slot;
+        wbb_valid_d[arb.fill_slot] = 1'b0;
+        wbb_used_d[arb.fill_slot] = 1'b0;
       end
 
       // Keep two slots ready for fills
-      if ($countones(reusable) < 2 && clean_found) begin
-        clean_write = 1'b1;
+      if (clean_write) begin
         wbb_dirty_d[clean_slot] = 1'b0;
       end
     end
@@ -414,26 +457,21 @@ module sbp_vp_store
   end
 
   // Drive the banks
+  vp_row_t clean_row;
+
+  assign clean_row = wbb_row(clean_slot);
+
   always_comb begin
     for (int b = 0; b < VpBanks; b++) begin
-      bank_ce[b] = 1'b0;
-      bank_we[b] = 1'b0;
-      bank_addr[b] = row_of(s1_set_i);
-      bank_wdata[b] = '0;
+      bank_ce[b] = arb.ce[b];
+      bank_we[b] = arb.we[b];
+      bank_addr[b] = arb.addr[b];
+      bank_wdata[b] = VpLineBits'(clean_row);
       if (sweep_busy_q) begin
-        bank_ce[b]   = 1'b1;
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = sweep_row_q;
-      end else if (s1_read && bank_of(s1_set_i) == VpBankWidth'(b)) begin
-        bank_ce[b] = 1'b1;
-      end else if (fill_read && bank_of(fetch_set) == VpBankWidth'(b)) begin
-        bank_ce[b]   = 1'b1;
-        bank_addr[b] = row_of(fetch_set);
-      end else if (clean_write && bank_of(wbb_set_q[clean_slot]) == VpBankWidth'(b)) begin
         bank_ce[b] = 1'b1;
         bank_we[b] = 1'b1;
-        bank_addr[b] = row_of(wbb_set_q[clean_slot]);
-        bank_wdata[b] = VpLineBits'(wbb_row(clean_slot));
+        bank_addr[b] = sweep_row_q;
+        bank_wdata[b] = '0;
       end
     end
   end

@@ -46,6 +46,24 @@ package sbp_vp_pkg;
   localparam logic [VpLfsrWidth-1:0] VpLfsrSeed = 16'hACE1;
   localparam logic [VpLfsrWidth-1:0] VpLfsrTaps = 16'hB400;
 
+  // Store arbitration for one case of the S1 lookup
+  localparam int unsigned VpArbIdle = 0;
+  localparam int unsigned VpArbBuffered = 1;
+  localparam int unsigned VpArbRead = 2;
+  localparam int unsigned VpArbCases = VpArbRead + VpBanks;
+
+  typedef struct packed {
+    logic                               fetch;
+    logic                               fill_read;
+    logic                               head_first;
+    logic [VpWbbSlotWidth-1:0]          fill_slot;
+    logic                               clean;
+    logic [VpWbbSlotWidth-1:0]          clean_slot;
+    logic [VpBanks-1:0]                 ce;
+    logic [VpBanks-1:0]                 we;
+    logic [VpBanks-1:0][VpRowWidth-1:0] addr;
+  } vp_arb_t;
+
   typedef struct packed {
     logic [VpSetWidth-1:0] set;
     logic [VpTagWidth-1:0] tag;

@@ -1329,12 +1329,12 @@ module tb_sbp_vp;
     hazards = 0;
     reuse_cycle(1'b1, int'(u_reuse.wbb_set_q[pinned_slot]));
     if (u_reuse.landing && int'(u_reuse.wbb_write_slot) == clean_slot && $countones(
-            u_reuse.wbb_valid_q & ~u_reuse.wbb_dirty_q & ~u_reuse.pinned
+            u_reuse.wbb_valid_q & ~u_reuse.wbb_dirty_q & ~u_reuse.stage_pinned &
+            ~(u_reuse.s1_match & {VpWbbSlots{u_reuse.s1_look_i}})
         ) == 1 && u_reuse.second_needs) begin
       hazards++;
     end
-    fetch_hit_landing = u_reuse.fetch_want && u_reuse.free_found &&
-        int'(u_reuse.free_slot) == clean_slot;
+    fetch_hit_landing = u_reuse.fill_wait_d && int'(u_reuse.fill_slot_d) == clean_slot;
     if (hazards == 0) begin
       errors++;
       $display("ERROR: reuse: the hazard cycle was not set up (landing %b slot %0d)",
