@@ -249,6 +249,8 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 #. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. A clean slot that the head lands on in the same cycle is never taken, because the fetch would invalidate it and the training would be lost. The fetch then waits for a slot. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
+The S1 lookup's valid settles late in the cycle, because an S3 override squashes the S1 block in the same cycle. The store therefore works out steps 5 and 6 and the macro controls in parallel for every case of the lookup (none, one that the buffer serves, and a read of each of the four banks) from registered state and the S1 set, and the valid only selects one of the six answers in front of the macro pins.
+
 A landing marks its slot dirty and recently used. When every valid slot is then recently used, only the slot just landed stays marked. This check sees the slots after the install of step 2 and before the fetch of step 5. A fetch clears the recently-used bit of the slot it invalidates, and a starting sweep clears every bit, so an installed row starts clean and not recently used.
 
 Landing a training
@@ -403,7 +405,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since. The wide-way rule adds the ``keep`` compare beside the training and one more row select for a losing second entry, and the holds add a 1,024-to-1 select and four set compares in S3 and four set compares in S4. None of these has been timed.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since, and the bank arbitration has since been worked out per case of the S1 lookup (see Write-back buffer and landing), which takes the lookup's valid off the fetch and write-back choices. The wide-way rule adds the ``keep`` compare beside the training and one more row select for a losing second entry, and the holds add a 1,024-to-1 select and four set compares in S3 and four set compares in S4. None of these has been timed.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
