@@ -405,7 +405,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized with 264.7 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays. The worst path runs from the registered head of the training queue through the buffer set match, the row and pattern table reads and the training into a buffer row. The target still ends with an error, because its summary asks for the reset synchronizer path class, which a unit synthesized alone does not have. It therefore stops before the floorplan step, and the unit has not been timed after the floorplan. The figure is from the RTL before the write-back choice of step 6 took the fetch of the same cycle into account, which adds a path from the queue head through the fetch decision to the write-back slot and row select. The unit has not been synthesized since, and the bank arbitration has since been worked out per case of the S1 lookup (see Write-back buffer and landing), which takes the lookup's valid off the fetch and write-back choices. The wide-way rule adds the ``keep`` compare beside the training and one more row select for a losing second entry, and the holds add a 1,024-to-1 select and four set compares in S3 and four set compares in S4. None of these has been timed.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized and after the floorplan step with 60.9 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays, which is below the 300 ps margin that a path needs before placement to be considered safe. The worst path runs from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop of ``sbp_vp_trainq``, in about 2,400 ps of queue logic. The worst path into ``sbp_vp_store`` has 347.8 ps of slack and runs from the registered queue head through the buffer set match, the row and pattern table reads and the training into a buffer row, and the pattern table has 462.7 ps. From the lookup's valid and enable the store adds 666 ps of logic to the macro pins (19 cells), and from any bit of the lookup 1,529 ps, which is taken through the S1 set. These two figures come from a query of the synthesized netlist with OpenSTA that is not part of the target. The unit has not been placed, and the whole design has not been synthesized with the per-case arbitration. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
