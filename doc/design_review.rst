@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
+The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written, and so was a proposed second wide way in the value store (DR-22 to DR-26), which was rejected. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,7 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - A write-back buffer of hot value entries in flops merges trainings, forwards to lookups and writes back on eviction. A drop that still happens is counted and leaves an uncounted mark.
      - ``unit_vp`` (counter and dual scenarios: no drop allowed), ``top_value_two_per_cycle`` (``TRAIN_DROP`` read over APB after 10,000 cycles of two loads a cycle)
-     - passes in the unit. Two trainings land in one cycle only when they hit different ways of one set, so ``top_value_two_per_cycle``, whose two wide loads share the single wide way of their set, still drops trainings (listed)
+     - passes. A wide training that loses the wide way leaves the queue with the landing head (DR-23)
    * - DR-2
      - A lookup samples the last value while an older instance's training lands in the next cycle, so the count and the value come from two instants. A skipped or gated lookup is never counted.
      - high
@@ -78,13 +78,13 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - high
      - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
      - ``make synth`` (path classes ``value_s3``, ``value_s4``, ``value_s5``)
-     - open. The whole-design run on commit ``d35da27`` fails ``value_s3`` by 658.6 ps (``value_s4`` 1,586.8 ps and ``value_s5`` 842.3 ps of slack), through the record's in-flight count, which now adds in a tree and has not been synthesized again
+     - met before placement. The whole-design run on commit ``c53638f``, after the record's in-flight count became a tree, gives ``value_s3`` 586.5 ps, ``value_s4`` 1,577.2 ps and ``value_s5`` 878.6 ps of slack as synthesized
    * - DR-12
      - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
      - medium
      - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
      - ``make synth`` flop-array step (fails above 4,096 bits)
-     - fixed. The whole-design run of ``make synth`` on commit ``d35da27`` finds no flop array over 4,096 bits (the largest hold exactly 4,096)
+     - fixed. The whole-design runs of ``make synth`` on commits ``d35da27`` and ``c53638f`` find no flop array over 4,096 bits (the largest hold exactly 4,096)
    * - DR-13
      - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
      - high
@@ -137,5 +137,35 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - The filter adds a set read and a compare after the index hash, in series with the macro chip enables on the S1 path.
      - check
      - No change. The S1 path class of the synthesis report includes the filter.
-     - ``make synth`` (path class ``s1``)
-     - see the synthesis chapter
+     - ``make synth`` (path class ``s1_index_hash``)
+     - met before placement with little margin. The whole-design run on commit ``c53638f`` gives ``s1_index_hash`` 303.9 ps of slack as synthesized
+   * - DR-22
+     - A store of 512 sets with six narrow and two wide ways was proposed, so that both wide loads of one window are held. On a loop of 32 windows, each with a conditional and one load, whose write-back buffer evicts every set before its next training, gating reads BTB 1, bimodal 1, tagged 2, value lookup 6 and value fetch 6 macros, 16 in all, against 28 ungated. That is 57%.
+     - high
+     - Change rejected. The store keeps 1,024 sets of three narrow ways and one wide way, in three-macro rows.
+     - ``top_power_reads``, with every read enable counted
+     - passes. With every macro read enable counted, gated reads are 42.2% of ungated ones over the whole set
+   * - DR-23
+     - With six-macro rows the 12 value macros form two banks. A lookup in one bank leaves one bank for a row fetch and a write-back, so two wide loads a window over more than eight windows fill the training queue in 16 cycles and lose drop marks.
+     - high
+     - Change rejected. Four banks are kept, and a wide training that loses the wide way allocates nothing and leaves the queue with the landing head.
+     - ``top_value_two_per_cycle``
+     - passes. ``TRAIN_DROP`` reads 0 at two committed loads a cycle, counted from the end of the reset sweep
+   * - DR-24
+     - An eight-way match, a two-of-eight pick and an offset mux would sit in front of the in-flight count, which already failed timing in S3.
+     - high
+     - Change rejected.
+     - ``make synth``, class ``value_s3``
+     - met before placement. ``make synth`` on commit ``c53638f`` gives ``value_s3`` 586.5 ps of slack
+   * - DR-25
+     - Two narrow entries of one set both turn wide in one cycle. Landing both would put two loads in the single wide way and lose an entry without counting a drop.
+     - medium
+     - A training that takes a way lands alone as the head. The later of the two is judged on the row that the earlier one left, finds ``keep`` at 3 and loses the wide way, so its narrow way is invalidated and exactly one entry ends in the wide way.
+     - ``top_value_wide_pair``, ``unit_vp`` (``twowide`` scenario)
+     - passes
+   * - DR-26
+     - Pointer-heavy code commits two wide loads a cycle, drops trainings and runs out of its four drop marks. Each lost mark started a 256-cycle sweep that emptied the whole value table, so releases stopped again and again.
+     - high
+     - A lost mark holds releases for its set only, from a flop per set, until a training of that set accepted after the loss lands. No sweep is started. The residual risk, one wrong stride value caught by validation after the hold ends, is stated in the value predictor chapter.
+     - ``unit_vp`` (``overflow`` and ``holdpipe`` scenarios), ``top_value_mark_burst``
+     - passes
