@@ -52,7 +52,14 @@ module sbp_pwr
   logic                             sweep_req_q;
   counter_t                         counter_q     [NumCounters];
   counter_t                         counter_d     [NumCounters];
+  counter_t                         counter_value [NumCounters];
   increment_t                       increment     [NumCounters];
+  perf_evt_t                        perf_q;
+  rd_count_t                        rd_update_q;
+  rd_count_t                        rd_ftq_q;
+  logic                             idle_q;
+  logic                             cycle_q;
+  clock_en_t                        gated_q;
   logic       [    NumCounters-1:0] counter_en;
   logic       [    NumCounters-1:0] counter_clk;
   logic                             clear_all;
@@ -124,11 +131,11 @@ module sbp_pwr
     end else if (is_status) begin
       read_word = status_word;
     end else if (is_counter && !counter_hi) begin
-      read_word = counter_q[counter_idx][ApbDataWidth-1:0];
+      read_word = counter_value[counter_idx][ApbDataWidth-1:0];
     end else if (is_counter && hi_valid_q && hi_idx_q == counter_idx) begin
       read_word = hi_latch_q;
     end else if (is_counter) begin
-      read_word = counter_q[counter_idx][CounterWidth-1:ApbDataWidth];
+      read_word = counter_value[counter_idx][CounterWidth-1:ApbDataWidth];
     end
   end
 
@@ -165,7 +172,7 @@ module sbp_pwr
       hi_idx_q   <= '0;
       hi_valid_q <= 1'b0;
     end else if (capture && !apb_req_i.pwrite && is_counter && !counter_hi) begin
-      hi_latch_q <= counter_q[counter_idx][CounterWidth-1:ApbDataWidth];
+      hi_latch_q <= counter_value[counter_idx][CounterWidth-1:ApbDataWidth];
       hi_idx_q   <= counter_idx;
       hi_valid_q <= 1'b1;
     end else if (write_done && (is_counter || (is_cmd && cmd_word[CmdClearBit]))) begin
@@ -250,47 +257,68 @@ module sbp_pwr
 
   assign sweep_req_o = sweep_req_q;
 
-  // Collect the per-cycle increments
+  // Register the events of the cycle
+  // The events arrive late in the cycle (the SRAM read enables settle only
+  // after the chip-enable logic), so they are added one cycle later. Every
+  // visible value is the counter plus this pending increment.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q      <= '0;
+      rd_update_q <= '0;
+      rd_ftq_q    <= '0;
+      idle_q      <= 1'b0;
+      cycle_q     <= 1'b0;
+      gated_q     <= '0;
+    end else begin
+      perf_q      <= perf_i;
+      rd_update_q <= sram_rd_update_i;
+      rd_ftq_q    <= sram_rd_ftq_i;
+      idle_q      <= stall_i;
+      cycle_q     <= 1'b1;
+      gated_q     <= ~clock_en;
+    end
+  end
+
+  // Collect the pending increments
   always_comb begin
-    increment[CNT_LOOKUP] = increment_t'(perf_i.lookup);
-    increment[CNT_OVERRIDE] = increment_t'(perf_i.override_s3);
-    increment[CNT_REDIRECT_BACKEND] = increment_t'(perf_i.redirect_backend);
-    increment[CNT_REDIRECT_PREDECODE] = increment_t'(perf_i.redirect_predecode);
-    increment[CNT_REDIRECT_IGNORED] = increment_t'(perf_i.redirect_ignored);
-    increment[CNT_MISPREDICT_COND] = increment_t'(perf_i.mispredict_cond);
-    increment[CNT_MISPREDICT_IND] = increment_t'(perf_i.mispredict_ind);
-    increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);
-    increment[CNT_SRAM_RD_BTB] = increment_t'(perf_i.sram_rd_btb);
-    increment[CNT_SRAM_RD_BIM] = increment_t'(perf_i.sram_rd_bim);
-    increment[CNT_SRAM_RD_TAGE] = increment_t'(perf_i.sram_rd_tage);
-    increment[CNT_SRAM_RD_ITTAGE] = increment_t'(perf_i.sram_rd_ittage);
-    increment[CNT_SRAM_RD_VP] = increment_t'(perf_i.sram_rd_vp);
+    increment[CNT_LOOKUP] = increment_t'(perf_q.lookup);
+    increment[CNT_OVERRIDE] = increment_t'(perf_q.override_s3);
+    increment[CNT_REDIRECT_BACKEND] = increment_t'(perf_q.redirect_backend);
+    increment[CNT_REDIRECT_PREDECODE] = increment_t'(perf_q.redirect_predecode);
+    increment[CNT_REDIRECT_IGNORED] = increment_t'(perf_q.redirect_ignored);
+    increment[CNT_MISPREDICT_COND] = increment_t'(perf_q.mispredict_cond);
+    increment[CNT_MISPREDICT_IND] = increment_t'(perf_q.mispredict_ind);
+    increment[CNT_MISPREDICT_RET] = increment_t'(perf_q.mispredict_ret);
+    increment[CNT_SRAM_RD_BTB] = increment_t'(perf_q.sram_rd_btb);
+    increment[CNT_SRAM_RD_BIM] = increment_t'(perf_q.sram_rd_bim);
+    increment[CNT_SRAM_RD_TAGE] = increment_t'(perf_q.sram_rd_tage);
+    increment[CNT_SRAM_RD_ITTAGE] = increment_t'(perf_q.sram_rd_ittage);
+    increment[CNT_SRAM_RD_VP] = increment_t'(perf_q.sram_rd_vp);
     increment[CNT_SRAM_RD_TOTAL] =
-        increment_t'(perf_i.sram_rd_btb) + increment_t'(perf_i.sram_rd_bim) +
-        increment_t'(perf_i.sram_rd_tage) + increment_t'(perf_i.sram_rd_ittage) +
-        increment_t'(perf_i.sram_rd_vp) + increment_t'(sram_rd_update_i) +
-        increment_t'(sram_rd_ftq_i);
-    increment[CNT_UPDATE_DROP] = increment_t'(perf_i.update_drop);
-    increment[CNT_UPDATE_DISCARD] = increment_t'(perf_i.update_discard);
-    increment[CNT_TRAIN_DROP] = increment_t'(perf_i.train_drop);
-    increment[CNT_VP_USED] = increment_t'(perf_i.vp_used);
-    increment[CNT_VP_CORRECT] = increment_t'(perf_i.vp_correct);
-    increment[CNT_VP_FLUSH] = increment_t'(perf_i.vp_flush);
-    increment[CNT_COMMITTED] = increment_t'(perf_i.committed);
-    increment[CNT_IDLE] = increment_t'(stall_i);
-    increment[CNT_CYCLE] = increment_t'(1'b1);
-    increment[CNT_GATED_PIPE] = increment_t'(!clock_en[GROUP_PIPE]);
-    increment[CNT_GATED_TABLE] = increment_t'(!clock_en[GROUP_TABLE]);
-    increment[CNT_GATED_UPD] = increment_t'(!clock_en[GROUP_UPD]);
-    increment[CNT_GATED_VP] = increment_t'(!clock_en[GROUP_VP]);
-    increment[CNT_GATED_VPV] = increment_t'(!clock_en[GROUP_VPV]);
-    increment[CNT_SRAM_RD_UPDATE] = increment_t'(sram_rd_update_i);
-    increment[CNT_SRAM_RD_FTQ] = increment_t'(sram_rd_ftq_i);
+        increment_t'(perf_q.sram_rd_btb) + increment_t'(perf_q.sram_rd_bim) +
+        increment_t'(perf_q.sram_rd_tage) + increment_t'(perf_q.sram_rd_ittage) +
+        increment_t'(perf_q.sram_rd_vp) + increment_t'(rd_update_q) + increment_t'(rd_ftq_q);
+    increment[CNT_UPDATE_DROP] = increment_t'(perf_q.update_drop);
+    increment[CNT_UPDATE_DISCARD] = increment_t'(perf_q.update_discard);
+    increment[CNT_TRAIN_DROP] = increment_t'(perf_q.train_drop);
+    increment[CNT_VP_USED] = increment_t'(perf_q.vp_used);
+    increment[CNT_VP_CORRECT] = increment_t'(perf_q.vp_correct);
+    increment[CNT_VP_FLUSH] = increment_t'(perf_q.vp_flush);
+    increment[CNT_COMMITTED] = increment_t'(perf_q.committed);
+    increment[CNT_IDLE] = increment_t'(idle_q);
+    increment[CNT_CYCLE] = increment_t'(cycle_q);
+    increment[CNT_GATED_PIPE] = increment_t'(gated_q[GROUP_PIPE]);
+    increment[CNT_GATED_TABLE] = increment_t'(gated_q[GROUP_TABLE]);
+    increment[CNT_GATED_UPD] = increment_t'(gated_q[GROUP_UPD]);
+    increment[CNT_GATED_VP] = increment_t'(gated_q[GROUP_VP]);
+    increment[CNT_GATED_VPV] = increment_t'(gated_q[GROUP_VPV]);
+    increment[CNT_SRAM_RD_UPDATE] = increment_t'(rd_update_q);
+    increment[CNT_SRAM_RD_FTQ] = increment_t'(rd_ftq_q);
   end
 
   // Update the counters
-  // Events of the cycle in which software writes a counter are added to the
-  // written value, so no event is lost to a clear.
+  // A write or a clear replaces the visible value, and the events of the write
+  // cycle are registered as the next pending increment, so no event is lost.
   for (genvar n = 0; n < NumCounters; n++) begin : g_counter
     logic     write_lo;
     logic     write_hi;
@@ -300,20 +328,22 @@ module sbp_pwr
     assign write_lo = write_done && is_counter && counter_idx == n && !counter_hi;
     assign write_hi = write_done && is_counter && counter_idx == n && counter_hi;
 
+    assign counter_value[n] = counter_q[n] + CounterWidth'(increment[n]);
+
     always_comb begin
-      base = counter_q[n];
+      base = counter_value[n];
       if (clear_all) begin
         base = '0;
       end
       if (write_lo) begin
         base[ApbDataWidth-1:0] =
-            apply_strobe(counter_q[n][ApbDataWidth-1:0], apb_req_i.pwdata, apb_req_i.pstrb);
+            apply_strobe(counter_value[n][ApbDataWidth-1:0], apb_req_i.pwdata, apb_req_i.pstrb);
       end
       if (write_hi) begin
-        base[CounterWidth-1:ApbDataWidth] = apply_strobe(counter_q[n][CounterWidth-1:ApbDataWidth],
-                                                         apb_req_i.pwdata, apb_req_i.pstrb);
+        base[CounterWidth-1:ApbDataWidth] = apply_strobe(
+            counter_value[n][CounterWidth-1:ApbDataWidth], apb_req_i.pwdata, apb_req_i.pstrb);
       end
-      counter_d[n] = base + CounterWidth'(increment[n]);
+      counter_d[n] = base;
     end
 
     assign counter_en[n] = (increment[n] != '0) || write_lo || write_hi || clear_all || in_reset;
