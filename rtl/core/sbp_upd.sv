@@ -380,22 +380,39 @@ module sbp_upd
 
   // Allocations of blocks with one start PC share the micro-BTB mask port,
   // others wait a cycle
-  logic mask_owner_valid;
-  va_t  mask_owner_pc;
+  logic [TageTables-1:0][TageTables-1:0] same_pc;
+  logic [TageTables-1:0]                 mask_owner;
+  logic                                  mask_owner_valid;
+  va_t                                   mask_owner_pc;
 
+  // Compare the block PCs of every pair of lanes
+  // The compare starts from the queue head rather than from the chosen owner,
+  // so it runs beside the buffer hit and keeps the install pulse early.
+  always_comb begin
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      for (int unsigned u = 0; u < TageTables; u++) begin
+        same_pc[t][u] = tage_pc[t] == tage_pc[u];
+      end
+    end
+  end
+
+  // Give the port to the lowest table with an allocation that hits
   always_comb begin
     mask_owner_valid = 1'b0;
     mask_owner_pc    = tage_pc[0];
-    for (int t = TageTables - 1; t >= 0; t--) begin
-      if (tage_alloc[t] && tage_hit[t]) begin
-        mask_owner_valid = 1'b1;
-        mask_owner_pc    = tage_pc[t];
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      mask_owner[t] = tage_alloc[t] && tage_hit[t] && !mask_owner_valid;
+      if (mask_owner[t]) begin
+        mask_owner_pc = tage_pc[t];
       end
+      mask_owner_valid = mask_owner_valid || (tage_alloc[t] && tage_hit[t]);
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_ready[t] = !tage_alloc[t] || (mask_owner_valid && tage_pc[t] == mask_owner_pc);
+      tage_ready[t] = !tage_alloc[t] || (|(mask_owner & same_pc[t]));
     end
   end
+
+  `SBP_ASSERT(MaskOwnerOneHot_A, $onehot0(mask_owner))
 
   assign ubtb_mask_set_o.valid    = |tage_installed;
   assign ubtb_mask_set_o.start_pc = mask_owner_pc;
