@@ -302,6 +302,13 @@ A granted update read is counted even when its row installs from a lookup read i
 
 Over the whole workload set, ``make test-top_power_reads`` counted 3,606.1 reads per 1,000 instructions with gating and 8,555.8 without, a ratio of 0.421 against the limit of 0.5. The FTQ's metadata reads add about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs. ``make test-top_power_mispredict``, which runs the same phases, counted 18,312 conditional mispredictions with gating and 18,349 without, a rise of −0.20% against the limit of 1%. Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.523) and ``pointer_chase`` (0.510). The same FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high (``pointer_chase``, 0.481 before) or where the FTQ reads are large against the lookup reads (``narrow_wide``, about 1,480 FTQ reads per 1,000 instructions). The per-program figures under `Choice of scheme`_ were measured before counters 28 and 29 existed and sum counters 8 to 12 only.
 
+Counter timing
+--------------
+
+The SRAM read enables settle late in the cycle, after the chip-enable logic of the tables, so ``sbp_pwr`` does not add them to a counter in the cycle they arrive. It registers every counter event of a cycle (``perf_i``, the two read counts, ``stall_i`` and the inverted clock enables, and a bit that is 1 in every cycle out of reset) and adds the increment formed from these flops one cycle later. The sum of seven read counts for ``SRAM_RD_TOTAL`` and every 64-bit add then start from flops.
+
+The value that software sees is the counter plus its pending increment, so nothing changes at the APB port. A read, the high-word latch, a counter write and ``CMD.CLEAR`` all act on that sum. A write or a clear loads the counter with the new value, and the events of the write cycle become the next pending increment, so they are added to the written value as the register chapter describes. The pending flops are cleared by reset and run on the ungated clock. A counter's own clock gate opens in the cycle in which its pending increment is non-zero, in which it is written or cleared, and in reset.
+
 Clock gating
 ------------
 

@@ -272,7 +272,7 @@ Operations go to the row of ``meta.tage.idx[t]``. A table gets an operation only
 Micro-BTB mask
 ~~~~~~~~~~~~~~
 
-When an allocation is applied and counts as allocated, ``ubtb_mask_set_o`` is asserted in that cycle with the record's start PC and a bit for each such table. Only one start PC can be sent per cycle. Among the TAGE lanes whose current operation is an allocation with its row valid in the buffer, the lowest-numbered table owns the port. Lanes whose record has the same start PC may apply with it, and the other allocation lanes wait for a later cycle. A failed allocation sets no bit.
+When an allocation is applied and counts as allocated, ``ubtb_mask_set_o`` is asserted in that cycle with the record's start PC and a bit for each such table. Only one start PC can be sent per cycle. Among the TAGE lanes whose current operation is an allocation with its row valid in the buffer, the lowest-numbered table owns the port. Lanes whose record has the same start PC may apply with it, and the other allocation lanes wait for a later cycle. A failed allocation sets no bit. The start PCs of every pair of TAGE lanes are compared from the queue heads in parallel with the buffer lookups, and the owner picks its row of the comparison. The install pulse to the presence filter therefore waits for the buffer hits and not for a compare behind them.
 
 Usefulness ageing
 ~~~~~~~~~~~~~~~~~
