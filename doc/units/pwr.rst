@@ -309,6 +309,8 @@ The SRAM read enables settle late in the cycle, after the chip-enable logic of t
 
 The value that software sees is the counter plus its pending increment, so nothing changes at the APB port. A read, the high-word latch, a counter write and ``CMD.CLEAR`` all act on that sum. A write or a clear loads the counter with the new value, and the events of the write cycle become the next pending increment, so they are added to the written value as the register chapter describes. The pending flops are cleared by reset and run on the ungated clock. A counter's own clock gate opens in the cycle in which its pending increment is non-zero, in which it is written or cleared, and in reset.
 
+``SYNTH_CORES=2 make synth-pwr`` synthesizes the unit alone with 600 ps on every port. After synthesis it reports a worst setup slack of +1,543.1 ps at the slow corner (``work_i`` to ``clock_en_o``) and no failing endpoint. Every path into a counter flop has at least +1,802.9 ps, and the worst of them starts at the APB address. The event inputs reach only the pending flops. The whole design has not been synthesized with this change, so its slack into ``sbp_pwr`` is not known.
+
 Clock gating
 ------------
 
