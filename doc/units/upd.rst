@@ -347,7 +347,7 @@ The testbench does not check the cycle in which an operation lands, only the fin
 Synthesis
 ~~~~~~~~~
 
-``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes.
+``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes. With the pairwise PC compare of the mask port, a run with ``SYNTH_CORES=2`` (synthesis step only) reports +635.1 ps on the same BTB path, which the change does not touch, and the install pulse (``ubtb_mask_set_o.valid``) rises from +698.4 ps to +828.0 ps.
 
 Known limitations
 -----------------
