@@ -348,7 +348,7 @@ Clock gating
 
 ``sbp_pwr`` forms one clock enable per unit group (``PIPE``, ``TABLE``, ``UPD``, ``VP``, ``VPV``), and each group's instances take their clock through their own ``sbp_clock_gate``. The power chapter gives the members of each group and the work that enables it. ``STATUS[20:16]`` shows the enables of the capture cycle, and ``GATED_PIPE`` to ``GATED_VPV`` count the cycles in which each was low. Setting ``CTRL.CLK_FORCE`` enables every group from the cycle after the write completes. Clock gating never changes a prediction, an update or a counter other than ``STATUS[20:16]`` and counters 23 to 27.
 
-Each counter also has its own clock gate, enabled only in a cycle in which the counter has a non-zero increment, is written, or is cleared. The presence filter has one clock gate per tagged table, enabled in the cycles that write it. Every group gate, counter gate and filter gate is enabled while the synchronized reset is asserted, so every gated flop is cleared by a clocked reset as well. The counters are held at 0 in reset, so this changes no counter. The configuration, status and APB flops of ``sbp_pwr`` are not gated.
+Each counter also has its own clock gate, enabled only in a cycle in which the counter has a non-zero pending increment (the events of the cycle before, which are added one cycle late), is written, or is cleared. A read always returns the counter plus its pending increment, so the delay is not visible. The presence filter has one clock gate per tagged table, enabled in the cycles that write it. Every group gate, counter gate and filter gate is enabled while the synchronized reset is asserted, so every gated flop is cleared by a clocked reset as well. The counters are held at 0 in reset, so this changes no counter. The configuration, status and APB flops of ``sbp_pwr`` are not gated.
 
 The clock-gate wrapper contains the only latch in the design. It latches the enable while the clock is low.
 
