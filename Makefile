@@ -26,6 +26,7 @@ TEST_ARGS    ?=
 
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format format elab test mutants list-tests clean
 

@@ -12,3 +12,5 @@ prim/sbp_rf_1r1w.sv
 -F pwr.f
 core/sbp_top.sv
 core/sbp_top_sva.sv
+sva/sbp_bank_port_props.sv
+sva/sbp_vpv_props.sv

@@ -5,7 +5,9 @@
 module sbp_vpv
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    parameter int unsigned Depth = VpTrackerDepth
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
@@ -34,7 +36,6 @@ module sbp_vpv
     output logic                               perf_flush_o
 );
 
-  localparam int unsigned Depth = VpTrackerDepth;
   localparam int unsigned SlotWidth = VpTrackerTagWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;
