@@ -13,4 +13,5 @@ prim/sbp_rf_1r1w.sv
 core/sbp_top.sv
 core/sbp_top_sva.sv
 sva/sbp_bank_port_props.sv
+sva/sbp_ftq_props.sv
 sva/sbp_vpv_props.sv
