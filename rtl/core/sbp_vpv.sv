@@ -73,30 +73,49 @@ module sbp_vpv
     end
   end
 
-  // Insert released predictions into the first free slots
-  logic  [VpLoadsPerBlock-1:0] insert;
-  slot_t [VpLoadsPerBlock-1:0] insert_slot;
+  // Insert released predictions into the lowest free slots
+  typedef struct packed {
+    logic             found;
+    logic [Depth-1:0] onehot;
+  } pick_t;
 
-  always_comb begin
-    logic [Depth-1:0] free;
-    free = ~valid_q;
-    insert = '0;
-    insert_slot = '0;
-    for (int l = 0; l < VpLoadsPerBlock; l++) begin
-      logic found;
-      found = 1'b0;
-      for (int e = 0; e < Depth; e++) begin
-        if (!found && free[e]) begin
-          found = 1'b1;
-          insert_slot[l] = slot_t'(e);
-        end
-      end
-      insert[l] = release_i[l].valid && found &&
-          !(redirect_valid_i && younger_than_redirect(release_i[l].ftq_idx, release_i[l].offset));
-      if (insert[l]) begin
-        free[insert_slot[l]] = 1'b0;
+  function automatic pick_t lowest_free(logic [Depth-1:0] free);
+    pick_t pick;
+    pick = '0;
+    for (int e = 0; e < Depth; e++) begin
+      if (!pick.found && free[e]) begin
+        pick.found     = 1'b1;
+        pick.onehot[e] = 1'b1;
       end
     end
+    return pick;
+  endfunction
+
+  if (VpLoadsPerBlock != 2) begin : g_lanes_check
+    $error("sbp_vpv inserts exactly two releases a cycle");
+  end
+
+  pick_t                                  first_free;
+  pick_t                                  second_free;
+  logic  [VpLoadsPerBlock-1:0]            release_kept;
+  logic  [VpLoadsPerBlock-1:0]            insert;
+  logic  [VpLoadsPerBlock-1:0][Depth-1:0] insert_onehot;
+
+  // Find both free slots from the flops alone
+  assign first_free  = lowest_free(~valid_q);
+  assign second_free = lowest_free(~valid_q & ~first_free.onehot);
+
+  // Apply the redirect last, as a select between the two slots, because it arrives late in the
+  // cycle and a slot search behind it would not fit
+  always_comb begin
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      release_kept[l] = release_i[l].valid &&
+          !(redirect_valid_i && younger_than_redirect(release_i[l].ftq_idx, release_i[l].offset));
+    end
+    insert[0] = release_kept[0] && first_free.found;
+    insert_onehot[0] = first_free.onehot;
+    insert[1] = release_kept[1] && (insert[0] ? second_free.found : first_free.found);
+    insert_onehot[1] = insert[0] ? second_free.onehot : first_free.onehot;
   end
 
   // Validate writebacks
@@ -206,18 +225,20 @@ module sbp_vpv
     end
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
       if (insert[l]) begin
-        valid_d[insert_slot[l]] = 1'b1;
+        valid_d = valid_d | insert_onehot[l];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < VpLoadsPerBlock; l++) begin
-      if (insert[l]) begin
-        tag_q[insert_slot[l]].ftq_idx <= release_i[l].ftq_idx;
-        tag_q[insert_slot[l]].offset <= release_i[l].offset;
-        tag_q[insert_slot[l]].entry <= release_i[l].entry;
-        value_q[insert_slot[l]] <= release_i[l].value;
+    for (int e = 0; e < Depth; e++) begin
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        if (insert[l] && insert_onehot[l][e]) begin
+          tag_q[e].ftq_idx <= release_i[l].ftq_idx;
+          tag_q[e].offset <= release_i[l].offset;
+          tag_q[e].entry <= release_i[l].entry;
+          value_q[e] <= release_i[l].value;
+        end
       end
     end
   end

@@ -10,23 +10,23 @@ module sbp_vpv_props
 #(
     parameter int unsigned Depth = VpTrackerDepth
 ) (
-    input logic                                                      clk_i,
-    input logic                                                      rst_ni,
-    input vp_release_t  [VpLoadsPerBlock-1:0]                        release_i,
-    input logic         [VpLoadsPerBlock-1:0]                        insert_i,
-    input logic         [VpLoadsPerBlock-1:0][VpTrackerTagWidth-1:0] insert_slot_i,
-    input load_wb_t     [ WritebackPorts-1:0]                        load_wb_i,
-    input vp_verdict_t  [ WritebackPorts-1:0]                        verdict_i,
-    input logic                                                      redirect_valid_i,
-    input ftq_idx_t                                                  redirect_idx_i,
-    input offset_t                                                   redirect_offset_i,
-    input logic                                                      retire_valid_i,
-    input ftq_idx_t                                                  retire_idx_i,
-    input ftq_idx_t                                                  ftq_head_i,
-    input logic         [          Depth-1:0]                        valid_i,
-    input logic                                                      vflush_valid_i,
-    input value_flush_t                                              vflush_i,
-    input logic         [                1:0]                        perf_correct_i
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input vp_release_t  [VpLoadsPerBlock-1:0]            release_i,
+    input logic         [VpLoadsPerBlock-1:0]            insert_i,
+    input logic         [VpLoadsPerBlock-1:0][Depth-1:0] insert_slot_i,
+    input load_wb_t     [ WritebackPorts-1:0]            load_wb_i,
+    input vp_verdict_t  [ WritebackPorts-1:0]            verdict_i,
+    input logic                                          redirect_valid_i,
+    input ftq_idx_t                                      redirect_idx_i,
+    input offset_t                                       redirect_offset_i,
+    input logic                                          retire_valid_i,
+    input ftq_idx_t                                      retire_idx_i,
+    input ftq_idx_t                                      ftq_head_i,
+    input logic         [          Depth-1:0]            valid_i,
+    input logic                                          vflush_valid_i,
+    input value_flush_t                                  vflush_i,
+    input logic         [                1:0]            perf_correct_i
 );
 
   typedef logic [FtqIdxWidth+OffsetWidth-1:0] age_key_t;
@@ -61,8 +61,8 @@ module sbp_vpv_props
   always_comb begin
     placed = '0;
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
-      if (insert_i[l] && slot_held(insert_slot_i[l])) begin
-        placed[insert_slot_i[l]] = 1'b1;
+      if (insert_i[l]) begin
+        placed = placed | insert_slot_i[l];
       end
     end
 
@@ -90,11 +90,13 @@ module sbp_vpv_props
   end
 
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < VpLoadsPerBlock; l++) begin
-      if (insert_i[l] && slot_held(insert_slot_i[l])) begin
-        load_idx_q[insert_slot_i[l]]    <= release_i[l].ftq_idx;
-        load_offset_q[insert_slot_i[l]] <= release_i[l].offset;
-        load_value_q[insert_slot_i[l]]  <= release_i[l].value;
+    for (int e = 0; e < Depth; e++) begin
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        if (insert_i[l] && insert_slot_i[l][e]) begin
+          load_idx_q[e]    <= release_i[l].ftq_idx;
+          load_offset_q[e] <= release_i[l].offset;
+          load_value_q[e]  <= release_i[l].value;
+        end
       end
     end
   end
@@ -183,7 +185,7 @@ module sbp_vpv_props
   // Check every prediction ends once and every request names the oldest mismatch
   for (genvar l = 0; l < VpLoadsPerBlock; l++) begin : g_release
     `SBP_PROP(TrackerInsertWhenFree_A, insert_i[l] == expect_insert[l])
-    `SBP_PROP(TrackerInsertInRange_A, !insert_i[l] || slot_held(insert_slot_i[l]))
+    `SBP_PROP(TrackerInsertOneSlot_A, !insert_i[l] || $countones(insert_slot_i[l]) == 1)
   end
   `SBP_PROP(TrackerNoOverwrite_A, (placed & live_q) == '0)
   `SBP_PROP(TrackerHoldsLive_A, valid_i == live_q)
@@ -236,7 +238,7 @@ bind sbp_vpv sbp_vpv_props #(
     .rst_ni           (rst_ni),
     .release_i        (release_i),
     .insert_i         (insert),
-    .insert_slot_i    (insert_slot),
+    .insert_slot_i    (insert_onehot),
     .load_wb_i        (load_wb_i),
     .verdict_i        (verdict_o),
     .redirect_valid_i (redirect_valid_i),
