@@ -388,6 +388,78 @@ Measurements
 
 Each target has its own test, so a target that is met keeps failing CI when it regresses, whatever the state of the other targets. The rise in conditional mispredictions is relative to the ungated run. Conditional mispredictions are counted by the harness (backend redirects at a mispredicted conditional branch), not read from ``MISPREDICT_COND``. A blocks-per-cycle window starts after 4,000 cycles and counts a cycle as unstalled when ``fetch_ready_i`` is high and fewer than 47 blocks are in flight.
 
+Formal proofs
+-------------
+
+``make formal`` proves the properties below with SymbiYosys, reading the design through the ``read_slang`` front end of Yosys. It prints one line per proof with its status and run time, and ends with ``N passed, N failed``. Only a proof that SymbiYosys ends with ``PASS`` counts as passed. A counterexample, an undecided or aborted run, a missing status and a run stopped by the time limit (``FORMAL_LIMIT``, 900 s a proof) all count as failed, and ``make formal`` then exits non-zero. You can run one proof with ``make formal-<name>`` and find its log in ``build/formal/<name>/``.
+
+.. code-block:: sh
+
+   make formal
+   make formal-vpv
+
+The properties are written once, in checker modules under ``rtl/sva/`` that are bound into their unit by ports and internal signals. Each property is a single clocked expression (the ``SBP_PROP`` macro), because the Yosys front end reads no sequence operators, so the proof and the simulation check the same text. A checker is compiled with ``+define+SBP_ASSERT_ON`` into every build from ``rtl/sbp.f``, so the top-level tests check every property at full size in every cycle, and with ``+define+SBP_FORMAL`` into the proofs. The checkers also state what they need from the neighbouring blocks as rules (the ``SBP_RULE`` macro). A proof assumes its rules, and simulation asserts them, so a test fails when the harness or a neighbouring block breaks one.
+
+Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves every input free and starts in reset. The units take their size as a parameter whose default is the package value, and the proofs use small sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 40 30
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Rules assumed
+   * - ``ftq``
+     - ``sbp_ftq``, 4 entries
+     - The scoreboard keeps the allocated entries with the oldest at its own head. Every allocation appends after the youngest entry into a free slot, every retire takes the oldest entry, a cut names a live entry, no entry both retires and is squashed in one cycle, and the FTQ's valid bits equal the scoreboard. An entry therefore leaves exactly once, by retiring in order or by a squash.
+     - An override comes with an S3 write. S3, commit lanes and redirects name entries that are in flight or in range, as the interface chapter requires.
+   * - ``vpv``
+     - ``sbp_vpv``, 4 entries
+     - A release is inserted exactly when it is valid, not squashed by the redirect of its cycle and a slot is free, and never over a live prediction. The tracker's valid bits equal the scoreboard. A writeback is validated exactly when its prediction is live, with the right verdict. ``perf_correct_o`` counts exactly the matches that no redirect squashes, and ``vflush_valid_o`` is raised exactly when a mismatch of the previous cycle survives, naming the oldest mismatch of that cycle with its value. Every prediction therefore completes, is flushed, is squashed or leaves with its retired entry exactly once.
+     - Writeback ports carry different tags, each held by the tracker. No writeback follows the redirect that squashes its load. A release never names a load that is already held, and the two lanes name different loads.
+   * - ``bank_port``
+     - ``sbp_bank_port``, 4 rows of 4 bits
+     - The update engine is never granted a bank in a lookup cycle, and the macro then reads the lookup's row and writes nothing. A grant happens exactly when a request meets a bank that neither a lookup nor the sweep holds, and the macro then carries the request's row and direction.
+     - No lookup during a sweep, and sweep writes only during a sweep.
+   * - ``vp_landing``
+     - The value store's landing functions, full size
+     - One entry per load (tag and offset) across the narrow and wide ways of a row is kept by every landing.
+     - The row satisfies the invariant before the landing.
+
+Every proof is unbounded, closed by ``abc pdr``. No proof is bounded.
+
+The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle: two trainings of one set that both hit, both stay in their kind of way and hit different ways, where the written row is the head's result with the second's way taken from the second's result. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
+
+The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
+
+Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design, and each run ended with ``FAIL`` and a counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Proof
+     - Deliberate test bug in the copy
+     - Failing property
+   * - ``ftq``
+     - A cut sets the tail to the cut entry instead of the entry after it.
+     - ``FtqAllocAppends_A``
+   * - ``vpv``
+     - The flush request picks the youngest mismatch of the cycle.
+     - ``TrackerFlushOldest_A``
+   * - ``vpv``
+     - A retiring FTQ entry frees none of its predictions.
+     - ``TrackerHoldsLive_A``
+   * - ``bank_port``
+     - A request is granted during a lookup.
+     - ``BankGrantAccess_A``, ``BankGrantWhenFree_A``
+   * - ``vp_landing``
+     - A narrow landing of a wide entry leaves the wide copy valid.
+     - ``LandingUnique_A``
+
+The update engine's properties (every accepted update applied once or counted as dropped, and the queue draining within a stated bound once lookups stop) have no proof yet, because the engine does not yet take its queue depth as a parameter and its chapter states no drain bound.
+
 Results
 -------
 

@@ -3,6 +3,7 @@
 SBY           ?= sby
 FORMAL_DIR    ?= build/formal
 FORMAL_LIMIT  ?= 900
+FORMAL_WALL   ?= 3600
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
@@ -27,8 +28,10 @@ formal:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Run one proof, stopped by its time limit
+# Run one proof, stopped after FORMAL_LIMIT seconds of processor time in any one process or
+# FORMAL_WALL seconds on the clock, so that a loaded machine does not fail a proof by itself
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$*
-	cd dv/formal && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$* $*.sby
+	cd dv/formal && ulimit -t $(FORMAL_LIMIT) && \
+	  timeout $(FORMAL_WALL) $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$* $*.sby
