@@ -416,7 +416,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - An override comes with an S3 write. S3, commit lanes and redirects name entries that are in flight or in range, as the interface chapter requires.
    * - ``vpv``
      - ``sbp_vpv``, 4 entries
-     - A release is inserted exactly when it is valid, not squashed by the redirect of its cycle and a slot is free, and never over a live prediction. The tracker's valid bits equal the scoreboard. A writeback is validated exactly when its prediction is live, with the right verdict. ``perf_correct_o`` counts exactly the matches that no redirect squashes, and ``vflush_valid_o`` is raised exactly when a mismatch of the previous cycle survives, naming the oldest mismatch of that cycle with its value. Every prediction therefore completes, is flushed, is squashed or leaves with its retired entry exactly once.
+     - A release is inserted exactly when it is valid, not squashed by the redirect of its cycle and a slot is free, into one slot that holds no live prediction and that the other lane does not take. The tracker's valid bits equal the scoreboard. A writeback is validated exactly when its prediction is live, with the right verdict. ``perf_correct_o`` counts exactly the matches that no redirect squashes, and ``vflush_valid_o`` is raised exactly when a mismatch of the previous cycle survives, naming the oldest mismatch of that cycle with its value. Every prediction therefore completes, is flushed, is squashed or leaves with its retired entry exactly once.
      - Writeback ports carry different tags, each held by the tracker. No writeback follows the redirect that squashes its load. A release never names a load that is already held, and the two lanes name different loads.
    * - ``bank_port``
      - ``sbp_bank_port``, 4 rows of 4 bits
@@ -427,7 +427,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - One entry per load (tag and offset) across the narrow and wide ways of a row is kept by every landing.
      - The row satisfies the invariant before the landing.
 
-Every proof is unbounded, closed by ``abc pdr``. No proof is bounded.
+Every proof is unbounded, closed by ``abc pdr``. No proof is bounded. In one run of ``make formal`` the proofs took 281 s of processor time for ``vpv``, 7 s for ``vp_landing``, 3 s for ``ftq`` and under 1 s for ``bank_port``. ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
 
 The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle: two trainings of one set that both hit, both stay in their kind of way and hit different ways, where the written row is the head's result with the second's way taken from the second's result. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
 
@@ -451,6 +451,9 @@ Each proof was shown to fail on a deliberate fault. These are test bugs applied 
    * - ``vpv``
      - A retiring FTQ entry frees none of its predictions.
      - ``TrackerHoldsLive_A``
+   * - ``vpv``
+     - Release lane 1 always takes the lowest free slot, even when lane 0 inserts into it.
+     - ``TrackerLanesApart_A``
    * - ``bank_port``
      - A request is granted during a lookup.
      - ``BankGrantAccess_A``, ``BankGrantWhenFree_A``

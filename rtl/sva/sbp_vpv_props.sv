@@ -187,6 +187,8 @@ module sbp_vpv_props
     `SBP_PROP(TrackerInsertWhenFree_A, insert_i[l] == expect_insert[l])
     `SBP_PROP(TrackerInsertOneSlot_A, !insert_i[l] || $countones(insert_slot_i[l]) == 1)
   end
+  `SBP_PROP(TrackerLanesApart_A,
+            !(insert_i[0] && insert_i[1]) || (insert_slot_i[0] & insert_slot_i[1]) == '0)
   `SBP_PROP(TrackerNoOverwrite_A, (placed & live_q) == '0)
   `SBP_PROP(TrackerHoldsLive_A, valid_i == live_q)
 
