@@ -427,7 +427,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - One entry per load (tag and offset) across the narrow and wide ways of a row is kept by every landing.
      - The row satisfies the invariant before the landing.
 
-Every proof is unbounded, closed by ``abc pdr``. No proof is bounded. In one run of ``make formal`` the proofs took 281 s of processor time for ``vpv``, 7 s for ``vp_landing``, 3 s for ``ftq`` and under 1 s for ``bank_port``. ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
+Every proof is unbounded, closed by ``abc pdr``. No proof is bounded. In one run of ``make formal`` the proofs took 281 s of processor time for ``vpv``, 7 s for ``vp_landing``, 3 s for ``ftq`` and under 1 s for ``bank_port``. The tracker proof with ``TrackerLanesApart_A``, which was added after that run, passed alone in 200 s. ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
 
 The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle: two trainings of one set that both hit, both stay in their kind of way and hit different ways, where the written row is the head's result with the second's way taken from the second's result. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
 
