@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutant 34 was drawn after that run, and its result comes from its own run of ``make test-mutant_34``. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 34 and 35 were drawn after that run, and their results come from their own runs of ``make test-mutant_34`` and ``make test-mutant_35``. Mutant 20 was proved again on the split update engine with ``make test-mutant_20``, and mutant 18, whose line also moved, was killed again by its own run of ``make test-mutant_18``. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +126,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 03
      - ftq
-     - ``sbp_ftq.sv:151``
+     - ``sbp_ftq.sv:154``
      - control
      - reset_value
      - ``assign tail_o = tail_q;``
@@ -135,7 +135,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 04
      - ftq
-     - ``sbp_ftq.sv:555``
+     - ``sbp_ftq.sv:527``
      - data
      - reset_value
      - ``hist_q[tail_q]  <= alloc_i.hist;``
@@ -252,25 +252,16 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 18
      - upd
-     - ``sbp_upd.sv:338``
+     - ``sbp_upd.sv:101``
      - data
      - drop_term
      - ``lane_need[LaneBim] = bim_need && bim_on;``
      - ``lane_need[LaneBim] = bim_need;``
      - unit_upd
      - killed
-   * - 19
-     - upd
-     - ``sbp_upd.sv:398``
-     - data
-     - reset_value
-     - ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``
-     - ``lane_take_next[l] = '0;``
-     - unit_upd
-     - killed (assertion)
    * - 20
      - upd
-     - ``sbp_upd.sv:780``
+     - ``sbp_upd.sv:387``
      - control
      - flip_constant_bit
      - ``mask_owner_valid = 1'b0;``
@@ -376,6 +367,15 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``assign sweep_busy_o = '0;``
      - unit_vp
      - killed
+   * - 35
+     - pipe
+     - ``sbp_pipe.sv:187``
+     - data
+     - reset_value
+     - ``assign lookup_o = '{valid: s1_fire, pc: s1_pc, ftq_idx: ftq_tail_i, en: s1_en};``
+     - ``assign lookup_o = '0;``
+     - unit_pipe
+     - killed
 
 
 Survivors
@@ -406,7 +406,9 @@ Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid &&
 
 Mutant 25 (``sbp_vp_record.sv``, ``flip_constant_bit``, ``query_count_o[w] = '0;``) was killed by ``unit_vp``. Its line is gone since the record adds its in-flight counts in a tree of pairs, so the row was removed, and mutant 34 was drawn with seed ``starboard-mutants-6`` as one control line.
 
-The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file.
+Mutant 19 (``sbp_upd.sv``, ``reset_value``, ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``) was killed by ``unit_upd``. Its line is gone since the lane pointers moved to ``sbp_upd_queue`` when the update engine was split, so the row was removed, and mutant 35 was drawn with seed ``starboard-mutants-7`` as one data line.
+
+The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (to lines 101 and 387). Both are found by their text, as before. The proof of mutant 20 now reads ``sbp_upd_decode.sv`` and ``sbp_upd_queue.sv`` as well, and leaves ``mask_owner_pc`` unmatched in place of ``mask_owner``, the slot that the start PC was read from before the split.
 
 Known limitations
 -----------------
@@ -414,5 +416,5 @@ Known limitations
 * Every result above comes from one run of each mutant. The run took 24 min 37 s on a shared machine with two mutants at a time, which is more than the ten minutes aimed at for CI. Most of each run is the Verilator build of the unit testbench.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 19, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
-* The proof of mutant 20 took 608 s against its limit of 1,200 s. eqy was tried first for it, and its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.
+* 7 kills come from design assertions that the tests enable (06, 09, 10, 12, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
+* The proof of mutant 20 took 922 s against its limit of 1,200 s on the split update engine (608 s before the split). eqy was tried first for it, and its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.

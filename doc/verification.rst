@@ -85,6 +85,8 @@ The workload traces come from ``make traces`` (see :doc:`workloads`). The direct
      - An inner loop of eight iterations whose exit only history predicts, and 160 blocks in a ring with branches of period 1, 2 and 3.
    * - ``tage_useful``
      - Five branches in windows that differ only in bits the tagged-table index does not use (window bits 20 to 18, and two of them with every index bit of the window inverted), so that with the same history they share every tagged set and differ in tag. An indirect jump picks one of them after the same ten history bits, newest first *a*, 1, 0, 1, 0, *b*, 1, 0, 1, 0, where *a* and *b* are set by random branches. Two holders follow *a*, which table 0 sees, and two follow *b*, which only table 1 sees. The victim follows *a*. The bit that the running branch follows is chosen against that branch's bimodal counter, which the generator tracks, so the bimodal base never predicts it and every tagged entry that does becomes useful. The holders run alone for 400 iterations (the holders of *a* alone in the first 100, so that they own the table 0 sets first), then for 1,500 iterations together with the victim (one in nine), and the victim then runs alone for 300 iterations.
+   * - ``wide_swap``, ``wide_pair``, ``mark_burst``
+     - Two wide loads of one window whose first stops, two narrow loads of one window that turn wide together, and a burst of pointer loads over sixteen windows (see their tests below).
    * - ``random``
      - Four layers of four functions, each of random length, made of straight code, loads (stride, alternating, constant and random wide values), forward branches (fixed, alternating and random), one inner loop, and direct and indirect calls into the next layer. A stride load jumps by 4,096 once in 250 instances, so that some used values are wrong and replay. The seed fixes the program.
 
@@ -101,6 +103,7 @@ The port model is exact for these rules:
 * an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
 * redirects for indexes that are not in flight are ignored (never sent, squashed, or retired at least nine cycles plus the queue position after the last older commit);
+* in ``test-top_redirect_race``, where no value flush request can hold a retire, the head retires in the cycle after its last commit and at most one block retires a cycle, so a request for a block that retires in the request cycle or the next must be ignored and one for a completed block that retires later must be applied;
 * a value flush request exactly one cycle after a mismatching writeback, naming the oldest mismatch and carrying the written-back value, and never after a matching writeback or for a load squashed in the writeback cycle;
 * commits only for indexes in flight, in program order, packed from lane 0;
 * a rename hit only on a lane that made a request in the cycle before;
@@ -134,7 +137,7 @@ Every counter is read at the end of a run without resets and compared with its d
    * - ``CYCLE``
      - Cycles from the first cycle after reset to the cycle before the capture (setup) cycle of the read.
    * - ``SRAM_RD_TOTAL``
-     - The sum of the five SRAM read counters.
+     - The sum of the seven SRAM read counters.
    * - ``LOOKUP``, ``OVERRIDE``
      - At least the blocks transferred for the first time, and at least the override flushes (a block overridden before its transfer raises no flush).
    * - ``IDLE``, ``GATED_PIPE`` to ``GATED_VPV``
@@ -163,6 +166,8 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
      - In the cycle after a redirect, the path write position and the newest 64 path bits equal the copy taken at allocation, with the two path bits of the target appended when the redirect is taken and is not a replay.
    * - ``RedirectReturnStack_A``
      - In the cycle after a redirect, the stack pointer, the depth and (when the depth is not 0) the top address equal the checker's 32-level stack. The checker restores that stack from the copy it took when the redirected block was in S3 and applies the corrected call or return.
+   * - ``RedirectReturnLevels_A``
+     - In the cycle after a redirect, every level of the design's stack below its depth, top included, equals the same level of the checker's stack. The checker reads the design's levels the way its pops would: a live queue entry gives its address and its link to the next level, and any other level comes from the committed stack one position down each time.
    * - ``ReturnStackFollows_A``
      - In every other cycle, the same comparison against the checker's stack, which follows the S3 pushes and pops.
    * - ``ValueEntryUnique_A``
@@ -176,9 +181,9 @@ Each check keeps its own copy of the state it needs, taken when the state is cre
    * - ``FtqLiveMatch_A``
      - In every cycle, the valid bits of the FTQ equal the live set of the scoreboard. A redirect or an accepted override removes every live entry allocated after the named one, and a retire removes the retired entry.
 
-Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. The copies hold 48 entries each and exist in simulation only.
+Every row that reaches a value macro passes through the write-back buffer, so checking the buffer writes covers the whole table without reading it. In each cycle the checker shifts both history buffers once, XORs 256 chunks for the folds and scans the 48 scoreboard entries. It copies 704 history bits at every allocation and a 1,515-bit stack for every block in S3. It reads the 32 levels of the design's stack in every cycle for the check after a redirect. The copies hold 48 entries each and exist in simulation only.
 
-Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure.
+Each assertion was shown to fire on a deliberate fault applied to a copy of the RTL outside the project. These faults are test bugs and are not part of the design. Each copy was run with ``+no_ref``, so that the invariant checks of the reference model could not stop the run first. The cycle is the one that the harness reports for the first failure. The rows with ``unit_ftq`` ran that unit testbench on the copy at the package depth instead, and name the first cycle and seed at which its comparison with its own model failed. The two rows of the update engine were run on its unit testbench, which has no reference model to turn off.
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +204,9 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ras``: the restored stack pointer is one above the checkpoint
      - ``top_ras_recursion``
      - ``RedirectReturnStack_A`` at cycle 14, with the unit's ``RedirectRestore_A``, then ``ReturnStackFollows_A``
+   * - ``sbp_ras``: a call applied by a redirect over a live queue entry links its own entry to the level below that entry, so every level under the new top moves up by one
+     - ``top_ras_recursion``
+     - ``RedirectReturnLevels_A`` at cycle 33. With ``+keep_going`` it fired after 17 redirects before ``ReturnStackFollows_A`` first fired at cycle 1,118, when a moved level came back to the top, and ``RedirectReturnStack_A`` never fired. ``top_ras_calls`` passed on this copy with no check firing.
    * - ``sbp_ras``: an S3 push stores its return address plus 2
      - ``top_ras_calls``
      - ``ReturnStackFollows_A`` at cycle 288, and no design assertion
@@ -217,10 +225,47 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: a request is applied without the in-flight and valid checks
      - ``top_ignored``
      - ``FtqCutLive_A`` at cycle 70, one cycle after the port model's report of a redirect that was not ignored
+   * - ``sbp_ftq``: a request is applied without its apply-time checks, so an entry squashed or retired in the request cycle, or retired in the apply cycle, is still redirected
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1 (``redirect_valid_o``, ``fetch_flush_valid_o`` and ``perf_redirect_backend_o`` set, ``perf_redirect_ignored_o`` clear), then the unit's ``RequestLiveFromStatus_A``
+   * - ``sbp_ftq``: as above, with only the squash and retire of the request cycle left unchecked
+     - ``unit_ftq``
+     - The unit's ``RequestLiveFromStatus_A`` at cycle 463 of seed 1, which stops the run. On a copy of the RTL before that assertion was added, the testbench's output comparison failed at cycle 462 (a predecode request applied instead of ignored).
+   * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
+     - ``unit_ftq``
+     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault, and 6,196 comparison errors over the run
+   * - ``sbp_upd``: ``busy_o`` without its buffer-row term (before the term was removed)
+     - ``unit_upd``, seeds 1 to 6
+     - None. The test passes, and every seed stops the engine clock in exactly as many cycles as with the term, which is why the term was removed (see the update engine chapter)
+   * - ``sbp_upd_wbb``: a fill for the next key starts whether or not the lane has a next operation
+     - ``unit_upd``, seed 1
+     - ``RowsNeedWork_A`` at 75 ns, in the sparse phase
+
+The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The wide-way rule was checked in the same way on seed 1 of three scenarios. The cycle is the testbench's cycle after the reset sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 18 42
+
+   * - Deliberate fault (copy of the RTL only)
+     - Test
+     - Result
+   * - ``sbp_vp``: picks are checked against the hold bits in S3 only
+     - ``unit_vp``, ``holdpipe``
+     - ``ReleaseHeld_A`` at cycle 431, and the run stops
+   * - ``sbp_vp``: the same, with ``ReleaseHeld_A`` removed as well
+     - ``unit_vp``, ``holdpipe``
+     - Fails with 187 errors: 186 releases for a held set from cycle 431, and one wrong stride value of a load whose mark was lost (1,432 released, 1,425 committed, at cycle 460)
+   * - ``sbp_vp_pkg``: a training that leaves its load in the wide way does not set ``keep`` to 3
+     - ``unit_vp``, ``wideswap``, ``pairs`` and ``twowide``
+     - ``NewResidentNotKept_A`` at cycle 14 in ``wideswap`` and ``pairs`` and at cycle 719 in ``twowide``, and the run stops
+   * - ``sbp_vp_pkg``: the same, with ``NewResidentNotKept_A`` removed as well
+     - ``unit_vp``, ``wideswap``, ``pairs`` and ``twowide``
+     - ``wideswap`` fails with 14 errors: from cycle 16 the second load takes the wide way 13 times at its first training after the first load's (the bound names the fourth), and 787 trainings are dropped. ``twowide`` fails with 764 dropped trainings, no pair of loads turning wide together and 15 takeovers. ``pairs`` passes, because its resident is confident whenever the other load wants the way, so ``keep`` is never needed
 
 The checks read internal names of the units (for example ``ghist_q``, ``ptr_q``, ``top_addr``, ``valid_q`` and ``wbb_write_row``). A unit change that renames one of them stops the harness build rather than silencing the check. The history comparison covers the newest 640 global bits and the newest 64 path bits, which are all that the design reads.
 
-Return-stack levels below the top are compared only when they come back to the top. No top-level test sends a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. Whether the FTQ unit testbench catches it was not checked.
+Before ``top_redirect_race`` existed, no top-level test sent a request whose entry is squashed or retired between the request and its apply, so a deliberate fault that dropped only the FTQ's valid check at apply time passed ``top_redirects``, ``top_random_1``, ``top_ignored`` and ``top_history``. The FTQ unit testbench catches that fault and each half of it (see the table above). Run against the reference model alone, on a copy of ``RefFtq`` whose apply kept only the in-flight check, ``top_redirect_race`` failed at its first racing request (cycle 15), and on a copy that dropped only the retire check it failed at cycle 39. These copies are test bugs and are not part of the model.
 
 Tests
 -----
@@ -329,8 +374,17 @@ Tests
      - Program ``cycle_cross``, with the same checks in each of its three phases.
      -
    * - ``test-top_value_two_per_cycle``
-     - Program ``pairs_long`` at one block a cycle. The harness must commit at least 1.9 loads a cycle over at least 10,000 cycles, and ``TRAIN_DROP`` must read zero.
+     - Program ``pairs_long`` at one block a cycle, with fetch held until the sweep after reset has ended, because a training offered during a sweep counts as dropped. The harness must commit at least 1.9 loads a cycle over at least 10,000 cycles, and ``TRAIN_DROP`` must read zero. Both loads are wide from their instance 2,049, and one of them must be used for at least half of its instances from 500 instances later. The coverage of both loads is printed.
      - 10,000 cycles
+   * - ``test-top_value_wide_swap``
+     - Program ``wide_swap``: two wide stride loads of one window for 3,000 iterations, then only the second for 5,000. While both run, the first must be used for at least half of its instances after 500 and the second never. In the reference model the second must take the wide way exactly once, at its fifth training after the first load's last (its fourth when the first was below full confidence), must not be released before that and must be released at least 100 times after it, and at least 1,000 losing trainings must land beside the head. The second load must be used for at least half of its instances from 500 after the first stops.
+     - 1,000 paired losing trainings, 100 releases after the take
+   * - ``test-top_value_wide_pair``
+     - Program ``wide_pair``: two loads of one window with random narrow values that turn wide in the same iteration, and narrow again, in segments of 500 iterations. For every cycle in which both commit their first wide values from narrow entries, the reference model must land both trainings from two different narrow ways and leave exactly one of them in the wide way and the other in no way of the set. No used value may be wrong outside the 64 instances after a change.
+     - 6 such pairs, 200 releases of the load in the wide way
+   * - ``test-top_value_mark_burst``
+     - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance, and at least one hold must start with an eligible pick of its set in S4 or S5. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
+     - 1 lost mark, 1 hold ended, 1 eligible pick in S4 or S5 at a hold start
    * - ``test-top_value_dr7``
      - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Replays are delayed by up to 150 cycles, redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending.
      - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay
@@ -346,6 +400,9 @@ Tests
    * - ``test-top_ignored``
      - Backend and predecode redirects for indexes that are not in flight, including squashed and retired ones.
      - 20 sent and confirmed by the model
+   * - ``test-top_redirect_race``
+     - Program ``mixed`` with value prediction disabled, so that no value flush request holds a retire and the port model knows the cycle of every retire from the commits. The harness sends backend and predecode requests, at random, for a block that retires in the request cycle, that retires in the next cycle, or whose last instruction commits in the request cycle, and for a block that an older backend redirect or predecode correction applied in the request cycle squashes. Each request names an entry that is in flight when it is sent and no longer valid or retiring when it is applied, so it must be ignored. No block may start at its target in the four cycles after it, a request for a squashed block may raise no fetch flush in the next cycle, ``REDIRECT_IGNORED`` must count at least every such request and equal the port model's count, and the reference model must agree in lockstep.
+     - 100 blocks retiring in the request cycle, 100 in the next, 100 committing their last instruction in the request cycle, 100 squashed by a backend redirect, 20 by a predecode correction
    * - ``test-top_predictors_off``
      - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
      - 100 stray writebacks, 20 blocks with a non-CFI at offset 15
@@ -470,8 +527,6 @@ One run of ``make test`` on the design of this commit (the lockstep comparison o
 
 Known issues
 ------------
-
-``test-top_value_two_per_cycle`` fails. The harness commits two wide loads of one window every cycle, and their trainings share the single wide way of the set, so only one lands a cycle and the rest are dropped.
 
 The outputs in the first cycle of the power-on reset are not checked. Verilator applies an asynchronous reset on its edge, and an internal synchronized reset that starts low from random state has no edge. The harness therefore clocks the design once in reset before the first cycle. Every clock gate is open while the synchronized reset is asserted, so that clock edge resets the flops behind the gates too.
 

@@ -14,6 +14,7 @@
 #include "ref_compare.h"
 #include "ref_top.h"
 #include "sbp_apb.h"
+#include "sbp_race.h"
 #include "sbp_regs.h"
 
 namespace sbp {
@@ -48,6 +49,8 @@ RegMap register_map() {
       {"sram_rd_ittage", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_ITTAGE)},
       {"sram_rd_vp", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_VP)},
       {"sram_rd_total", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_TOTAL)},
+      {"sram_rd_update", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_UPDATE)},
+      {"sram_rd_ftq", SBP_COUNTER_LO(SBP_CNT_SRAM_RD_FTQ)},
       {"update_drop", SBP_COUNTER_LO(SBP_CNT_UPDATE_DROP)},
       {"update_discard", SBP_COUNTER_LO(SBP_CNT_UPDATE_DISCARD)},
       {"train_drop", SBP_COUNTER_LO(SBP_CNT_TRAIN_DROP)},
@@ -103,8 +106,10 @@ class Phase {
         core_(trace, spec.core, seed, log, model_),
         apb_(log),
         rng_(seed ^ 0x9e3779b97f4a7c15ull),
+        race_(log, seed),
         reference_(reference_of(dut)) {
     model_.next_line_only = spec.predictors_off;
+    model_.exact_retire = spec.redirect_race;
     auto victim = trace.marks.find("victim");
     if (victim != trace.marks.end() && !victim->second.empty()) victim_pc_ = victim->second.front();
   }
@@ -144,6 +149,7 @@ class Phase {
   Core core_;
   ApbMaster apb_;
   std::mt19937_64 rng_;
+  RedirectRace race_;
   uint64_t cycle_ = 0;
   bool first_cycle_ = false;
   int resets_done_ = 0;
@@ -216,6 +222,7 @@ void Phase::reset_cycles(int low_cycles) {
   model_.reset();
   core_.reset();
   apb_.reset();
+  race_.reset();
 
   // Hold reset, then two cycles for the synchronizer
   for (int i = 0; i < low_cycles + 2; i++) {
@@ -352,6 +359,7 @@ void Phase::tick() {
   if (cycle_ == release_cycle_) in.fetch_ready = true;
   if (spec_.full_ftq) full_ftq_step(in);
   if (spec_.ignored && !core_.finished()) inject_ignored(in);
+  if (spec_.redirect_race && !core_.finished() && !first_cycle_) race_.inject(cycle_, in, model_);
   if (spec_.stray_writebacks && !core_.finished() && cycle_ % 13 == 0) core_.stray_writeback(in);
   apb_.drive(in.apb);
 
@@ -375,7 +383,9 @@ void Phase::tick() {
   }
   if (verbose_) print_cycle(in, out);
   if (reference_) watch_reference();
+  if (spec_.redirect_race) race_.before_step(cycle_, in, out, model_);
   model_.step(cycle_, in, out);
+  if (spec_.redirect_race) race_.after_step(model_);
   core_.observe(cycle_, in, out);
   apb_.sample(cycle_, out.apb);
   dut_.clock();
@@ -551,6 +561,7 @@ void Phase::watch_reference() {
     if (older(ctrl.s4_valid, ctrl.s4_idx) || older(ctrl.s5_valid, ctrl.s5_idx)) young_redirects_++;
   }
   if (spec_.watch_tage && victim_pc_) watch_tage(wires);
+  if (spec_.watch) spec_.watch(trace_, *reference_, cycle_);
 }
 
 // A tagged row as the next lookup would see it: the update engine's buffered copy, else the macro
@@ -889,6 +900,7 @@ PhaseResult Phase::run() {
   s["window_load_rate"] = span ? static_cast<double>(c.window_loads) / static_cast<double>(span) : 0;
   s["window_commit_cycles"] = static_cast<double>(span);
   for (const auto &[name, value] : figures_) s[name] = value;
+  if (spec_.redirect_race) race_.report(s);
   if (spec_.stall_length > 0 && idle_first_.size() == 9 && idle_last_.size() == 9) {
     for (const char *name : kIdleCounters) {
       s[std::string("idle_delta_") + name] = static_cast<double>(idle_last_[name].value - idle_first_[name].value);
@@ -987,10 +999,11 @@ std::vector<std::string> check_counters(const PhaseResult &result, const std::ve
     range(name, 0, counter_of(result, "cycle"), "at most the cycle count");
   }
   double parts = 0;
-  for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp"}) {
+  for (const char *name : {"sram_rd_btb", "sram_rd_bim", "sram_rd_tage", "sram_rd_ittage", "sram_rd_vp",
+                           "sram_rd_update", "sram_rd_ftq"}) {
     parts += counter_of(result, name);
   }
-  exact("sram_rd_total", parts, "sum of the five SRAM read counters");
+  exact("sram_rd_total", parts, "sum of the seven SRAM read counters");
   return problems;
 }
 

@@ -268,12 +268,14 @@ std::vector<std::string> test_names() {
           "top_value_ring",       "top_value_stride_cycle", "top_value_cycle_cross", "top_value_two_per_cycle",
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
-          "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4"};
+          "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
+          "top_redirect_race"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
   spec = TestSpec{};
   spec.name = name;
+  if (find_value_test(name, spec)) return true;
   CoreConfig &core = spec.core;
   if (name == "top_zero_bubble") {
     spec.programs = {"loop", "trace:ubtb_loop"};
@@ -391,6 +393,25 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.ignored = true;
     core.fetch_ready = 1.0;
     spec.covers = {{"ignored_sent", 20}, {"ignored_expected", 20}};
+  } else if (name == "top_redirect_race") {
+    spec.programs = {"mixed"};
+    spec.seed = 53;
+    spec.max_insts = 30000;
+    spec.redirect_race = true;
+    spec.ctrl_clear = SBP_CTRL_VP_EN;
+    core.extra_redirect = 0.05;
+    spec.covers = {{"race_retire_now", 100}, {"race_retire_next", 100}, {"race_retire_commit", 100},
+                   {"race_squash_be", 100}, {"race_squash_pd", 20}};
+    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      // Every request that raced its entry is counted as ignored
+      for (const PhaseResult &run : runs) {
+        double ignored = counter_of(run, "redirect_ignored");
+        double sent = run.stats.at("race_sent");
+        printf("  %.0f racing requests, REDIRECT_IGNORED %.0f\n", sent, ignored);
+        if (ignored < sent) fail("REDIRECT_IGNORED " + std::to_string(static_cast<int64_t>(ignored)) +
+                                 " is below the " + std::to_string(static_cast<int64_t>(sent)) + " racing requests");
+      }
+    });
   } else if (name == "top_predictors_off") {
     spec.programs = {"mixed", "straddle"};
     spec.seed = 25;
@@ -539,14 +560,34 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.rename_min = core.rename_max = 2;
     core.wb_min = core.wb_max = 1;
     core.measure_from = 2000;
+
+    // Fetch nothing before the sweep after reset has ended, because a training
+    // offered during a sweep is counted as dropped
+    core.fetch_from = 300;
     spec.covers = {{"window_commit_cycles", 10000}};
-    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    spec.checks.push_back([](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
       double rate = runs[0].stats.at("window_load_rate");
       double drops = counter_of(runs[0], "train_drop");
       printf("  %.3f committed loads per cycle over %.0f cycles (at least 1.9), TRAIN_DROP %.0f (limit 0)\n", rate,
              runs[0].stats.at("window_commit_cycles"), drops);
       if (rate < 1.9) fail("fewer than 1.9 committed loads per cycle, so two loads a cycle were not sustained");
       if (drops != 0) fail("value trainings were dropped");
+
+      // Both loads are wide from instance 2,049 on, and one of them holds the wide way
+      const uint32_t both_wide = 2049 + kValueWarmup;
+      double best = 0;
+      for (uint64_t pc : trace.marks.at("load")) {
+        LoadFigures whole = load_figures(trace, runs[0].core, pc, 0, ~0u);
+        LoadFigures wide = load_figures(trace, runs[0].core, pc, both_wide, ~0u);
+        printf("  load %s: coverage %s of %" PRIu64 " committed, %s of %" PRIu64 " from instance %u, %" PRIu64
+               " wrong\n",
+               hex(pc).c_str(), percent(static_cast<double>(whole.used), static_cast<double>(whole.committed)).c_str(),
+               whole.committed, percent(static_cast<double>(wide.used), static_cast<double>(wide.committed)).c_str(),
+               wide.committed, both_wide, whole.wrong);
+        if (whole.wrong_late > 0) fail("load " + hex(pc) + " used a wrong value");
+        best = std::max(best, wide.coverage());
+      }
+      if (best < 0.5) fail("neither wide load was used for half of its instances while both were wide");
     });
   } else if (name == "top_gating_loop_exit") {
     spec.programs = {"loop_exit"};

@@ -312,6 +312,8 @@ struct PerfEvt {
   uint8_t sram_rd_tage = 0;
   uint8_t sram_rd_ittage = 0;
   uint8_t sram_rd_vp = 0;
+  uint8_t sram_rd_update = 0;
+  uint8_t sram_rd_ftq = 0;
   bool update_drop = false;
   bool update_discard = false;
   bool train_drop = false;
@@ -732,6 +734,7 @@ struct VpWide {
 };
 
 struct VpRow {
+  uint8_t keep = 0;
   VpWide wide;
   std::array<VpNarrow, VpNarrowWays> narrow{};
 };
@@ -749,6 +752,7 @@ struct VpTrain {
   Value value = 0;
   bool owned = false;
   bool mark = false;
+  bool unhold = false;
 };
 
 struct VpRecord {
