@@ -14,7 +14,7 @@ module sbp_ftq_props
     input logic                           alloc_i,
     input ftq_idx_t                       tail_i,
     input logic                           cut_i,
-    input ftq_idx_t                       cut_idx_i,
+    input ftq_idx_t                       redirect_idx_i,
     input logic                           retire_i,
     input ftq_idx_t                       retire_idx_i,
     input logic         [      Depth-1:0] valid_i,
@@ -58,6 +58,10 @@ module sbp_ftq_props
   count_t               live_count;
   ftq_idx_t             append_idx;
   logic     [Depth-1:0] squashed;
+  ftq_idx_t             cut_idx;
+
+  // Cut after the redirected entry, or else after the overriding one
+  assign cut_idx = redirect_i ? redirect_idx_i : s3_idx_i;
 
   // Find the slot after the youngest entry and the entries younger than the cut
   always_comb begin
@@ -72,7 +76,7 @@ module sbp_ftq_props
     squashed   = '0;
     if (cut_i) begin
       for (int e = 0; e < Depth; e++) begin
-        squashed[e] = live_q[e] && ring_age(ftq_idx_t'(e), head_q) > ring_age(cut_idx_i, head_q);
+        squashed[e] = live_q[e] && ring_age(ftq_idx_t'(e), head_q) > ring_age(cut_idx, head_q);
       end
     end
   end
@@ -104,7 +108,7 @@ module sbp_ftq_props
   `SBP_PROP(FtqAllocAppends_A, !alloc_i || (tail_i == append_idx && live_count < count_t'(Depth)))
   `SBP_PROP(FtqRetireOldest_A, !retire_i || (live_q[head_q] && retire_idx_i == head_q))
   `SBP_PROP(FtqRetireNotSquashed_A, !retire_i || !squashed[head_q])
-  `SBP_PROP(FtqCutLive_A, !cut_i || (index_held(cut_idx_i) && live_q[cut_idx_i]))
+  `SBP_PROP(FtqCutLive_A, !cut_i || (index_held(cut_idx) && live_q[cut_idx]))
   `SBP_PROP(FtqHoldsLive_A, valid_i == live_q)
 
   // Rules of the pipeline and the core
@@ -129,7 +133,7 @@ bind sbp_ftq sbp_ftq_props #(
     .alloc_i             (alloc),
     .tail_i              (tail_q),
     .cut_i               (cut),
-    .cut_idx_i           (cut_idx),
+    .redirect_idx_i      (redirect_idx),
     .retire_i            (retire),
     .retire_idx_i        (retire_idx_o),
     .valid_i             (valid_q),
