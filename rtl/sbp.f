@@ -14,4 +14,7 @@ core/sbp_top.sv
 core/sbp_top_sva.sv
 sva/sbp_bank_port_props.sv
 sva/sbp_ftq_props.sv
+sva/sbp_upd_drain_props.sv
+sva/sbp_upd_props.sv
+sva/sbp_upd_queue_props.sv
 sva/sbp_vpv_props.sv

@@ -4,7 +4,8 @@ UPD_TB_DIR   := build/upd/unit_upd
 UPD_TB_SEEDS ?= 1 2 3 4 5 6
 UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_upd_pkg.sv \
                 rtl/core/sbp_upd_wbb.sv rtl/core/sbp_upd_decode.sv rtl/core/sbp_upd_queue.sv \
-                rtl/core/sbp_upd.sv dv/unit/upd/tb_sbp_upd.sv
+                rtl/core/sbp_upd.sv rtl/sva/sbp_upd_props.sv rtl/sva/sbp_upd_queue_props.sv \
+                rtl/sva/sbp_upd_drain_props.sv dv/unit/upd/tb_sbp_upd.sv
 
 # Small queue depths, as the proofs use them, on fewer seeds
 UPD_TB_SMALL_DEPTHS ?= 4 2
