@@ -483,10 +483,60 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - The value store's landing functions, full size
      - One entry per load (tag and offset) across the narrow and wide ways of a row is kept by every landing.
      - The row satisfies the invariant before the landing.
+   * - ``upd_once``
+     - ``sbp_upd``, queue of 2
+     - A record with work for a lane is either queued or counted in ``perf_drop_o``, never both, and neither happens without such a record. A shadow of the queue marks, for each lane and slot, the operations that a queued record still owes. A lane applies only an owed operation, and only the oldest one it owes, and the queue frees a slot only when it owes nothing. Every queued operation is therefore applied exactly once, in order, before its slot is reused.
+     - None. Every input is free, including the grants and read data of every bank.
+   * - ``upd_drain``
+     - ``sbp_upd``, queue of 2
+     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``). A quiet cycle has no record, no sweep and no bank request left without a grant, so every cycle without a lookup counts once records and sweeps stop.
+     - None.
 
-Every proof is unbounded, closed by ``abc pdr``. No proof is bounded. In one run of ``make formal`` the proofs took 281 s of processor time for ``vpv``, 7 s for ``vp_landing``, 3 s for ``ftq`` and under 1 s for ``bank_port``. The tracker proof with ``TrackerLanesApart_A``, which was added after that run, passed alone in 200 s. ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
+Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of one run of ``make formal-<name>`` on the merged design, on a machine shared with other jobs. The proofs were run one at a time, not in one run of ``make formal``, and they sum to 862 s.
 
-The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle: two trainings of one set that both hit, both stay in their kind of way and hit different ways, where the written row is the head's result with the second's way taken from the second's result. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 16 18 16
+
+   * - Proof
+     - Kind
+     - Flops
+     - AND gates
+     - Processor time
+   * - ``vpv``
+     - unbounded
+     - 835
+     - 20,056
+     - 250 s
+   * - ``vp_landing``
+     - unbounded
+     - 3
+     - 19,877
+     - 8 s
+   * - ``ftq``
+     - unbounded
+     - 177
+     - 9,880
+     - 5 s
+   * - ``bank_port``
+     - unbounded
+     - 5
+     - 53
+     - under 1 s
+   * - ``upd_once``
+     - unbounded
+     - 6,525
+     - 192,143
+     - 341 s
+   * - ``upd_drain``
+     - bounded, 32 cycles
+     - 6,470
+     - 191,516
+     - 257 s
+
+``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
+
+The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle. The store pairs two trainings of one set when the head stays in its kind of way and either the second does too in another way, or the second, a different load, wants the wide way and loses it (to the head, which has just taken it, or to a kept resident). The written row is the head's result with the second's way taken from the second's result, and for a losing second its aged wide way or the keep field that the head's new wide entry has after one ageing step. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
 
 The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
 
@@ -517,8 +567,16 @@ Each proof was shown to fail on a deliberate fault. These are test bugs applied 
    * - ``vp_landing``
      - A narrow landing of a wide entry leaves the wide copy valid.
      - ``LandingUnique_A``
+   * - ``upd_once``
+     - The queue frees its head slot while the bimodal lane still owes that slot's operation.
+     - ``UpdFreeApplied_A``
+   * - ``upd_drain``
+     - The queue frees a slot only when every slot is taken.
+     - ``UpdDrained_A``
 
-The update engine's properties (every accepted update applied once or counted as dropped, and the queue draining within a stated bound once lookups stop) have no proof yet, because the engine does not yet take its queue depth as a parameter and its chapter states no drain bound.
+The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and their write-back buffers at full size and only the queue at two slots. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. The drain check counts quiet cycles itself and needs no rule. In simulation it fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.
+
+``upd_drain`` is bounded. ``abc pdr`` did not close it. A run stopped after 11 minutes on the clock had spent 185 s of processor time in the engine's seventh frame without proving it. The bounded run checks every trace of 32 cycles from reset, which lets a quiet run start in one of the first three cycles after reset, after at most two records, so the buffers hold at most the rows of those records. It therefore says nothing about a drain that starts with full buffers, with dirty rows to write back or with a far-target queue that holds entries, which are the cases that make up most of the bound. The checkers of both proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check them at queue depths 16, 4 and 2 on their random phases.
 
 Results
 -------
