@@ -574,7 +574,7 @@ Each proof was shown to fail on a deliberate fault. These are test bugs applied 
      - The queue frees a slot only when every slot is taken.
      - ``UpdDrained_A``
 
-The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and their write-back buffers at full size and only the queue at two slots. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. The drain check counts quiet cycles itself and needs no rule. In simulation it fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.
+The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and their write-back buffers at full size and only the queue at two slots. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. The drain check counts quiet cycles itself and needs no rule. In simulation it fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does. In the copy with the ``upd_once`` fault, the unit testbench at queue depth 2 (seed 1) also stopped on ``UpdFreeApplied_A``.
 
 ``upd_drain`` is bounded. ``abc pdr`` did not close it. A run stopped after 11 minutes on the clock had spent 185 s of processor time in the engine's seventh frame without proving it. The bounded run checks every trace of 32 cycles from reset, which lets a quiet run start in one of the first three cycles after reset, after at most two records, so the buffers hold at most the rows of those records. It therefore says nothing about a drain that starts with full buffers, with dirty rows to write back or with a far-target queue that holds entries, which are the cases that make up most of the bound. The checkers of both proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check them at queue depths 16, 4 and 2 on their random phases.
 
