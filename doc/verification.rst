@@ -492,7 +492,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``). A quiet cycle has no record, no sweep and no bank request left without a grant, so every cycle without a lookup counts once records and sweeps stop.
      - None.
 
-Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of one run of ``make formal-<name>`` on the merged design, on a machine shared with other jobs. The proofs were run one at a time, not in one run of ``make formal``, and they sum to 862 s.
+Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``6 passed, 0 failed`` after 766 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -507,12 +507,12 @@ Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drai
      - unbounded
      - 835
      - 20,056
-     - 250 s
+     - 209 s
    * - ``vp_landing``
      - unbounded
      - 3
      - 19,877
-     - 8 s
+     - 11 s
    * - ``ftq``
      - unbounded
      - 177
@@ -527,12 +527,12 @@ Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drai
      - unbounded
      - 6,525
      - 192,143
-     - 341 s
+     - 260 s
    * - ``upd_drain``
      - bounded, 32 cycles
      - 6,470
      - 191,516
-     - 257 s
+     - 281 s
 
 ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
 
