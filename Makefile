@@ -44,6 +44,7 @@ endif
 
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format format elab test coverage coverage-report mutants list-tests \
   clean

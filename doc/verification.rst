@@ -445,6 +445,139 @@ Measurements
 
 Each target has its own test, so a target that is met keeps failing CI when it regresses, whatever the state of the other targets. The rise in conditional mispredictions is relative to the ungated run. Conditional mispredictions are counted by the harness (backend redirects at a mispredicted conditional branch), not read from ``MISPREDICT_COND``. A blocks-per-cycle window starts after 4,000 cycles and counts a cycle as unstalled when ``fetch_ready_i`` is high and fewer than 47 blocks are in flight.
 
+Formal proofs
+-------------
+
+``make formal`` proves the properties below with SymbiYosys, reading the design through the ``read_slang`` front end of Yosys. It prints one line per proof with its status and run time, and ends with ``N passed, N failed``. Only a proof that SymbiYosys ends with ``PASS`` counts as passed. A counterexample, an undecided or aborted run, a missing status and a run stopped by the time limit (``FORMAL_LIMIT``, 900 s a proof) all count as failed, and ``make formal`` then exits non-zero. You can run one proof with ``make formal-<name>`` and find its log in ``build/formal/<name>/``.
+
+.. code-block:: sh
+
+   make formal
+   make formal-vpv
+
+The properties are written once, in checker modules under ``rtl/sva/`` that are bound into their unit by ports and internal signals. Each property is a single clocked expression (the ``SBP_PROP`` macro), because the Yosys front end reads no sequence operators, so the proof and the simulation check the same text. A checker is compiled with ``+define+SBP_ASSERT_ON`` into every build from ``rtl/sbp.f``, so the top-level tests check every property at full size in every cycle, and with ``+define+SBP_FORMAL`` into the proofs. The checkers also state what they need from the neighbouring blocks as rules (the ``SBP_RULE`` macro). A proof assumes its rules, and simulation asserts them, so a test fails when the harness or a neighbouring block breaks one.
+
+Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves every input free and starts in reset. The units take their size as a parameter whose default is the package value, and the proofs use small sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 40 30
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Rules assumed
+   * - ``ftq``
+     - ``sbp_ftq``, 4 entries
+     - The scoreboard keeps the allocated entries with the oldest at its own head. Every allocation appends after the youngest entry into a free slot, every retire takes the oldest entry, a cut names a live entry, no entry both retires and is squashed in one cycle, and the FTQ's valid bits equal the scoreboard. An entry therefore leaves exactly once, by retiring in order or by a squash.
+     - An override comes with an S3 write. S3, commit lanes and redirects name entries that are in flight or in range, as the interface chapter requires.
+   * - ``vpv``
+     - ``sbp_vpv``, 4 entries
+     - A release is inserted exactly when it is valid, not squashed by the redirect of its cycle and a slot is free, into one slot that holds no live prediction and that the other lane does not take. The tracker's valid bits equal the scoreboard. A writeback is validated exactly when its prediction is live, with the right verdict. ``perf_correct_o`` counts exactly the matches that no redirect squashes, and ``vflush_valid_o`` is raised exactly when a mismatch of the previous cycle survives, naming the oldest mismatch of that cycle with its value. Every prediction therefore completes, is flushed, is squashed or leaves with its retired entry exactly once.
+     - Writeback ports carry different tags, each held by the tracker. No writeback follows the redirect that squashes its load. A release never names a load that is already held, and the two lanes name different loads.
+   * - ``bank_port``
+     - ``sbp_bank_port``, 4 rows of 4 bits
+     - The update engine is never granted a bank in a lookup cycle, and the macro then reads the lookup's row and writes nothing. A grant happens exactly when a request meets a bank that neither a lookup nor the sweep holds, and the macro then carries the request's row and direction.
+     - No lookup during a sweep, and sweep writes only during a sweep.
+   * - ``vp_landing``
+     - The value store's landing functions, full size
+     - One entry per load (tag and offset) across the narrow and wide ways of a row is kept by every landing.
+     - The row satisfies the invariant before the landing.
+   * - ``upd_once``
+     - ``sbp_upd``, queue of 2
+     - A record with work for a lane is either queued or counted in ``perf_drop_o``, never both, and neither happens without such a record. A shadow of the queue marks, for each lane and slot, the operations that a queued record still owes. A lane applies only an owed operation, and only the oldest one it owes, and the queue frees a slot only when it owes nothing. Every queued operation is therefore applied exactly once, in order, before its slot is reused.
+     - None. Every input is free, including the grants and read data of every bank.
+   * - ``upd_drain``
+     - ``sbp_upd``, queue of 2
+     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``). A quiet cycle has no record, no sweep and no bank request left without a grant, so every cycle without a lookup counts once records and sweeps stop.
+     - None.
+
+Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``6 passed, 0 failed`` after 766 s of processor time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 16 18 16
+
+   * - Proof
+     - Kind
+     - Flops
+     - AND gates
+     - Processor time
+   * - ``vpv``
+     - unbounded
+     - 835
+     - 20,056
+     - 209 s
+   * - ``vp_landing``
+     - unbounded
+     - 3
+     - 19,877
+     - 11 s
+   * - ``ftq``
+     - unbounded
+     - 177
+     - 9,880
+     - 5 s
+   * - ``bank_port``
+     - unbounded
+     - 5
+     - 53
+     - under 1 s
+   * - ``upd_once``
+     - unbounded
+     - 6,525
+     - 192,143
+     - 260 s
+   * - ``upd_drain``
+     - bounded, 32 cycles
+     - 6,470
+     - 191,516
+     - 281 s
+
+``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
+
+The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle. The store pairs two trainings of one set when the head stays in its kind of way and either the second does too in another way, or the second, a different load, wants the wide way and loses it (to the head, which has just taken it, or to a kept resident). The written row is the head's result with the second's way taken from the second's result, and for a losing second its aged wide way or the keep field that the head's new wide entry has after one ageing step. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
+
+The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
+
+Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design, and each run ended with ``FAIL`` and a counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Proof
+     - Deliberate test bug in the copy
+     - Failing property
+   * - ``ftq``
+     - A cut sets the tail to the cut entry instead of the entry after it.
+     - ``FtqAllocAppends_A``
+   * - ``vpv``
+     - The flush request picks the youngest mismatch of the cycle.
+     - ``TrackerFlushOldest_A``
+   * - ``vpv``
+     - A retiring FTQ entry frees none of its predictions.
+     - ``TrackerHoldsLive_A``
+   * - ``vpv``
+     - Release lane 1 always takes the lowest free slot, even when lane 0 inserts into it.
+     - ``TrackerLanesApart_A``
+   * - ``bank_port``
+     - A request is granted during a lookup.
+     - ``BankGrantAccess_A``, ``BankGrantWhenFree_A``
+   * - ``vp_landing``
+     - A narrow landing of a wide entry leaves the wide copy valid.
+     - ``LandingUnique_A``
+   * - ``upd_once``
+     - The queue frees its head slot while the bimodal lane still owes that slot's operation.
+     - ``UpdFreeApplied_A``
+   * - ``upd_drain``
+     - The queue frees a slot only when every slot is taken.
+     - ``UpdDrained_A``
+
+The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and their write-back buffers at full size and only the queue at two slots. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. The drain check counts quiet cycles itself and needs no rule. In simulation it fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does. In the copy with the ``upd_once`` fault, the unit testbench at queue depth 2 (seed 1) also stopped on ``UpdFreeApplied_A``.
+
+``upd_drain`` is bounded. ``abc pdr`` did not close it. A run stopped after 11 minutes on the clock had spent 185 s of processor time in the engine's seventh frame without proving it. The bounded run checks every trace of 32 cycles from reset, which lets a quiet run start in one of the first three cycles after reset, after at most two records, so the buffers hold at most the rows of those records. It therefore says nothing about a drain that starts with full buffers, with dirty rows to write back or with a far-target queue that holds entries, which are the cases that make up most of the bound. The checkers of both proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check them at queue depths 16, 4 and 2 on their random phases.
+
 Results
 -------
 
