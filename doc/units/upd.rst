@@ -356,5 +356,5 @@ Known limitations
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * ``make test-top_zero_bubble`` still drops 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settles. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depth 16 and by ``make test-unit_upd_depths`` at 4 and 2. Neither has been proved, and the random phases reach drains of at most 49 cycles, far below the bound of 210.
+* The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depth 16 and by ``make test-unit_upd_depths`` at 4 and 2. ``make formal`` proves at queue depth 2 that every accepted record is applied once or counted as dropped, but checks the drain bound only to a depth of 32 cycles from reset, which covers no drain that starts with full buffers, dirty rows or queued far-target entries. ``RowsNeedWork_A`` has not been proved. The random phases reach drains of at most 49 cycles, far below the bound of 210.
 * Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.
