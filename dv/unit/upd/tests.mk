@@ -10,6 +10,7 @@ UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_ga
 # Small queue depths, as the proofs use them, on fewer seeds
 UPD_TB_SMALL_DEPTHS ?= 4 2
 UPD_TB_SMALL_SEEDS  ?= 1 2
+UPD_TB_SMALL_DIR    := build/upd/unit_upd_depths$(COV_SUFFIX)
 
 TESTS += unit_upd unit_upd_depths
 
@@ -29,15 +30,15 @@ test-unit_upd:
 
 test-unit_upd_depths:
 	@for depth in $(UPD_TB_SMALL_DEPTHS); do \
-	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_DIR)/depth$$depth"; \
-	  mkdir -p $(UPD_TB_DIR)/depth$$depth; \
+	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_SMALL_DIR)/depth$$depth"; \
+	  mkdir -p $(UPD_TB_SMALL_DIR)/depth$$depth; \
 	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
 	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal -GQueueDepth=$$depth \
 	    -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
-	    --Mdir $(UPD_TB_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_DIR)/depth$$depth/build.log 2>&1 \
-	    || { tail -n 40 $(UPD_TB_DIR)/depth$$depth/build.log; exit 1; }; \
+	    --Mdir $(UPD_TB_SMALL_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_SMALL_DIR)/depth$$depth/build.log 2>&1 \
+	    || { tail -n 40 $(UPD_TB_SMALL_DIR)/depth$$depth/build.log; exit 1; }; \
 	  for seed in $(UPD_TB_SMALL_SEEDS); do \
 	    echo "unit_upd_depths: queue of $$depth, seed $$seed"; \
-	    $(UPD_TB_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	    $(UPD_TB_SMALL_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done; \
 	done
