@@ -310,6 +310,162 @@ Every register variable and every memory that Yosys infers must hold at most 4,0
 Runs of the current design
 --------------------------
 
+Run of commit c53638f
+~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run on commit ``c53638f`` with ``SYNTH_TIME_LIMIT=9000`` and four cores, on a machine shared with simulations and unit runs. It is the first whole-design run after the reset synchronizer's copy was made self-holding and the record's in-flight count became a tree. It predates the FTQ's registered allocation decision, the update engine split with its read counters, the value predictor's wide-way and hold rules, the value store's per-case arbitration and the tracker's restructured free-slot search, none of which it includes. The Yosys step took 3,803 s. The design has 89,389 registers and 46 macros, and no flop array is over 4,096 bits (344 arrays and memories, the largest 4,096 bits).
+
+As synthesized (step ``timing_synth``, slow corner), the worst setup slack is -325.3 ps, the total negative slack -684,955.5 ps, and 3,071 endpoints fail. The worst hold slack at the fast corner, with ideal clocks, is 8.4 ps. The reset synchronizer no longer limits any path (class ``reset_as_data`` 1,078.2 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 8 29 29
+
+   * - Class
+     - Slack (ps)
+     - Cells
+     - Start
+     - End
+   * - ``without_reset_sync``, ``unit_u_vp``
+     - -325.3
+     - 87
+     - ``u_btb/sweep_busy_o``
+     - ``u_vp/u_store/g_bank[2].g_macro[0]`` (``we_in``)
+   * - ``unit_u_pwr``
+     - -252.4
+     - 78
+     - ``u_upd/lane_valid_q[8]``
+     - ``u_pwr/g_counter[13].value_q[62]``
+   * - ``unit_u_vpv``
+     - 107.9
+     - 69
+     - ``u_ftq/head_o[1]``
+     - ``u_vpv/value_q[3962]``
+   * - ``unit_u_pwr_filter``
+     - 269.3
+     - 65
+     - ``u_upd/lane_valid_q[8]``
+     - ``u_pwr_filter/g_table[4].set_q[412]``
+   * - ``s1_index_hash``
+     - 303.9
+     - 63
+     - ``u_pipe/s1_pc_q[5]``
+     - ``u_vp/u_store/g_bank[2].g_macro[0]``
+   * - ``unit_u_upd``
+     - 327.0
+     - 67
+     - ``u_upd/lane_valid_q[8]``
+     - ``u_upd/g_tage[6].u_tage_wbb/state_q[1]``
+   * - ``unit_u_hist``
+     - 453.3
+     - 66
+     - ``u_btb/sweep_busy_o``
+     - ``u_hist/ghist_q[805]``
+   * - ``unit_u_tage``
+     - 492.4
+     - 58
+     - ``u_upd/lane_valid_q[8]``
+     - ``u_tage/g_table[1].g_bank[0]`` macro
+   * - ``value_s3``
+     - 586.5
+     - 63
+     - ``u_btb/sweep_busy_o``
+     - ``u_vp/s4_lane_q[310]``
+   * - ``unit_u_ubtb``
+     - 632.2
+     - 47
+     - ``u_ftq/head_o[0]``
+     - ``u_ubtb/entry_q[177]``
+   * - ``s1_fold_advance``
+     - 688.1
+     - 60
+     - ``u_btb/sweep_busy_o``
+     - ``u_hist/folds_o[32]``
+   * - ``unit_u_ftq``
+     - 748.5
+     - 58
+     - ``u_btb/sweep_busy_o``
+     - ``u_ftq/s3_done_q[17]``
+   * - ``unit_u_ittage``
+     - 803.1
+     - 56
+     - ``u_btb/sweep_busy_o``
+     - ``u_ittage/g_table[1]`` macro
+   * - ``unit_u_btb``
+     - 842.0
+     - 56
+     - ``u_btb/sweep_busy_o``
+     - ``u_btb/g_btb_bank[1]`` macro
+   * - ``value_s5``
+     - 878.6
+     - 57
+     - ``u_vp/s5_idx_q[0]``
+     - ``u_vpv/value_q[3962]``
+   * - ``redirect_to_pc``, ``unit_u_pipe``
+     - 920.5
+     - 45
+     - ``u_ftq/head_o[0]``
+     - ``u_pipe/s1_pc_q[19]``
+   * - ``unit_u_ras``
+     - 960.9
+     - 41
+     - ``u_ftq/head_o[0]``
+     - ``u_ras/ckpt_o[17]``
+   * - ``redirect_to_folds``
+     - 976.4
+     - 50
+     - ``u_ftq/redirect_idx[2]``
+     - ``u_hist/folds_o[160]``
+   * - ``s3_tables_to_pc``
+     - 1,543.5
+     - 47
+     - ``u_tage/meta_o[23]``
+     - ``u_pipe/s1_pc_q[44]``
+   * - ``s1_loop_pc``
+     - 1,559.1
+     - 33
+     - ``u_pipe/s1_pc_q[5]``
+     - ``u_pipe/s1_pc_q[39]``
+   * - ``value_s4``
+     - 1,577.2
+     - 32
+     - ``u_vp/s4_lane_q[282]``
+     - ``u_vp/s5_lane_q[110]``
+   * - ``s3_to_ftq``
+     - 1,583.7
+     - 34
+     - ``u_pipe/s3_q[77]``
+     - ``u_ftq/s3_done_q[17]``
+   * - ``s1_index_hash_folds``
+     - 1,848.5
+     - 29
+     - ``u_hist/folds_o[123]``
+     - ``u_tage/g_table[3].g_bank[0]`` macro
+   * - ``s1_loop_ubtb``
+     - 1,976.6
+     - 26
+     - ``u_ubtb/valid_q[63]``
+     - ``u_pipe/s1_pc_q[39]``
+   * - ``s3_override_pc``
+     - 2,034.7
+     - 29
+     - ``u_pipe/s3_q[78]``
+     - ``u_pipe/s1_pc_q[44]``
+
+The two failing classes and the weakest at-risk ones were restructured in the RTL after this run, without a change at the ports:
+
+* The worst path runs through the BTB's and TAGE's S3 answer into the pipeline's override, which squashes the S1 lookup in the same cycle, and then through about 900 ps of the value store's bank arbitration to the macro pins. The store now computes its fetch and write-back choices and every macro input for each case of the S1 lookup (none, served by the buffer, or a read of one of the four banks) from registered state and the early S1 set, and the late lookup valid only selects among them. ``make synth-vp`` on the changed store passes, with a worst slack of 60.9 ps in the training queue's drop-mark assignment (from ``u_store/sweep_busy_o`` to ``u_trainq/marks_q``), which is flop to flop and at risk.
+* ``unit_u_pwr`` ends in the 64-bit add of ``SRAM_RD_TOTAL``, behind the TAGE chip enables that the presence filter decides late. See the power unit's figures below for the change.
+* The tracker's free-slot search now finds both free slots from flops alone, and the redirect only selects between them. ``make synth-vpv`` went from 77.6 ps to 623.5 ps of slack.
+* The classes that started at ``u_ftq/count_q`` in the run of ``d35da27`` now start elsewhere, and the FTQ's allocation, retire and redirect-survival decisions have also been registered a cycle early since.
+
+The floorplan step's repair resized 723 cells in 6,431 s and ended with a worst setup slack of -2.0 ps and 10 failing endpoints, all at the inputs of the value store's macros on the path above, which has been restructured since. The step was still writing its final metrics when these figures were taken, so ``timing_floorplan`` had not run, no class figure after the floorplan is given, and the target did not pass on this commit.
+
+The whole design has not been synthesized on the final commit. A run of commit ``191c7ef`` (the FTQ, update engine and value predictor rules, but not the value store's per-case arbitration or the counters' late add) was started and had not finished its Yosys step when these figures were written.
+
+Earlier runs
+~~~~~~~~~~~~
+
 Before the change to the area script, two runs of ``make synth`` on the design with the context component, the presence filter and the clock groups did not finish. In the first, ABC stopped on an internal assertion (``Gia_ManAppendAnd``) while it mapped ``u_vp.u_record``, after 45 minutes. The ABC input saved from that run stops in the same way when it is mapped again (see `Mapping script`_). In the second, the Yosys step reached the 5,400 s step limit of ``syn/orfs/run.sh`` after ABC had mapped ``u_vp.u_store`` and ``u_vp.u_trainq``, while it mapped ``u_vpv``, on a machine that was running simulations at the same time.
 
 ``make synth`` was then run on commit ``d35da27`` with the area script (see `Mapping script`_), with ``SYNTH_TIME_LIMIT=14400`` because the Yosys step had not fitted before, on a machine shared with other jobs. The Yosys step took 3,278 s, inside the default limit of 5,400 s. The floorplan step's repair resized 18 cells in 1,514 s and ended with a worst setup slack of -11,039.7 ps and 30,625 failing endpoints, still led by the reset net described below. The run was stopped while the floorplan step wrote its final metrics, after 58 minutes in that step, so ``timing_floorplan`` did not run, the target did not pass, and no class figure after the floorplan is given. The design has 89,388 registers and 46 macros, and no flop array is over 4,096 bits (``u_ubtb/u_hints`` ``hints_q`` and ``tag_q`` and ``u_vpv`` ``value_q`` hold exactly 4,096).
