@@ -32,13 +32,14 @@ test-unit_upd_depths:
 	@for depth in $(UPD_TB_SMALL_DEPTHS); do \
 	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_SMALL_DIR)/depth$$depth"; \
 	  mkdir -p $(UPD_TB_SMALL_DIR)/depth$$depth; \
-	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
 	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal -GQueueDepth=$$depth \
 	    -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
 	    --Mdir $(UPD_TB_SMALL_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_SMALL_DIR)/depth$$depth/build.log 2>&1 \
 	    || { tail -n 40 $(UPD_TB_SMALL_DIR)/depth$$depth/build.log; exit 1; }; \
 	  for seed in $(UPD_TB_SMALL_SEEDS); do \
 	    echo "unit_upd_depths: queue of $$depth, seed $$seed"; \
-	    $(UPD_TB_SMALL_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	    $(UPD_TB_SMALL_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 \
+	      $(call cov_file,unit_upd_depths.depth$${depth}.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done; \
 	done
