@@ -214,15 +214,6 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``s3_pred.end_off  = '0;``
      - unit_pipe
      - killed (assertion)
-   * - 13
-     - pwr
-     - ``sbp_pwr.sv:208``
-     - data
-     - reset_value
-     - ``increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);``
-     - ``increment[CNT_MISPREDICT_RET] = '0;``
-     - unit_pwr
-     - killed
    * - 14
      - ras
      - ``sbp_ras.sv:149``
@@ -266,8 +257,8 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - flip_constant_bit
      - ``mask_owner_valid = 1'b0;``
      - ``mask_owner_valid = 1'b1;``
-     - proof
-     - equivalent
+     - unit_upd
+     - killed
    * - 21
      - upd
      - ``sbp_upd_pkg.sv:253``
@@ -304,15 +295,6 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``head_needs = head_valid_i || !head_hit && !head_fetching;``
      - unit_vp
      - killed (assertion)
-   * - 27
-     - vp
-     - ``sbp_vp_store.sv:216``
-     - data
-     - reset_value
-     - ``fetch_want = head_can || second_can;``
-     - ``fetch_want = '0;``
-     - unit_vp
-     - killed
    * - 28
      - vp
      - ``sbp_vp_trainq.sv:172``
@@ -376,6 +358,24 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``assign lookup_o = '0;``
      - unit_pipe
      - killed
+   * - 36
+     - vp
+     - ``sbp_vp.sv:425``
+     - data
+     - reset_value
+     - ``s4_lane_d[l].use_context = way.meta.chooser[VpChooserWidth-1];``
+     - ``s4_lane_d[l].use_context = '0;``
+     - unit_vp
+     - killed
+   * - 37
+     - upd
+     - ``sbp_upd_decode.sv:54``
+     - data
+     - flip_constant_bit
+     - ``known_slot[i] = '0;``
+     - ``known_slot[i] = '1;``
+     - proof
+     - equivalent
 
 
 Survivors
@@ -385,7 +385,9 @@ Mutants 09 and 10 showed that the ITTAGE testbench compares ``rsp_o.target`` and
 
 Mutant 15 showed that the TAGE testbench keeps ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
 
-Mutant 20 sets ``mask_owner_valid`` in every cycle. That signal only forms ``tage_ready``, which enters each buffer as ``op_ready_i``, and a buffer uses ``op_ready_i`` only in ``op_done_o = op_hit_o && op_ready_i``. When a table's allocation hits in its buffer, ``mask_owner_valid`` is set in both designs, so ``tage_ready`` differs only when ``op_hit_o`` is low. The proof leaves ``tage_ready``, ``mask_owner``, ``mask_owner_valid`` and the eight ``op_ready_i`` ports unmatched and proves every other signal of the flattened ``sbp_upd`` equal.
+Mutant 20 sets ``mask_owner_valid`` in every cycle. It was proved equivalent while the mask port's owner was found by a priority search, because the signal then only gated ``tage_ready`` when no buffer hit. Since the lane PCs are compared pairwise and a one-hot owner selects the result, the mutant stops every allocation that hits, and ``unit_upd`` kills it, so it was taken off ``dv/mutants/equivalent.tsv``.
+
+Mutant 37 sets the default of ``known_slot`` in the update engine's decode to all ones. Every read of ``known_slot[i]`` is qualified by ``known[i]``, and ``known[i]`` is set only together with a new ``known_slot[i]``, so the default is never seen. ``unit_upd`` passed on it, and the Yosys equivalence passes prove every output of ``sbp_upd_decode`` equal with ``known_slot`` left unmatched (35 s).
 
 Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset, and mutant 32 clears the S1 size of the predicted CFI in the micro-BTB answer. Both survived earlier runs. In this run ``unit_vp`` killed mutant 24 and ``unit_pipe`` killed mutant 32, so they are no longer listed as known failures.
 
@@ -407,6 +409,8 @@ Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid &&
 Mutant 25 (``sbp_vp_record.sv``, ``flip_constant_bit``, ``query_count_o[w] = '0;``) was killed by ``unit_vp``. Its line is gone since the record adds its in-flight counts in a tree of pairs, so the row was removed, and mutant 34 was drawn with seed ``starboard-mutants-6`` as one control line.
 
 Mutant 19 (``sbp_upd.sv``, ``reset_value``, ``lane_take_next[l] = lane_valid_q[l] && lane_done[l] && lane_next_valid[l];``) was killed by ``unit_upd``. Its line is gone since the lane pointers moved to ``sbp_upd_queue`` when the update engine was split, so the row was removed, and mutant 35 was drawn with seed ``starboard-mutants-7`` as one data line.
+
+Mutant 13 (``sbp_pwr.sv``, ``reset_value``, ``increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);``) was killed by ``unit_pwr``. Its line is gone since the counters add their registered events one cycle late, so the row was removed. Mutant 27 (``sbp_vp_store.sv``, ``reset_value``, ``fetch_want = head_can || second_can;``) was killed by ``unit_vp``. Its line is gone since the store computes its fetch choice for every case of the S1 lookup. Mutants 36 and 37 were drawn with seed ``starboard-mutants-8`` as two data lines.
 
 The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (to lines 101 and 387). Both are found by their text, as before. The proof of mutant 20 now reads ``sbp_upd_decode.sv`` and ``sbp_upd_queue.sv`` as well, and leaves ``mask_owner_pc`` unmatched in place of ``mask_owner``, the slot that the start PC was read from before the split.
 
