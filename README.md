@@ -93,7 +93,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 | strided_sum | 65.8% | 99.95% |
 | narrow_wide | 54.4% | 99.71% |
 | jump_table | 9.5% | 99.88% |
-| hash_probe, many_functions, recursion | under 0.6% | 93.5% to 100% |
+| hash_probe, many_functions, recursion | under 0.6% | 81.6% to 100% |
 | pointer_chase, ubtb_loop | 0% | no prediction used |
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
