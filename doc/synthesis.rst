@@ -461,7 +461,7 @@ The two failing classes and the weakest at-risk ones were restructured in the RT
 
 The floorplan step's repair resized 723 cells in 6,431 s and ended with a worst setup slack of -2.0 ps and 10 failing endpoints, all at the inputs of the value store's macros on the path above, which has been restructured since. The step was still writing its final metrics when these figures were taken, so ``timing_floorplan`` had not run, no class figure after the floorplan is given, and the target did not pass on this commit.
 
-The whole design has not been synthesized on the final commit. A run of commit ``191c7ef`` (the FTQ, update engine and value predictor rules, but not the value store's per-case arbitration or the counters' late add) was started and had not finished its Yosys step when these figures were written.
+The whole design has not been synthesized on the final commit. A run of commit ``191c7ef`` includes the FTQ's registered decisions, the update engine split with the two new read counters and the value predictor's wide-way and hold rules, but not the value store's per-case arbitration, the counters' late add or the tracker's new free-slot search. Its Yosys step took 5,123 s, and the design has 93,349 registers, 46 macros and no flop array over 4,096 bits (351 arrays and memories). As synthesized, the worst setup slack is -708.1 ps, the total negative slack -813,805.0 ps, and 3,146 endpoints fail. The worst path ends at ``u_pwr/g_counter[13].value_q[43]`` (``SRAM_RD_TOTAL``, whose sum grew from five to seven terms with the new counters), and the value store's macro inputs fail by 351.1 ps, which are the two paths changed afterwards. ``unit_u_vpv`` has 147.5 ps, ``s1_index_hash`` 269.4 ps, ``unit_u_pwr_filter`` 415.9 ps, ``unit_u_upd`` 470.9 ps, ``unit_u_hist`` 490.9 ps, ``value_s3`` 591.7 ps and ``unit_u_ftq`` 701.4 ps of slack. The run was stopped in the floorplan step, because it no longer matched the design.
 
 Earlier runs
 ~~~~~~~~~~~~

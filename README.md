@@ -41,8 +41,8 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - Speculative global and path history in circular buffers with 16 folded registers that advance by up to two bits a cycle and are recomputed in one cycle on a redirect.
 - 48-entry FTQ with in-order retire, exactly once per entry.
 - Commit-time update engine with a 16-entry queue, per-table write-back buffers and counted drops.
-- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, two trainings can land in one cycle, and a 64-entry tracker validates the released values.
-- APB4 registers with per-component enables, a gating enable, a clock-force bit, a table re-sweep command and 64-bit performance counters.
+- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, and two trainings can land in one cycle. A wide training of another load does not evict a confident or recently trained wide entry, so two wide loads of one window do not replace each other. A drop that finds no free drop mark holds releases for its own set only. A 64-entry tracker validates the released values.
+- APB4 registers with per-component enables, a gating enable, a clock-force bit, a table re-sweep command and 64-bit performance counters, which count every SRAM read enable of the design by class (lookups, the update engine's read-modify-write reads, the value training's row fetches and the FTQ's metadata reads).
 - Read gating: SRAM chip enables follow the kind hints of the micro-BTB entry or of a tagged window hint array, and a presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit.
 - Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before, and every gate is open during reset.
 
@@ -50,7 +50,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-One run on a clean clone of commit `77712f9` (this branch merged with the main line of that time) on the 8-core machine took 83 minutes and ended with `172 passed, 19 failed`. The steps took 88 s (lint), 159 s (elab), 2,996 s (test), 7 s (coverage), 0 s (formal) and 1,715 s (mutants). Other jobs shared the machine at a load average of 25 to 30 for the whole run, so these times are an upper bound. The failures were the four random tests, `unit_pwr` and `unit_pipe` in the test step, 11 checks of the coverage step (the missing `unit_pwr` data and 10 cover points of the random tests), the missing `make formal` target, and mutant 13, whose test is `unit_pwr`. `unit_pipe` stopped on a Verilator warning of its coverage build, which the next commit turns off. A run under `taskset -c 0,1` (two cores) on another clean clone of the same commit, started at the same time, took 44 s (lint), 141 s (elab) and 5,414 s (test), with the same test and coverage results. It was stopped as its mutants step began, 100 minutes after the start, so no full two-core time was measured. Its mutants run one at a time there, and they took 1,715 s four at a time on eight cores, so the whole run on two cores would not finish well inside 120 minutes under that load.
+CI_PLACEHOLDER
 
 | Command | What it does |
 | --- | --- |
@@ -60,6 +60,7 @@ One run on a clean clone of commit `77712f9` (this branch merged with the main l
 | `make test` | Builds the workload traces, then runs every unit and top-level test and prints `N passed, N failed` |
 | `make coverage` | Runs every test with line and branch coverage, then checks the figures and cover points (see the Coverage section of the Verification chapter) |
 | `make coverage-report` | Checks the coverage data of the last `make test COVERAGE=1` or `make coverage` without running the tests |
+| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` (FTQ order, value-store ownership, update engine applied once and drain, tracker, bank ports) and prints `N passed, N failed` |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (see `doc/mutants.rst`) |
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
@@ -72,16 +73,16 @@ Spike is not served by any package registry reachable here. The commit logs come
 
 ## Measured results
 
-Each figure names the make target that measured it. The figures come from one run of each test on the design of this commit, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
+Each figure names the make target that measured it. The figures come from one run of each test within the CI run named under Running, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
 | Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM read enables per 1,000 committed instructions, gating on over off | at most 50% | 33.3% over the whole set (2,465.4 against 7,411.7); 16.4% to 48.1% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | -0.20% over the whole set (18,312 against 18,348) | `make test-top_power_mispredict` |
-| Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.4% (740,352 against 1,629,184 bits, pattern table included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.862% of 53,803 validated predictions | `make test-top_value_accuracy` |
+| SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 42.1% over the whole set (3,606.1 against 8,555.8), with the update engine's and the FTQ's reads; 29.8% to 52.3% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | -0.20% over the whole set (18,312 against 18,349) | `make test-top_power_mispredict` |
+| Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.850% of 53,830 validated predictions | `make test-top_value_accuracy` |
 | Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.11 | `make test-top_power_reads` |
 
 Value coverage (used predictions per committed load) per program, from `make test-top_value_accuracy` with gating on:
@@ -98,21 +99,21 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design (commit `d35da27`, ABC area script) finished its Yosys step in 3,278 s with 89,388 registers, 46 macros and no flop array over 4,096 bits, but fails timing as synthesized by 218,124.4 ps, and the run was stopped in the floorplan step. Yosys had merged the reset synchronizer's data copy into its last stage, so the 37,403-load reset net also fed the S1 logic; its slew spoils most other paths too (worst path without the synchronizer -1,230.5 ps). The value predictor's S3 path fails by 658.6 ps through the record's 48-entry count. Both causes were changed afterwards (a self-holding copy in `sbp_reset_sync`, a tree of pairs for the count) and not synthesized again. Units synthesized alone with `make synth-<unit>` (600 ps port delays, before placement): `sbp_pipe` 972.8 ps, `sbp_ubtb` 738.6, `sbp_btb` 1,513.2, `sbp_tage` 1,214.2, `sbp_ittage` 1,494.7, `sbp_pwr` 1,568.1, `sbp_upd` 336.8 and `sbp_vpv` 77.6 ps of slack on `d35da27`; `sbp_vp` fails by 514.8 ps on a later commit, on the count path above. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. `make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC, `bank_req_i[76]` to a table macro's `wd_in[2]`). No other unit has been laid out yet. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not been run.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design of commit `c53638f` finished its Yosys step in 3,803 s with 89,389 registers, 46 macros and no flop array over 4,096 bits. As synthesized it fails by 325.3 ps (3,071 endpoints) on two paths, the value store's bank arbitration behind the S1 lookup valid, which the S3 override decides late, and the power unit's 64-bit add of `SRAM_RD_TOTAL` behind the TAGE chip enables (-252.4 ps). The floorplan repair brought the worst slack to -2.0 ps with 10 failing endpoints, all on the first path, and the target did not pass. Both paths were restructured afterwards without a change at the ports: the store computes its arbitration for every case of the lookup and the late valid only selects, and the counters add their events one cycle late behind a pending increment that every read includes. The FTQ's allocation decision and the tracker's free-slot search were registered or restructured as well. Units synthesized alone after these changes (`make synth-<unit>`, 600 ps port delays, before placement) have 60.9 ps of slack in `sbp_vp` (the training queue's drop-mark path), 623.5 ps in `sbp_vpv`, 1,543.1 ps in `sbp_pwr`, 635.1 ps in `sbp_upd` and 1,051.4 ps in `sbp_ftq`. The whole design has not been synthesized on the final commit. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. PNRRAS`make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC). No other unit has been laid out. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not finished.
 
 ## Known issues
 
-- `top_value_two_per_cycle` drops trainings: two trainings land in one cycle only when they hit different ways of one set, and the test's two wide loads share the single wide way of their set (listed in `dv/known_failures.txt`).
-- The SRAM read figures count lookup chip enables and the value training's row fetches, not the update engine's read-modify-write accesses or the sweeps.
-- The value predictor holds its releases after a drop that finds no free drop mark. The `overflow` scenario of `unit_vp` loses marks, but no test has a confident prediction in S4 or S5 when a hold starts, and the scenario also passes on the design before the hold was added.
-- Of the four terms of the update engine's busy output, the testbench shows that the ageing and far-target terms are needed; a copy without the buffer-row term still passes.
-- The top-level assertions compare return-stack levels below the top only when they come back to the top.
+- Timing is not met on the whole design as last measured. `make synth` on commit `c53638f` fails by 325.3 ps as synthesized, on the value store's bank arbitration behind the S1 lookup valid and on the power unit's 64-bit add of `SRAM_RD_TOTAL`. Both were restructured afterwards, and the whole design has not been synthesized again on the final commit (see above). In `make synth-vp` the training queue's drop-mark path from the store's sweep flag has only 60.9 ps of slack, and `s1_index_hash` had 303.9 ps in the whole-design run, so both are at risk after placement.
+- Layout covers only part of the design. `make pnr-pipe` passes, `make pnr-ittage` fails hold repair in CTS (the flow's buffer limit on input paths whose 100 ps minimum delay does not cover the propagated clock at the macros, worst -29.9 ps at BC), and the other units have not been laid out. `make pnr` as a whole has not been run. `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
+- The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist: Verilator's front end held 8.5 GB after 21 minutes and was stopped. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
+- CI on two cores has not been timed in full. A run under `taskset -c 0,1` on an earlier commit, on a machine loaded by other jobs, took 5,414 s for its test step alone and was stopped before its mutants.
+- `sbp_hist` reaches 82.8% of its line points. All five missed points are in constant functions that run only at elaboration, so no test can reach them, and they are not excluded.
+- The update engine's drain bound is checked by `make formal` only to 32 cycles from reset, which covers no drain that starts with full buffers, and `RowsNeedWork_A`, the argument for dropping the busy output's buffer-row term, is checked in simulation only.
+- Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`).
+- `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
-- Timing is not met on the whole design: the last `make synth` fails by 218,124.4 ps on the reset net and by 658.6 ps on the value predictor's S3 path (see above). Both were changed after the run and not synthesized again, and `sbp_vp` alone failed by 514.8 ps before the count change. Of the units, only `sbp_pipe` has been placed and routed, `sbp_ittage` fails hold repair in CTS, and the gate-level lockstep run of the whole-design netlist (`make netlist-harness`) has not been run (see `doc/synthesis.rst`). `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
-- `sbp_upd.sv` has about 730 lines of code and `sbp_ftq.sv` about 610, past the 600 lines at which a module should be split.
-- On commit `77712f9`, `make coverage` fails. `unit_pwr` stops because `sw/sbp_regs.h` names 30 counters and the register package 28, and the four random tests stop at a read of counter 28 or 29 that answers `pslverr`, so their cover points `resets`, `replays` and some `validated` read zero. Line and branch coverage are 98.5% and 99.3%, and `sbp_hist` (82.8% of line points, all in constant functions evaluated at elaboration) and `sbp_pwr` (86.7% of branch points) are under 90% (see the Coverage section of the Verification chapter).
-- `make formal` does not exist on that commit, so CI counts its step as one failure.
+- The macro simulation models of the netlist test (`dv/netlist/models`) were written once by a shell loop and are kept as source; that loop is not part of the project.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
 
 ## Documents
