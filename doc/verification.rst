@@ -622,7 +622,7 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
 
 CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on commit ``77712f9``. The data of ``unit_pipe`` comes from a rerun with the warning setting of the next commit, which changes no RTL, because its coverage build stopped on ``UNOPTFLAT`` in that run. On that commit ``unit_pwr`` stops before its build, because ``sw/sbp_regs.h`` names 30 counters and the register package 28, and the four random tests stop within 6,400 cycles at a read of counter 28 or 29 that answers ``pslverr``. The power unit's figures therefore come from the top-level tests alone, the random tests' cover points ``resets``, ``replays`` and (for two seeds) ``validated`` read zero, and ``make coverage`` fails on that commit for those reasons and for the missing ``unit_pwr`` data. The other 87 of the 97 cover points were reached.
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``fcb22b5``, in which every test passed and all 97 cover points were reached. The check passed (``105 passed, 0 failed``). Verilator's own summary over every point, the assertion blocks included, was 97.5% of line points and 90.4% of branch points.
 
 .. list-table::
    :header-rows: 1
@@ -631,12 +631,18 @@ The figures below were measured by ``make coverage-report`` after the test step 
    * - Unit
      - Line points reached
      - Branch points reached
+   * - ``sbp_bank_port``
+     - 2 of 2 (100%)
+     - 2 of 2 (100%)
    * - ``sbp_btb``
      - 17 of 17 (100%)
      - 30 of 30 (100%)
-   * - ``sbp_ftq``, ``sbp_ftq_retire``
-     - 40 of 40 (100%)
-     - 102 of 102 (100%)
+   * - ``sbp_clock_gate``
+     - 1 of 1 (100%)
+     - 2 of 2 (100%)
+   * - ``sbp_ftq``, ``sbp_ftq_redirect``, ``sbp_ftq_retire``
+     - 54 of 54 (100%)
+     - 122 of 122 (100%)
    * - ``sbp_hist``
      - 24 of 29 (82.8%)
      - 28 of 28 (100%)
@@ -647,52 +653,55 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 25 of 25 (100%)
      - 38 of 38 (100%)
    * - ``sbp_pwr``, ``sbp_pwr_filter``
+     - 33 of 33 (100%)
      - 32 of 32 (100%)
-     - 26 of 30 (86.7%)
    * - ``sbp_ras``
      - 12 of 12 (100%)
      - 30 of 30 (100%)
+   * - ``sbp_reset_sync``
+     - 2 of 2 (100%)
+     - 4 of 4 (100%)
+   * - ``sbp_rf_1r1w``, ``sbp_sram_sp``
+     - 2 of 2 (100%)
+     - 8 of 8 (100%)
    * - ``sbp_tage``
      - 22 of 22 (100%)
      - 38 of 38 (100%)
+   * - ``sbp_top``
+     - 11 of 11 (100%)
+     - 2 of 2 (100%)
    * - ``sbp_ubtb``, ``sbp_ubtb_hints``
      - 29 of 30 (96.7%)
      - 33 of 34 (97.1%)
-   * - ``sbp_upd``, ``sbp_upd_wbb``
-     - 83 of 83 (100%)
+   * - ``sbp_upd`` and its submodules
      - 108 of 108 (100%)
-   * - ``sbp_vp`` and its parts
-     - 120 of 121 (99.2%)
-     - 178 of 178 (100%)
+     - 118 of 118 (100%)
+   * - ``sbp_vp`` and its submodules
+     - 132 of 132 (100%)
+     - 201 of 202 (99.5%)
    * - ``sbp_vpv``
-     - 30 of 30 (100%)
-     - 24 of 24 (100%)
-   * - ``sbp_top``
-     - 11 of 11 (100%)
-     - none
-   * - ``sbp_bank_port`` and the four primitives
-     - 7 of 7 (100%)
-     - 16 of 16 (100%)
+     - 56 of 56 (100%)
+     - 39 of 40 (97.5%)
    * - Whole design
-     - 463 of 470 (98.5%)
-     - 675 of 680 (99.3%)
+     - 541 of 547 (98.9%)
+     - 751 of 754 (99.6%)
 
-These points were not reached:
+Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 25 75
 
    * - Unit
      - Points not reached
    * - ``sbp_hist``
-     - The line points of the constant functions ``out_position``, ``out_positions`` and ``fold_mask`` (lines 35 to 47 and 135 to 142). They are evaluated only during elaboration, for parameters, so no run can reach them. They are not excluded, because the unit is under 90%.
-   * - ``sbp_pwr``
-     - The ``if`` arms at line 169 (a write that clears the latched high counter word) and at lines 300, 303 and 307 (clear-all and counter writes of both words). No top-level test writes a counter, and ``unit_pwr`` did not run on this commit.
+     - The line points of the constant functions ``out_position``, ``out_positions`` and ``fold_mask`` (lines 35 to 47 and 135 to 142). They are evaluated only during elaboration, for parameters, so no run can reach them. They are not excluded, so the unit stays under 90% until they are rewritten as constant expressions outside a procedural block.
    * - ``sbp_ubtb``
-     - The ``else if (taken)`` arm of ``end_of`` (line 123), a taken 4-byte CFI that ends before the last halfword.
-   * - ``sbp_vp_store``
-     - The ``else if (head_valid_i && !enable_i)`` arm (lines 314 to 316), a training that reaches the store while the value predictor is disabled.
+     - The ``else if (taken)`` arm of ``end_of`` (lines 121 to 123), a taken 4-byte CFI that ends before the last halfword.
+   * - ``sbp_vp``
+     - The ``cond_then`` arm of a conditional at line 574 of ``sbp_vp.sv``.
+   * - ``sbp_vpv``
+     - The ``if`` at line 219 of ``rtl/sva/sbp_vpv_props.sv``, a checker that is compiled for simulation and proofs only, which the exclusion row does not cover because it is not inside an ``ifdef SBP_ASSERT_ON`` block.
 
 Continuous integration
 ----------------------
