@@ -1232,6 +1232,14 @@ Each row is one run of ``make pnr-<unit>``, read by ``syn/pnr/summary.py``. The 
      - Not reached
      - Not reached
      - Fail, CTS stopped on the hold buffer limit
+   * - ``sbp_ras``
+     - ``16c5767``
+     - 33,009 instances after placement
+     - Not reached
+     - Not reached
+     - Not reached
+     - Not reached
+     - Not finished. Placement and CTS passed, and detailed routing was in its first iteration (30%, 4,284 violations) after about an hour of global and detailed routing when these figures were written
 
 ``sbp_pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing, on a machine shared with other jobs. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port. Its worst hold path runs from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started the flow again from synthesis. Since then ``run.sh`` lays out a copy of the sources in ``build/pnr/<top>/src``.
 

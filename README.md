@@ -99,12 +99,12 @@ Value coverage (used predictions per committed load) per program, from `make tes
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design of commit `c53638f` finished its Yosys step in 3,803 s with 89,389 registers, 46 macros and no flop array over 4,096 bits. As synthesized it fails by 325.3 ps (3,071 endpoints) on two paths, the value store's bank arbitration behind the S1 lookup valid, which the S3 override decides late, and the power unit's 64-bit add of `SRAM_RD_TOTAL` behind the TAGE chip enables (-252.4 ps). The floorplan repair brought the worst slack to -2.0 ps with 10 failing endpoints, all on the first path, and the target did not pass. Both paths were restructured afterwards without a change at the ports: the store computes its arbitration for every case of the lookup and the late valid only selects, and the counters add their events one cycle late behind a pending increment that every read includes. The FTQ's allocation decision and the tracker's free-slot search were registered or restructured as well. Units synthesized alone after these changes (`make synth-<unit>`, 600 ps port delays, before placement) have 60.9 ps of slack in `sbp_vp` (the training queue's drop-mark path), 623.5 ps in `sbp_vpv`, 1,543.1 ps in `sbp_pwr`, 635.1 ps in `sbp_upd` and 1,051.4 ps in `sbp_ftq`. A later run on commit `191c7ef`, before those two changes but with the two new read counters, failed by 708.1 ps as synthesized on the same counter add and by 351.1 ps on the store. The whole design has not been synthesized on the final commit. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. PNRRAS`make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC). No other unit has been laid out. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not finished.
+Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design of commit `c53638f` finished its Yosys step in 3,803 s with 89,389 registers, 46 macros and no flop array over 4,096 bits. As synthesized it fails by 325.3 ps (3,071 endpoints) on two paths, the value store's bank arbitration behind the S1 lookup valid, which the S3 override decides late, and the power unit's 64-bit add of `SRAM_RD_TOTAL` behind the TAGE chip enables (-252.4 ps). The floorplan repair brought the worst slack to -2.0 ps with 10 failing endpoints, all on the first path, and the target did not pass. Both paths were restructured afterwards without a change at the ports: the store computes its arbitration for every case of the lookup and the late valid only selects, and the counters add their events one cycle late behind a pending increment that every read includes. The FTQ's allocation decision and the tracker's free-slot search were registered or restructured as well. Units synthesized alone after these changes (`make synth-<unit>`, 600 ps port delays, before placement) have 60.9 ps of slack in `sbp_vp` (the training queue's drop-mark path), 623.5 ps in `sbp_vpv`, 1,543.1 ps in `sbp_pwr`, 635.1 ps in `sbp_upd` and 1,051.4 ps in `sbp_ftq`. A later run on commit `191c7ef`, before those two changes but with the two new read counters, failed by 708.1 ps as synthesized on the same counter add and by 351.1 ps on the store. The whole design has not been synthesized on the final commit. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. `make pnr-ras` (33,009 instances, commit `16c5767`) passed placement and clock-tree synthesis and had not finished detailed routing when these figures were written. `make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC). No other unit has been laid out. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not finished.
 
 ## Known issues
 
 - Timing is not met on the whole design as last measured. `make synth` on commit `c53638f` fails by 325.3 ps as synthesized, and on `191c7ef` by 708.1 ps, on the value store's bank arbitration behind the S1 lookup valid and on the power unit's 64-bit add of `SRAM_RD_TOTAL`. Both were restructured afterwards, and the whole design has not been synthesized again on the final commit (see above). In `make synth-vp` the training queue's drop-mark path from the store's sweep flag has only 60.9 ps of slack, and `s1_index_hash` had 303.9 ps in the whole-design run, so both are at risk after placement.
-- Layout covers only part of the design. `make pnr-pipe` passes, `make pnr-ittage` fails hold repair in CTS (the flow's buffer limit on input paths whose 100 ps minimum delay does not cover the propagated clock at the macros, worst -29.9 ps at BC), and the other units have not been laid out. `make pnr` as a whole has not been run. `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
+- Layout covers only part of the design. `make pnr-pipe` passes, `make pnr-ras` had not finished routing, `make pnr-ittage` fails hold repair in CTS (the flow's buffer limit on input paths whose 100 ps minimum delay does not cover the propagated clock at the macros, worst -29.9 ps at BC), and the other units have not been laid out. `make pnr` as a whole has not been run. `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist: Verilator's front end held 8.5 GB after 21 minutes and was stopped. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - CI on two cores has not been timed in full. A run under `taskset -c 0,1` on an earlier commit, on a machine loaded by other jobs, took 5,414 s for its test step alone and was stopped before its mutants.
 - `sbp_hist` reaches 82.8% of its line points. All five missed points are in constant functions that run only at elaboration, so no test can reach them, and they are not excluded.
