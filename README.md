@@ -50,7 +50,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-CI_PLACEHOLDER
+One run on a clean clone of commit `fcb22b5` with an empty HOME, on an 8-core machine that was also running a layout, took 57 minutes and ended with `207 passed, 0 failed`. The steps took 97 s (lint), 182 s (elab), 1,576 s (test, 65 passed), 2 s (coverage, 105 passed), 799 s (formal, 6 passed, one proof after another) and 752 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents. CI has not been timed on two cores: a run under `taskset -c 0,1` on an earlier commit, on a machine loaded by other jobs, took 5,414 s for its test step alone and was stopped before its mutants, so whether it fits well inside 120 minutes there is not known.
 
 | Command | What it does |
 | --- | --- |
