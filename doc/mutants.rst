@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` (four mutants at a time, within the CI run), which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 34 and 35 were drawn after that run, and their results come from their own runs of ``make test-mutant_34`` and ``make test-mutant_35``. Mutant 20 was proved again on the split update engine with ``make test-mutant_20``, and mutant 18, whose line also moved, was killed again by its own run of ``make test-mutant_18``. Mutants 09, 10 and 15 ran their added test and mutant 20 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` within the CI run on commit ``fcb22b5``, which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 09, 10 and 15 ran their added test and mutant 37 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -421,4 +421,3 @@ Known limitations
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
 * 7 kills come from design assertions that the tests enable (06, 09, 10, 12, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
-* The proof of mutant 20 took 922 s against its limit of 1,200 s on the split update engine (608 s before the split). eqy was tried first for it, and its partition step did not finish within 10 minutes on the flattened update engine, so the proof uses the Yosys equivalence passes directly.
