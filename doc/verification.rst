@@ -536,7 +536,7 @@ Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drai
 
 ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
 
-The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle. The store pairs two trainings of one set when the head stays in its kind of way and either the second does too in another way, or the second, a different load, wants the wide way and loses it (to the head, which has just taken it, or to a kept resident). The written row is the head's result with the second's way taken from the second's result, and for a losing second its aged wide way or the keep field that the head's new wide entry has after one ageing step. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are restated in the proof harness, so a fault in the store's own pairing logic is not caught by this proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
+The value store proof is stated over the landing functions of the value predictor package rather than over ``sbp_vp_store``. For any row that holds at most one entry per load, any training or reset operation, any LFSR state and any pattern table entry, the row that ``vp_apply`` returns again holds at most one entry per load. The same holds for a pair landed in one cycle. The store pairs two trainings of one set when the head stays in its kind of way and either the second does too in another way, or the second, a different load, wants the wide way and loses it (to the head, which has just taken it, or to a kept resident). The written row is the head's result with the second's way taken from the second's result, and for a losing second its aged wide way or the keep field that the head's new wide entry has after one ageing step. This is how the store lands them, and every other row the store writes is a fetched row, a sweep row of invalid ways or a buffered copy, so by induction over the writes the invariant holds for every row. The pairing condition and the merge are the package functions ``vp_pair_lands`` and ``vp_pair_row``, which the store and the proof harness both call, so the proof covers the store's own pairing logic. Only the store's use of their results (which row it writes, and when) is outside the proof. In simulation, ``ValueEntryUnique_A`` in the top-level checks checks every row the store writes, whatever its source.
 
 The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
 

@@ -300,22 +300,8 @@ module sbp_vp_store
   vp_landing_t  land_second;
   // verilator lint_on UNUSEDSIGNAL
   vp_pt_entry_t second_pt;
-  logic         pair_keep;
-  logic         pair_lose;
   logic         pair_ok;
   vp_row_t      pair_row;
-
-  function automatic vp_row_t merge_way(vp_row_t row, vp_row_t other, logic [VpWayWidth-1:0] way);
-    vp_row_t merged;
-    merged = row;
-    if (way == VpWayWidth'(VpWideWay)) begin
-      merged.keep = other.keep;
-      merged.wide = other.wide;
-    end else begin
-      merged.narrow[way] = other.narrow[way];
-    end
-    return merged;
-  endfunction
 
   always_comb begin
     land_row = head_fetching ? bank_row[bank_of(fill_set_q)] : wbb_row(head_slot);
@@ -328,29 +314,11 @@ module sbp_vp_store
     second_pt = land_head.pt_write && pt_idx_o[1] == pt_idx_o[0] ? land_head.pt_entry :
         pt_entry_i[1];
     land_second = vp_apply(land_row, second_i, vp_lfsr_next(lfsr_q), second_pt);
-    pair_keep = land_second.keeps && land_head.way != land_second.way;
-    pair_lose = land_second.wants && (land_head.wide || land_second.loses) &&
-        (second_i.tag != head_i.tag || second_i.offset != head_i.offset);
-    pair_ok = second_valid_i && land_head.train && land_second.train &&
-        second_i.set == head_i.set && land_head.keeps && (pair_keep || pair_lose);
+    pair_ok = second_valid_i && vp_pair_lands(head_i, second_i, land_head, land_second);
   end
 
-  // A head on the wide way has just set keep, so the losing second ages it by one. Otherwise
-  // the head left the wide way alone and the second's own result holds the aged resident.
   always_comb begin
-    pair_row = merge_way(land_head.row, land_second.row, land_second.way);
-    if (pair_lose) begin
-      pair_row = land_head.row;
-      if (land_second.hit) begin
-        pair_row = merge_way(land_head.row, land_second.row, land_second.way);
-      end
-      if (land_head.wide) begin
-        pair_row.keep = VpKeepMax - 1'b1;
-      end else begin
-        pair_row.keep = land_second.row.keep;
-        pair_row.wide = land_second.row.wide;
-      end
-    end
+    pair_row = vp_pair_row(head_i, second_i, land_head, land_second);
   end
 
   // Install a fetched row and start the next fetch

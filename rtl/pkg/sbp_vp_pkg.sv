@@ -670,6 +670,61 @@ package sbp_vp_pkg;
     return result;
   endfunction
 
+
+  // Take one way of another row, with the wide way's keep field
+  function automatic vp_row_t vp_merge_way(vp_row_t row, vp_row_t other,
+                                           logic [VpWayWidth-1:0] way);
+    vp_row_t merged;
+    merged = row;
+    if (way == VpWayWidth'(VpWideWay)) begin
+      merged.keep = other.keep;
+      merged.wide = other.wide;
+    end else begin
+      merged.narrow[way] = other.narrow[way];
+    end
+    return merged;
+  endfunction
+
+  // Second entry of another load that loses the wide way on the row the head leaves
+  function automatic logic vp_pair_loses(vp_train_t head_op, vp_train_t second_op,
+                                         vp_landing_t head, vp_landing_t second);
+    return second.wants && (head.wide || second.loses) &&
+        (second_op.tag != head_op.tag || second_op.offset != head_op.offset);
+  endfunction
+
+  // Head and second of one set that land in one cycle
+  function automatic logic vp_pair_lands(vp_train_t head_op, vp_train_t second_op,
+                                         vp_landing_t head, vp_landing_t second);
+    logic keep;
+    keep = second.keeps && head.way != second.way;
+    return head.train && second.train && second_op.set == head_op.set && head.keeps &&
+        (keep || vp_pair_loses(
+        head_op, second_op, head, second
+    ));
+  endfunction
+
+  // Row after a pair lands. A head on the wide way has just set keep, so the losing second ages
+  // it by one. Otherwise the head left the wide way alone and the second's own result holds the
+  // aged resident.
+  function automatic vp_row_t vp_pair_row(vp_train_t head_op, vp_train_t second_op,
+                                          vp_landing_t head, vp_landing_t second);
+    vp_row_t merged;
+    merged = vp_merge_way(head.row, second.row, second.way);
+    if (vp_pair_loses(head_op, second_op, head, second)) begin
+      merged = head.row;
+      if (second.hit) begin
+        merged = vp_merge_way(head.row, second.row, second.way);
+      end
+      if (head.wide) begin
+        merged.keep = VpKeepMax - 1'b1;
+      end else begin
+        merged.keep = second.row.keep;
+        merged.wide = second.row.wide;
+      end
+    end
+    return merged;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
 endpackage
