@@ -285,11 +285,11 @@ A later ``make synth`` on commit ``191c7ef`` includes the FTQ's registered decis
 Failing and at-risk paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The worst path of both runs goes through the BTB's and TAGE's S3 answer into the pipeline's override, which squashes the S1 lookup in the same cycle, and then through about 900 ps of the value store's bank arbitration to the macro pins (-325.3 ps on ``c53638f``, -351.1 ps on ``191c7ef``). The store now computes its fetch and write-back choices and every macro input for each case of the S1 lookup from registered state and the early S1 set, and the late lookup valid only selects among them.
+The value store's macro inputs fail in both runs (-325.3 ps on ``c53638f``, where they are the worst path, and -351.1 ps on ``191c7ef``). On ``c53638f`` the path goes through the BTB's and TAGE's S3 answer into the pipeline's override, which squashes the S1 lookup in the same cycle, and then through about 900 ps of the store's bank arbitration to the macro pins. The store now computes its fetch and write-back choices and every macro input for each case of the S1 lookup from registered state and the early S1 set, and the late lookup valid only selects among them.
 
 The second failing path ends in the 64-bit add of ``SRAM_RD_TOTAL`` in ``u_pwr``, behind the TAGE chip enables that the presence filter decides late (-252.4 ps on ``c53638f``, and -708.1 ps on ``191c7ef``, where the sum grew from five to seven read counts). The power unit now registers every counter event and adds it a cycle later, so every counter add starts from flops (see the Counter timing section of the Power control chapter). ``make synth-pwr`` gives at least 1,802.9 ps on every path into a counter flop.
 
-The whole design has not been synthesized with either change. After placement these paths are at risk: the training queue's drop-mark assignment in ``make synth-vp`` (60.9 ps, flop to flop from ``u_store/sweep_busy_o`` to ``u_trainq/marks_q``), ``s1_index_hash`` (303.9 ps on ``c53638f``, 269.4 ps on ``191c7ef``) and ``unit_u_vpv`` (107.9 ps on ``c53638f``), whose free-slot search has since been restructured.
+The whole design has not been synthesized with either change. After placement these paths are at risk: the training queue's drop-mark assignment in ``make synth-vp`` (60.9 ps, flop to flop from ``u_store/sweep_busy_o`` to ``u_trainq/marks_q``), ``s1_index_hash`` (303.9 ps on ``c53638f``, 269.4 ps on ``191c7ef``) and ``unit_u_vpv`` (107.9 ps on ``c53638f``, 147.5 ps on ``191c7ef``), whose free-slot search has since been restructured.
 
 .. note::
 
