@@ -30,7 +30,7 @@ The scripts ``syn/orfs/run.sh`` and ``syn/pnr/run.sh`` read the sources from the
 
    Variable, Default, Meaning
    ``SYNTH_FILELIST``, ``rtl/sbp.f``, "File list to synthesize, for example a copy of another commit's sources"
-   ``SYNTH_TIME_LIMIT``, 5400, "Limit of each synthesis step in seconds. A step that reaches it fails the target."
+   ``SYNTH_TIME_LIMIT``, 10800, "Limit of each synthesis step in seconds. A step that reaches it fails the target."
    ``SYNTH_WORK``, ``build/synth``, "Work directory, with one subdirectory per top"
    ``SYNTH_CORES``, ``nproc``, "Cores the flow may use, at most 4"
    ``PNR_FILELIST``, ``rtl/sbp.f``, "File list to lay out"
@@ -42,7 +42,7 @@ The scripts ``syn/orfs/run.sh`` and ``syn/pnr/run.sh`` read the sources from the
    ``NETLIST_TEST``, ``top_zero_bubble``, "Test that ``netlist-harness`` runs"
    ``NETLIST_INSTS``, 30000, "Instructions of each program that ``netlist-harness`` runs"
 
-Allow for long runs. The Yosys step of the whole design took 3,803 s on commit ``c53638f`` and 5,123 s on ``191c7ef``, and the floorplan repair of ``c53638f`` took 6,431 s, so set ``SYNTH_TIME_LIMIT`` to 9000 or more for ``make synth``. ABC maps the kept modules one after another on one core, so the Yosys step takes the sum of their times. A unit layout of 30,000 cells takes about an hour to route, and one of 60,000 cells needs about 18 GB, so you should run one layout at a time.
+Allow for long runs. The Yosys step of the whole design took 3,803 s on commit ``c53638f`` and 5,123 s on ``191c7ef``, and the floorplan repair of ``c53638f`` took 6,431 s, so the default limit of a step is three hours. ABC maps the kept modules one after another on one core, so the Yosys step takes the sum of their times. A unit layout of 30,000 cells takes about an hour to route, and one of 60,000 cells needs about 18 GB, so you should run one layout at a time.
 
 Synthesis flow
 --------------

@@ -4,7 +4,7 @@ set -euo pipefail
 
 top=${1:?usage: run.sh <top module>}
 filelist=${SYNTH_FILELIST:-rtl/sbp.f}
-limit=${SYNTH_TIME_LIMIT:-5400}
+limit=${SYNTH_TIME_LIMIT:-10800}
 root=$(pwd)
 work=$root/${SYNTH_WORK:-build/synth}/$top
 orfs_dir=$root/syn/orfs
