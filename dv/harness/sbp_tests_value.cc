@@ -95,6 +95,28 @@ double coverage_of(const Trace &trace, const CoreStats &core, const std::string 
   return part.committed ? part.coverage() : -1;
 }
 
+// Run one generated program at full fetch under light commit stalls and
+// redirects, with a watch that follows the reference model in every cycle
+template <typename Watch>
+void add_watched(TestSpec &spec, const std::string &program, uint64_t seed,
+                 void (*follow)(Watch &, const Trace &, const ref::RefTop &, uint64_t),
+                 std::function<void(const Watch &, const Trace &, const PhaseResult &, const Fail &)> judge) {
+  spec.programs = {program};
+  spec.seed = seed;
+  spec.core.fetch_ready = 1.0;
+  spec.core.commit_stall = 0.02;
+  spec.core.extra_redirect = 0.01;
+  spec.core.wb_min = 1;
+  spec.core.wb_max = 4;
+  auto watch = std::make_shared<Watch>();
+  spec.watch = [watch, follow](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
+    follow(*watch, trace, top, cycle);
+  };
+  spec.checks.push_back([watch, judge](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    judge(*watch, trace, runs[0], fail);
+  });
+}
+
 // Roles swap on the wide way
 
 struct SwapWatch {
@@ -157,19 +179,9 @@ void swap_watch(SwapWatch &watch, const Trace &trace, const ref::RefTop &top, ui
 }
 
 void add_wide_swap(TestSpec &spec) {
-  spec.programs = {"wide_swap"};
-  spec.seed = 71;
-  spec.core.fetch_ready = 1.0;
-  spec.core.commit_stall = 0.02;
-  spec.core.extra_redirect = 0.01;
-  spec.core.wb_min = 1;
-  spec.core.wb_max = 4;
-  auto watch = std::make_shared<SwapWatch>();
-  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
-    swap_watch(*watch, trace, top, cycle);
-  };
-  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
-    const CoreStats &core = runs[0].core;
+  add_watched<SwapWatch>(spec, "wide_swap", 71, swap_watch, [](const SwapWatch &watch, const Trace &trace,
+                                                                const PhaseResult &run, const Fail &fail) {
+    const CoreStats &core = run.core;
     uint64_t resident = 0, newcomer = 0;
     if (!marked(trace, "resident", resident) || !marked(trace, "newcomer", newcomer)) {
       fail("the program marks no resident or newcomer");
@@ -186,24 +198,24 @@ void add_wide_swap(TestSpec &spec) {
     if (early != 0) fail("the newcomer was used while the resident held the wide way");
     if (second < 0.5) fail("the newcomer was used for less than half of its instances after it ran alone");
 
-    if (!watch->model) {
+    if (!watch.model) {
       fail("the reference model did not run (+no_ref), so the wide way was not followed");
       return;
     }
     printf("  model: resident landed %" PRIu64 " times and was released %" PRIu64 " times; newcomer released %" PRIu64
            " times before the take and %" PRIu64 " after, %" PRIu64 " losing trainings landed beside the head\n",
-           watch->resident_landings, watch->resident_released, watch->newcomer_released_before,
-           watch->newcomer_released_after, watch->paired_losses);
-    if (watch->takes != 1) fail("the newcomer took the wide way " + std::to_string(watch->takes) + " times, expected once");
-    if (watch->takes_before_stop > 0) fail("the newcomer took the wide way while the resident still trained");
-    if (watch->takes == 1 && watch->take_after != watch->take_expected) {
-      fail("the newcomer took the wide way at its training " + std::to_string(watch->take_after) +
-           " after the resident's last, expected " + std::to_string(watch->take_expected));
+           watch.resident_landings, watch.resident_released, watch.newcomer_released_before,
+           watch.newcomer_released_after, watch.paired_losses);
+    if (watch.takes != 1) fail("the newcomer took the wide way " + std::to_string(watch.takes) + " times, expected once");
+    if (watch.takes_before_stop > 0) fail("the newcomer took the wide way while the resident still trained");
+    if (watch.takes == 1 && watch.take_after != watch.take_expected) {
+      fail("the newcomer took the wide way at its training " + std::to_string(watch.take_after) +
+           " after the resident's last, expected " + std::to_string(watch.take_expected));
     }
-    if (watch->newcomer_released_before > 0) fail("the newcomer was released before it held the wide way");
-    if (watch->newcomer_released_after < 100) fail("the newcomer was released fewer than 100 times after the take");
-    if (watch->paired_losses < 1000) fail("fewer than 1,000 losing trainings landed beside the head");
-    if (!watch->wide_is_newcomer_at_end) fail("the newcomer is not in the wide way at the end");
+    if (watch.newcomer_released_before > 0) fail("the newcomer was released before it held the wide way");
+    if (watch.newcomer_released_after < 100) fail("the newcomer was released fewer than 100 times after the take");
+    if (watch.paired_losses < 1000) fail("fewer than 1,000 losing trainings landed beside the head");
+    if (!watch.wide_is_newcomer_at_end) fail("the newcomer is not in the wide way at the end");
   });
 }
 
@@ -300,37 +312,27 @@ void pair_watch(PairWatch &watch, const Trace &trace, const ref::RefTop &top, ui
 }
 
 void add_wide_pair(TestSpec &spec) {
-  spec.programs = {"wide_pair"};
-  spec.seed = 72;
-  spec.core.fetch_ready = 1.0;
-  spec.core.commit_stall = 0.02;
-  spec.core.extra_redirect = 0.01;
-  spec.core.wb_min = 1;
-  spec.core.wb_max = 4;
-  auto watch = std::make_shared<PairWatch>();
-  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
-    pair_watch(*watch, trace, top, cycle);
-  };
-  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
-    const CoreStats &core = runs[0].core;
+  add_watched<PairWatch>(spec, "wide_pair", 72, pair_watch, [](const PairWatch &watch, const Trace &trace,
+                                                               const PhaseResult &run, const Fail &fail) {
+    const CoreStats &core = run.core;
     check_wrong_values(trace, core, fail);
-    if (!watch->model) {
+    if (!watch.model) {
       fail("the reference model did not run (+no_ref), so the wide moves were not followed");
       return;
     }
     printf("  model: %" PRIu64 " cycles with both loads committing wide values from narrow entries, %" PRIu64
            " pairs landed, %" PRIu64 " from different narrow ways, %" PRIu64 " with exactly one in the wide way, %" PRIu64
            " with the other in no way (all must match, at least 6)\n",
-           watch->together, watch->events, watch->distinct_ways, watch->one_wide, watch->other_gone);
-    printf("  model: first load released %" PRIu64 " times, second %" PRIu64 " times\n", watch->first_released,
-           watch->second_released);
-    for (const std::string &problem : watch->problems) fail(problem);
-    if (watch->events < 6) fail("fewer than 6 pairs of narrow entries turned wide together");
-    if (watch->events != watch->together) fail("not every pair that committed together was seen to land");
-    if (watch->distinct_ways != watch->events) fail("a pair did not come from two different narrow ways");
-    if (watch->one_wide != watch->events) fail("a pair did not leave exactly one entry in the wide way");
-    if (watch->other_gone != watch->events) fail("the entry that lost the wide way kept a way");
-    if (watch->first_released < 200) fail("the load in the wide way was released fewer than 200 times");
+           watch.together, watch.events, watch.distinct_ways, watch.one_wide, watch.other_gone);
+    printf("  model: first load released %" PRIu64 " times, second %" PRIu64 " times\n", watch.first_released,
+           watch.second_released);
+    for (const std::string &problem : watch.problems) fail(problem);
+    if (watch.events < 6) fail("fewer than 6 pairs of narrow entries turned wide together");
+    if (watch.events != watch.together) fail("not every pair that committed together was seen to land");
+    if (watch.distinct_ways != watch.events) fail("a pair did not come from two different narrow ways");
+    if (watch.one_wide != watch.events) fail("a pair did not leave exactly one entry in the wide way");
+    if (watch.other_gone != watch.events) fail("the entry that lost the wide way kept a way");
+    if (watch.first_released < 200) fail("the load in the wide way was released fewer than 200 times");
   });
 }
 
@@ -506,27 +508,15 @@ void burst_watch(BurstWatch &watch, const Trace &trace, const ref::RefTop &top, 
 }
 
 void add_mark_burst(TestSpec &spec) {
-  spec.programs = {"mark_burst"};
-  spec.seed = 73;
-  spec.core.fetch_ready = 1.0;
-  spec.core.commit_stall = 0;
-  spec.core.extra_redirect = 0;
-  spec.core.resolve_min = spec.core.resolve_max = 3;
-  spec.core.pd_min = spec.core.pd_max = 3;
-  spec.core.rename_min = spec.core.rename_max = 2;
-  spec.core.wb_min = spec.core.wb_max = 1;
-  auto watch = std::make_shared<BurstWatch>();
-  spec.watch = [watch](const Trace &trace, const ref::RefTop &top, uint64_t cycle) {
-    burst_watch(*watch, trace, top, cycle);
-  };
-  spec.checks.push_back([watch](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
-    const CoreStats &core = runs[0].core;
+  add_watched<BurstWatch>(spec, "mark_burst", 73, burst_watch, [](const BurstWatch &watch, const Trace &trace,
+                                                                  const PhaseResult &run, const Fail &fail) {
+    const CoreStats &core = run.core;
     uint64_t quiet = 0;
     if (!marked(trace, "quiet", quiet)) {
       fail("the program marks no quiet load");
       return;
     }
-    printf("  TRAIN_DROP %.0f\n", counter_of(runs[0], "train_drop"));
+    printf("  TRAIN_DROP %.0f\n", counter_of(run, "train_drop"));
 
     // A load whose hold another load's training ended may use wrong values
     // until its own training lands; the model counts those releases
@@ -540,34 +530,42 @@ void add_mark_burst(TestSpec &spec) {
     const uint32_t before = 149;
     double after = coverage_of(trace, core, "quiet", quiet, before, before + 100);
     if (after < 0.5) fail("the quiet load was used for less than half of its first 100 instances after the burst");
-    if (counter_of(runs[0], "train_drop") <= 0) fail("the burst dropped no training");
+    if (counter_of(run, "train_drop") <= 0) fail("the burst dropped no training");
 
-    if (!watch->model) {
+    if (!watch.model) {
       fail("the reference model did not run (+no_ref), so the holds were not followed");
       return;
     }
     printf("  model: %" PRIu64 " lost marks, %" PRIu64 " holds, %" PRIu64 " ended, longest %" PRIu64
            " cycles, at most %" PRIu64 " landings from the acceptance of the first training after the last lost mark "
            "(limit %" PRIu64 "), %" PRIu64 " releases of a held set, %" PRIu64 " sweeps after reset\n",
-           watch->lost_marks, watch->holds, watch->holds_ended, watch->longest, watch->most_landings, kHoldLandings,
-           watch->released_while_held, watch->sweeps_seen);
+           watch.lost_marks, watch.holds, watch.holds_ended, watch.longest, watch.most_landings, kHoldLandings,
+           watch.released_while_held, watch.sweeps_seen);
     printf("  model: %" PRIu64 " picks at full confidence of a newly held set in S4 or S5, %" PRIu64
            " of them eligible; quiet entry checked in %" PRIu64 " cycles, lost in %" PRIu64 "\n",
-           watch->hold_meets_confident, watch->hold_meets_eligible, watch->quiet_checked, watch->quiet_lost);
+           watch.hold_meets_confident, watch.hold_meets_eligible, watch.quiet_checked, watch.quiet_lost);
     printf("  wrong used values %" PRIu64 ", at most the %" PRIu64 " releases of %" PRIu64
            " loads whose hold another load's training ended\n",
-           wrong, watch->exposed_releases, watch->exposed_loads);
-    if (wrong > watch->exposed_releases) fail("more wrong values were used than the ended holds explain");
-    for (size_t i = 0; i < watch->problems.size() && i < 10; i++) fail(watch->problems[i]);
-    if (watch->problems.size() > 10) fail(std::to_string(watch->problems.size() - 10) + " more hold problems");
-    if (watch->lost_marks == 0 || watch->holds == 0) fail("no drop lost its mark, so no set was held");
-    if (watch->holds_ended == 0) fail("no hold ended");
-    if (watch->released_while_held > 0) fail("a held set released a prediction");
-    if (watch->sweeps_seen > 0) fail("the value table was swept after reset");
-    if (watch->quiet_checked == 0) fail("the quiet entry never reached full confidence");
-    if (watch->quiet_lost > 0) fail("the confident quiet entry lost its way or confidence without a training");
-    if (watch->hold_meets_eligible == 0) fail("no hold started with an eligible pick of its set in S4 or S5");
+           wrong, watch.exposed_releases, watch.exposed_loads);
+    if (wrong > watch.exposed_releases) fail("more wrong values were used than the ended holds explain");
+    for (size_t i = 0; i < watch.problems.size() && i < 10; i++) fail(watch.problems[i]);
+    if (watch.problems.size() > 10) fail(std::to_string(watch.problems.size() - 10) + " more hold problems");
+    if (watch.lost_marks == 0 || watch.holds == 0) fail("no drop lost its mark, so no set was held");
+    if (watch.holds_ended == 0) fail("no hold ended");
+    if (watch.released_while_held > 0) fail("a held set released a prediction");
+    if (watch.sweeps_seen > 0) fail("the value table was swept after reset");
+    if (watch.quiet_checked == 0) fail("the quiet entry never reached full confidence");
+    if (watch.quiet_lost > 0) fail("the confident quiet entry lost its way or confidence without a training");
+    if (watch.hold_meets_eligible == 0) fail("no hold started with an eligible pick of its set in S4 or S5");
   });
+
+  // Hold the core to a steady rhythm, so the burst drops trainings
+  spec.core.commit_stall = 0;
+  spec.core.extra_redirect = 0;
+  spec.core.resolve_min = spec.core.resolve_max = 3;
+  spec.core.pd_min = spec.core.pd_max = 3;
+  spec.core.rename_min = spec.core.rename_max = 2;
+  spec.core.wb_max = 1;
 }
 }  // namespace
 
