@@ -103,6 +103,14 @@ The sources are in ``dv/tests/cases/workloads/``. Programs written in C are buil
      - C, ``-O2``
      - A 512-node linked list in shuffled order, walked 41 times. Each node yields a wide pointer load and a value load, and a data-dependent branch.
      - 136,454
+   * - ``bump_list``
+     - C, ``-O2``
+     - A list of 320 session records, each allocated from a bump allocator together with a 40-byte buffer, so the next pointers step by 56 bytes. The list is scanned 41 times. In each node the next-pointer load follows a load of the state and, for an open session, a load of the retry count, all in one 32-byte window.
+     - 117,046
+   * - ``hot_chain``
+     - C, ``-O2``
+     - Lookups in a chained hash table of 64 buckets and 192 entries that cycle through three hot keys, which are first, second and third in their chains. The bucket load and the chain load each cycle through three pointers, and the key load through six keys.
+     - 127,119
    * - ``jump_table``
      - C, ``-O2``
      - A stack-machine interpreter that dispatches 13 opcodes through a ``switch`` compiled to a jump table. It gives indirect jumps with many targets from one PC.
@@ -142,6 +150,16 @@ The sources are in ``dv/tests/cases/workloads/``. Programs written in C are buil
 
 The instruction counts were measured by ``make traces``. A fetch block here follows the architecture's rule on the committed path: it starts at a PC and ends after a taken CFI or at the end of its 32-byte window, and a 4-byte instruction at offset 30 belongs to the block in which it starts.
 
+Pointer chases
+~~~~~~~~~~~~~~
+
+``pointer_chase``, ``bump_list`` and ``hot_chain`` stand for the pointer-chasing server code of the requirements. The next pointers of ``pointer_chase`` follow neither a stride nor a short cycle, so no prediction is expected there. The next pointers of ``bump_list`` keep one stride, and the pointers that ``hot_chain`` loads repeat with a period of three. In ``make test-top_value_accuracy`` the predictor still uses almost none of these pointer values. It uses 199 of the 35,471 committed loads of ``bump_list``, and the 31.2% coverage of ``hot_chain`` comes from the two narrow loads of its request loop.
+
+* In ``bump_list`` GCC places the next-pointer load at offset 14 of its window, behind the state load (offset 3) and the retry load (offset 11). A block that holds all three loads picks only the first two, and its record without a slot for the pointer load makes that load uncounted for every instance in flight (see the In-flight count section of :doc:`units/vp`). The pointer load is therefore predicted only in the rare stretches where no open session is in flight.
+* In ``hot_chain`` the bucket load and the chain load are both wide and lie in one window, so they share its single wide way. The bucket load keeps it, and the chain load never gets an entry. The bucket load's context component never reaches full confidence, because the key load of the same window, which turns over six values in four slots, keeps resetting the counters of one of the three pattern table entries that the bucket load's cycle needs. The table index mixes the offset of the load into the same bits as the newest value slots of the pattern, so two loads of one window share an entry whenever their patterns differ by the XOR of their offsets.
+
+Both causes were traced with the reference model, on a copy of the testbench that reports the landings and picks of every load. They are properties of the value predictor as specified, not differences between the design and the model.
+
 Tests on the traces
 -------------------
 
@@ -165,7 +183,7 @@ Three top-level tests run the whole set, and each checks one requirement over it
 Purpose check
 -------------
 
-The test ``traces_purpose`` (``make test-traces_purpose``) reads every trace and checks that it holds what the top-level tests use it for. Every trace must run between 20,000 and 300,000 instructions. A program with a listed purpose must show it, for example a call stack 42 deep in ``recursion``, all four narrow and wide crossings in ``narrow_wide``, every listed CFI and a load at offset 30 in ``window_straddle``, at most 64 distinct blocks in ``ubtb_loop`` and more than 256 in ``many_functions``. A program with no listed purpose is checked for its length only, and the check says so.
+The test ``traces_purpose`` (``make test-traces_purpose``) reads every trace and checks that it holds what the top-level tests use it for. Every trace must run between 20,000 and 300,000 instructions. A program with a listed purpose must show it, for example a call stack 42 deep in ``recursion``, all four narrow and wide crossings in ``narrow_wide``, every listed CFI and a load at offset 30 in ``window_straddle``, at most 64 distinct blocks in ``ubtb_loop``, more than 256 in ``many_functions``, a wide load that keeps one stride for 300 instances in at least 40 scans of ``bump_list``, and two wide loads in ``hot_chain`` that each repeat two to four values with a period of 2 or 3 for at least 2,000 instances. A program with no listed purpose is checked for its length only, and the check says so.
 
 Limitations
 -----------

@@ -54,6 +54,29 @@ class Trace:
                 best = max(best, run)
         return best
 
+    def strided_walks(self, length):
+        """Most runs of at least length equal non-zero steps over wide values, at any one load PC."""
+        best = 0
+        for values in self.values.values():
+            walks, run, step = 0, 0, None
+            for before, after in zip(values, values[1:]):
+                delta = (after - before) & MASK64
+                steady = delta == step and delta != 0 and not narrow(before) and not narrow(after)
+                run, step = (run + 1 if steady else 1), delta
+                walks += run == length
+            best = max(best, walks)
+        return best
+
+    def short_cycles(self, instances):
+        """Load PCs whose wide values repeat with a period of 2 or 3 over 2 to 4 values, for instances or more."""
+        found = 0
+        for values in self.values.values():
+            if len(values) < instances or len(set(values)) not in range(2, 5) or any(map(narrow, values)):
+                continue
+            found += any(all(values[i] == values[i - period] for i in range(period, len(values)))
+                         for period in (2, 3))
+        return found
+
     def at_window_end(self):
         """(size, kind or L for a load, taken) of instructions at offset 30 of a window."""
         return {(size, "L" if load else kind, taken) for pc, size, kind, taken, _, load, _ in self.rows
@@ -78,6 +101,11 @@ PURPOSES = {
     "pointer_chase": [
         ("at least 20% loads", lambda t: t.loads * 5 >= len(t.rows)),
         ("at least 10,000 wide load values", lambda t: t.wide >= 10_000)],
+    "bump_list": [
+        ("a wide load keeping one stride for 300 instances, 40 times", lambda t: t.strided_walks(300) >= 40)],
+    "hot_chain": [
+        ("two wide loads cycling with a period of 2 or 3 for 2,000 instances",
+         lambda t: t.short_cycles(2_000) >= 2)],
     "jump_table": [
         ("a table jump reaching 8 targets", lambda t: max(Counter(
             pc for pc, _ in {(row[0], row[4]) for row in t.rows if row[2] == "I"}).values(), default=0) >= 8),
