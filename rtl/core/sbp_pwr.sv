@@ -12,7 +12,7 @@ module sbp_pwr
     input  apb_req_t    apb_req_i,
     output apb_rsp_t    apb_rsp_o,
     input  perf_evt_t   perf_i,
-    input  rd_count_t   sram_rd_update_i,
+    input  upd_reads_t  sram_rd_update_i,
     input  rd_count_t   sram_rd_ftq_i,
     input  sweep_busy_t sweep_busy_i,
     input  logic        stall_i,
@@ -50,12 +50,13 @@ module sbp_pwr
   logic                             in_reset;
   clock_en_t                        clock_en;
   logic                             sweep_req_q;
-  counter_t                         counter_q     [NumCounters];
-  counter_t                         counter_d     [NumCounters];
-  counter_t                         counter_value [NumCounters];
-  increment_t                       increment     [NumCounters];
+  counter_t                         counter_q       [NumCounters];
+  counter_t                         counter_d       [NumCounters];
+  counter_t                         counter_value   [NumCounters];
+  increment_t                       increment       [NumCounters];
   perf_evt_t                        perf_q;
-  rd_count_t                        rd_update_q;
+  upd_reads_t                       rd_update_q;
+  rd_count_t                        rd_update_count;
   rd_count_t                        rd_ftq_q;
   logic                             idle_q;
   logic                             cycle_q;
@@ -279,6 +280,21 @@ module sbp_pwr
     end
   end
 
+  // Count the update engine's granted reads in a tree of pairs
+  localparam int unsigned ReadLeaves = 1 << $clog2(UpdReadPorts);
+  rd_count_t read_sum[2*ReadLeaves-1];
+
+  always_comb begin
+    for (int unsigned i = 0; i < ReadLeaves; i++) begin
+      read_sum[ReadLeaves-1+i] = i < UpdReadPorts ? rd_count_t'(rd_update_q[i]) : '0;
+    end
+    for (int i = ReadLeaves - 2; i >= 0; i--) begin
+      read_sum[i] = read_sum[2*i+1] + read_sum[2*i+2];
+    end
+  end
+
+  assign rd_update_count = read_sum[0];
+
   // Collect the pending increments
   always_comb begin
     increment[CNT_LOOKUP] = increment_t'(perf_q.lookup);
@@ -297,7 +313,7 @@ module sbp_pwr
     increment[CNT_SRAM_RD_TOTAL] =
         increment_t'(perf_q.sram_rd_btb) + increment_t'(perf_q.sram_rd_bim) +
         increment_t'(perf_q.sram_rd_tage) + increment_t'(perf_q.sram_rd_ittage) +
-        increment_t'(perf_q.sram_rd_vp) + increment_t'(rd_update_q) + increment_t'(rd_ftq_q);
+        increment_t'(perf_q.sram_rd_vp) + increment_t'(rd_update_count) + increment_t'(rd_ftq_q);
     increment[CNT_UPDATE_DROP] = increment_t'(perf_q.update_drop);
     increment[CNT_UPDATE_DISCARD] = increment_t'(perf_q.update_discard);
     increment[CNT_TRAIN_DROP] = increment_t'(perf_q.train_drop);
@@ -312,7 +328,7 @@ module sbp_pwr
     increment[CNT_GATED_UPD] = increment_t'(gated_q[GROUP_UPD]);
     increment[CNT_GATED_VP] = increment_t'(gated_q[GROUP_VP]);
     increment[CNT_GATED_VPV] = increment_t'(gated_q[GROUP_VPV]);
-    increment[CNT_SRAM_RD_UPDATE] = increment_t'(rd_update_q);
+    increment[CNT_SRAM_RD_UPDATE] = increment_t'(rd_update_count);
     increment[CNT_SRAM_RD_FTQ] = increment_t'(rd_ftq_q);
   end
 

@@ -135,8 +135,7 @@ module sbp_top
   logic [NumClockGroups-1:0] group_clk;
   logic upd_busy;
   logic vp_busy;
-  sbp_upd_pkg::upd_rd_count_t upd_sram_rd;
-  rd_count_t sram_rd_update;
+  upd_reads_t sram_rd_update;
   rd_count_t sram_rd_ftq;
 
   // Release reset synchronously
@@ -455,14 +454,13 @@ module sbp_top
       .busy_o           (upd_busy),
       .perf_drop_o      (perf.update_drop),
       .perf_discard_o   (perf.update_discard),
-      .perf_sram_rd_o   (upd_sram_rd)
+      .perf_sram_rd_o   (sram_rd_update)
   );
 
   // Count the reads of the FTQ's metadata register files, all read at retire
   localparam int unsigned FtqMetaMacros = ($bits(pred_meta_t) + 63) / 64;
 
-  assign sram_rd_update = rd_count_t'(upd_sram_rd);
-  assign sram_rd_ftq    = retire_valid ? rd_count_t'(FtqMetaMacros) : '0;
+  assign sram_rd_ftq = retire_valid ? rd_count_t'(FtqMetaMacros) : '0;
 
   sbp_vp u_vp (
       .clk_i            (group_clk[GROUP_VP]),

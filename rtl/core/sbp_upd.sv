@@ -34,7 +34,7 @@ module sbp_upd
     output logic                                           busy_o,
     output logic                                           perf_drop_o,
     output logic                                           perf_discard_o,
-    output upd_rd_count_t                                  perf_sram_rd_o
+    output upd_reads_t                                     perf_sram_rd_o
 );
 
   localparam int unsigned TageIdxMax = TageSets - 1;
@@ -508,26 +508,27 @@ module sbp_upd
   // Read enables
   //--------------------------------------------------------------------------
 
-  // Count the granted bank reads of every lane
+  // Flag the granted bank reads of every lane
+  // The grants settle late, behind the lookups' chip enables, so the power
+  // unit registers these flags and counts them in the next cycle.
   always_comb begin
     perf_sram_rd_o = '0;
     for (int unsigned b = 0; b < BtbBanks; b++) begin
-      perf_sram_rd_o += upd_rd_count_t'(btb_bank_req_o[b].valid && !btb_bank_req_o[b].write &&
-                                         btb_bank_gnt_i[b]);
+      perf_sram_rd_o[b] = btb_bank_req_o[b].valid && !btb_bank_req_o[b].write && btb_bank_gnt_i[b];
     end
     for (int unsigned b = 0; b < BimBanks; b++) begin
-      perf_sram_rd_o += upd_rd_count_t'(bim_bank_req_o[b].valid && !bim_bank_req_o[b].write &&
-                                         bim_bank_gnt_i[b]);
+      perf_sram_rd_o[BtbBanks+b] = bim_bank_req_o[b].valid && !bim_bank_req_o[b].write &&
+          bim_bank_gnt_i[b];
     end
     for (int unsigned t = 0; t < TageTables; t++) begin
       for (int unsigned b = 0; b < TageBanks; b++) begin
-        perf_sram_rd_o += upd_rd_count_t'(tage_bank_req_o[t][b].valid &&
-                                           !tage_bank_req_o[t][b].write && tage_bank_gnt_i[t][b]);
+        perf_sram_rd_o[BtbBanks+BimBanks+t*TageBanks+b] = tage_bank_req_o[t][b].valid &&
+            !tage_bank_req_o[t][b].write && tage_bank_gnt_i[t][b];
       end
     end
     for (int unsigned t = 0; t < IttTables; t++) begin
-      perf_sram_rd_o += upd_rd_count_t'(itt_bank_req_o[t].valid && !itt_bank_req_o[t].write &&
-                                         itt_bank_gnt_i[t]);
+      perf_sram_rd_o[BtbBanks+BimBanks+TageTables*TageBanks+t] = itt_bank_req_o[t].valid &&
+          !itt_bank_req_o[t].write && itt_bank_gnt_i[t];
     end
   end
 
@@ -551,11 +552,16 @@ module sbp_upd
   end
 
   `SBP_ASSERT(RowsNeedWork_A, (lane_rows_busy & ~lane_valid & ~lane_ageing) == '0)
+
+  // Bound the granted reads: two fills each for the BTB and bimodal lanes,
+  // one per tagged bank and one per ITTAGE table
+  localparam int unsigned MaxReads = 2 + 2 + TageTables * TageBanks + IttTables;
+
+  `SBP_ASSERT(ReadsGranted_A, $countones(perf_sram_rd_o) <= MaxReads)
 `endif
 
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)
-  `SBP_ASSERT(ReadsGranted_A, perf_sram_rd_o <= upd_rd_count_t'(UpdMaxReads))
   `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o, perf_sram_rd_o})
   `SBP_ASSERT_KNOWN(MaskSetKnown_A, ubtb_mask_set_o.valid)
   `SBP_COVER(QueueFull_C, full && record_valid_i)

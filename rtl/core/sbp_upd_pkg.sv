@@ -28,11 +28,6 @@ package sbp_upd_pkg;
   localparam int unsigned IttKeyWidth = 8;
   localparam int unsigned IttRows[IttTables] = '{128, 128, 256};
 
-  // Granted bank reads per cycle: two fills each for the BTB and bimodal
-  // lanes, one per tagged bank and one per ITTAGE table
-  localparam int unsigned UpdMaxReads = 2 + 2 + TageTables * TageBanks + IttTables;
-  typedef logic [$clog2(UpdMaxReads+1)-1:0] upd_rd_count_t;
-
   // Write-back buffer row states
   typedef enum logic [1:0] {
     ROW_EMPTY = 2'd0,

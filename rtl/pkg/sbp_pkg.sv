@@ -82,6 +82,10 @@ package sbp_pkg;
   localparam int unsigned IttLineBits = 64;
   localparam int unsigned IttPathLen[IttTables] = '{8, 32, 64};
 
+  // Table bank ports of the update engine, one possible read each per cycle
+  localparam int unsigned UpdReadPorts = BtbBanks + BimBanks + TageTables * TageBanks + IttTables;
+  typedef logic [UpdReadPorts-1:0] upd_reads_t;
+
   // Return stack
   localparam int unsigned RasCommitDepth = 32;
   localparam int unsigned RasCommitPtrWidth = 5;

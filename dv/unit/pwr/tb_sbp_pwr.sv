@@ -27,7 +27,7 @@ module tb_sbp_pwr;
   apb_req_t          apb_req;
   apb_rsp_t          apb_rsp;
   perf_evt_t         perf;
-  rd_count_t         sram_rd_update;
+  upd_reads_t        sram_rd_update;
   rd_count_t         sram_rd_ftq;
   sweep_busy_t       sweep_busy;
   logic              stall;
@@ -195,7 +195,7 @@ module tb_sbp_pwr;
       12: return 64'(perf.sram_rd_vp);
       13:
       return 64'(perf.sram_rd_btb) + 64'(perf.sram_rd_bim) + 64'(perf.sram_rd_tage)
-          + 64'(perf.sram_rd_ittage) + 64'(perf.sram_rd_vp) + 64'(sram_rd_update)
+          + 64'(perf.sram_rd_ittage) + 64'(perf.sram_rd_vp) + 64'($countones(sram_rd_update))
           + 64'(sram_rd_ftq);
       14: return 64'(perf.update_drop);
       15: return 64'(perf.update_discard);
@@ -207,7 +207,7 @@ module tb_sbp_pwr;
       21: return 64'(stall);
       22: return 64'd1;
       23, 24, 25, 26, 27: return 64'(!model_clock_en() [index-23]);
-      28: return 64'(sram_rd_update);
+      28: return 64'($countones(sram_rd_update));
       29: return 64'(sram_rd_ftq);
       default: return 64'd0;
     endcase
@@ -351,7 +351,8 @@ module tb_sbp_pwr;
     perf.vp_correct = 2'($urandom);
     perf.vp_flush = ($urandom_range(15) == 0);
     perf.committed = 4'($urandom_range(8));
-    sram_rd_update = ($urandom_range(3) == 0) ? rd_count_t'($urandom) : rd_count_t'($urandom_range(3));
+    sram_rd_update = ($urandom_range(3) == 0) ? upd_reads_t'({$urandom, $urandom})
+                                              : upd_reads_t'($urandom) & upd_reads_t'($urandom);
     sram_rd_ftq = ($urandom_range(3) == 0) ? rd_count_t'($urandom) : rd_count_t'(5 * $urandom_range(1));
     stall = ($urandom_range(3) == 0);
     sweep_busy = 5'($urandom);

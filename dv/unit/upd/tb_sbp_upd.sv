@@ -49,7 +49,7 @@ module tb_sbp_upd #(
   ubtb_mask_set_t                                 mask_set;
   logic                                           perf_drop;
   logic                                           perf_discard;
-  sbp_upd_pkg::upd_rd_count_t                     perf_sram_rd;
+  upd_reads_t                                     perf_sram_rd;
   logic                                           busy;
 
   // Clock the engine only in reset and in cycles with a record, a sweep or
@@ -217,8 +217,9 @@ module tb_sbp_upd #(
   always @(posedge clk) begin
     if (rst_n) begin
       reads_total += served_reads;
-      if (int'(perf_sram_rd) != served_reads) begin
-        fail($sformatf("perf_sram_rd_o %0d, %0d reads granted", perf_sram_rd, served_reads));
+      if ($countones(perf_sram_rd) != served_reads) begin
+        fail($sformatf("perf_sram_rd_o %0d, %0d reads granted", $countones(perf_sram_rd),
+                       served_reads));
       end
     end
   end
