@@ -58,7 +58,7 @@ Ports
      - Pulse: part of a record was discarded because its table was disabled or sweeping.
    * - ``perf_sram_rd_o``
      - out
-     - Read requests granted on the BTB, bimodal, TAGE and ITTAGE banks in the cycle (0 to 23), counted in ``SRAM_RD_UPDATE`` (see the power chapter).
+     - One flag per bank port (4 BTB, 4 bimodal, 16 TAGE and 3 ITTAGE, in that order): a read request granted on that bank in the cycle. At most 23 are set. The power unit registers the flags and adds their count to ``SRAM_RD_UPDATE`` (see the power chapter).
 
 The bank requests follow the protocol of the table units. A request is formed from flops only and never depends on the grant of its cycle. A granted read returns the row on ``data`` of the read-data input in the next cycle. A granted write lands at the end of its cycle.
 
@@ -336,7 +336,7 @@ Verification
 
 The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in about 37,600 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1. The buffer-row term was removed (see `Busy output`_). With and without it, seeds 1 to 6 stop the clock in exactly the same number of cycles, and ``RowsNeedWork_A`` holds in every cycle.
 
-In every cycle the testbench compares ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
+In every cycle the testbench compares the number of flags set in ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
 
 ``make test-unit_upd_depths`` builds the testbench with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
