@@ -5,8 +5,8 @@ include $(SBP_ORFS_DIR)/config.mk
 
 export SDC_FILE = $(SBP_PNR_DIR)/constraint.sdc
 
-# Time the reset tree and the clock tree once CTS has built them
-export PRE_CTS_TCL  = $(SBP_PNR_DIR)/reset_timing.tcl
+# Time the reset tree, the clock tree and the ports once CTS has built them
+export PRE_CTS_TCL  = $(SBP_PNR_DIR)/tree_timing.tcl
 export POST_CTS_TCL = $(SBP_PNR_DIR)/clock_timing.tcl
 
 # Repair a little past zero slack
