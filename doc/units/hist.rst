@@ -63,6 +63,27 @@ At most one source changes the history in a cycle. A redirect comes first, then 
 
 After a redirect the folds, the global and path history and the positions equal the entry's checkpoint plus the corrected outcome. Bits written beyond the write position by squashed blocks are left in the buffer and are overwritten before they are ever read.
 
+Parameters
+----------
+
+The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the Layout section of the Synthesis and timing chapter).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Tables``
+     - ``TageTables`` (8)
+     - Tables with folds, from the shortest history. The folds of the other tables in ``folds_o`` are 0.
+   * - ``GlobalBits``
+     - ``GhistBits`` (1,024)
+     - Bits of the global buffer, a power of two. The write position has log2(``GlobalBits``) bits, so the unit takes the low bits of ``redirect_i.hist.ghist_ptr`` and extends ``ckpt_o.ghist_ptr`` with zeros.
+
+Elaboration fails unless ``GlobalBits`` is at most ``GhistBits`` and holds the longest kept history plus two bits for each FTQ entry (``TageHistLen[Tables-1] + 2 * FtqDepth``).
+
 Ports
 -----
 

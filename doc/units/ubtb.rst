@@ -131,6 +131,25 @@ Kept hints
 
 A rewrite never clears a hint bit of a live entry. A training whose BTB lookup missed, or whose BTB entry no longer holds the conditional slot, carries hints without ``has_cond``, and writing them would make the next lookups of the block skip both direction tables and predict its conditional not taken. Keeping the bits costs reads only for a block that really lost a kind. A bit is cleared when the entry is allocated to another block or invalidated.
 
+Parameters
+----------
+
+The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the Layout section of the Synthesis and timing chapter).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Entries``
+     - ``UbtbEntries`` (64)
+     - Entries, a power of two from 2 to 64. The pseudo-LRU tree has ``Entries`` - 1 bits, and ``rsp_o.entry`` is extended with zeros.
+   * - ``HintWindows``
+     - 1,024
+     - Entries of the window hint array, a power of two. The array is indexed by the next log2(``HintWindows``) PC bits above bit 4 and tagged with the 4 bits above those.
+
 Ports
 -----
 

@@ -4,7 +4,11 @@
 
 module sbp_hist
   import sbp_pkg::*;
-(
+#(
+    // Tagged tables with folds, from the shortest history
+    parameter int unsigned Tables     = TageTables,
+    parameter int unsigned GlobalBits = GhistBits
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     // Only the S1 fire and S2 valid bits of the stage control are needed here
@@ -27,7 +31,8 @@ module sbp_hist
     output path_hist_t  path_hist_o
 );
 
-  localparam int unsigned HistWindow = TageHistLen[TageTables-1];
+  localparam int unsigned HistWindow = TageHistLen[Tables-1];
+  localparam int unsigned GlobalPtrWidth = $clog2(GlobalBits);
   localparam int unsigned PathOutBits = $bits(path_hist_t);
   localparam int unsigned FoldPosWidth = $clog2(TageTagWidth + 1);
 
@@ -37,11 +42,11 @@ module sbp_hist
   endfunction
 
   typedef logic [FoldPosWidth-1:0] fold_pos_t;
-  typedef fold_pos_t pos_table_t[TageTables];
+  typedef fold_pos_t pos_table_t[Tables];
 
   function automatic pos_table_t out_positions(int unsigned width);
     pos_table_t positions;
-    for (int t = 0; t < TageTables; t++) begin
+    for (int t = 0; t < Tables; t++) begin
       positions[t] = FoldPosWidth'(out_position(TageHistLen[t], width));
     end
     return positions;
@@ -50,19 +55,25 @@ module sbp_hist
   localparam pos_table_t IdxOutPos = out_positions(TageIdxWidth);
   localparam pos_table_t TagOutPos = out_positions(TageTagWidth);
 
-  typedef logic [GhistBits-1:0] ghist_t;
+  typedef logic [GlobalBits-1:0] ghist_t;
   typedef logic [PhistBits-1:0] phist_t;
-  typedef logic [GhistPtrWidth-1:0] ghist_ptr_t;
+  typedef logic [GlobalPtrWidth-1:0] ghist_ptr_t;
   typedef logic [PhistPtrWidth-1:0] phist_ptr_t;
   typedef logic [HistWindow-1:0] hist_window_t;
-  typedef logic [TageTables-1:0][1:0] leave_t;
+  typedef logic [Tables-1:0][1:0] leave_t;
+
+  // Folds of the kept tables, laid out as tage_folds_t at the full size
+  typedef struct packed {
+    logic [Tables-1:0][TageIdxWidth-1:0] idx;
+    logic [Tables-1:0][TageTagWidth-1:0] tag;
+  } fold_set_t;
 
   // History a block saw in S1, kept while it is in S2 and S3
   typedef struct packed {
-    tage_folds_t folds;
-    leave_t      leave;
-    ghist_ptr_t  ghist_ptr;
-    phist_ptr_t  phist_ptr;
+    fold_set_t  folds;
+    leave_t     leave;
+    ghist_ptr_t ghist_ptr;
+    phist_ptr_t phist_ptr;
   } snapshot_t;
 
   ghist_t             ghist_q;
@@ -73,19 +84,20 @@ module sbp_hist
   phist_t             phist_d;
   phist_ptr_t         phist_ptr_q;
   phist_ptr_t         phist_ptr_d;
-  tage_folds_t        folds_q;
-  tage_folds_t        folds_d;
+  fold_set_t          folds_q;
+  fold_set_t          folds_d;
   snapshot_t          s1_snap;
   snapshot_t          s2_snap_q;
   snapshot_t          s3_snap_q;
 
   leave_t             s1_leave;
   hist_window_t       restore_window;
-  tage_folds_t        restore_base;
+  ghist_ptr_t         restore_ptr;
+  fold_set_t          restore_base;
   leave_t             restore_leave;
-  tage_folds_t        restore_folds;
-  tage_folds_t        s1_folds;
-  tage_folds_t        override_folds;
+  fold_set_t          restore_folds;
+  fold_set_t          s1_folds;
+  fold_set_t          override_folds;
 
   logic               write_en;
   ghist_ptr_t         write_ptr;
@@ -98,9 +110,9 @@ module sbp_hist
   function automatic ghist_t ghist_rotate(ghist_t value, ghist_ptr_t amount);
     ghist_t result;
     result = value;
-    for (int k = 0; k < GhistPtrWidth; k++) begin
+    for (int k = 0; k < GlobalPtrWidth; k++) begin
       if (amount[k]) begin
-        result = (result >> (1 << k)) | (result << (GhistBits - (1 << k)));
+        result = (result >> (1 << k)) | (result << (GlobalBits - (1 << k)));
       end
     end
     return result;
@@ -124,8 +136,8 @@ module sbp_hist
     /* verilator lint_off UNUSEDSIGNAL */
     ghist_t rotated;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int i = 0; i < GhistBits; i++) begin
-      reversed[i] = buffer[GhistBits-1-i];
+    for (int i = 0; i < GlobalBits; i++) begin
+      reversed[i] = buffer[GlobalBits-1-i];
     end
     rotated = ghist_rotate(reversed, -ptr);
     return rotated[HistWindow-1:0];
@@ -172,14 +184,14 @@ module sbp_hist
     return result;
   endfunction
 
-  // Advance all sixteen folds by one block push
-  function automatic tage_folds_t advance(tage_folds_t folds, hist_push_t push, leave_t leave);
-    tage_folds_t result;
+  // Advance every fold by one block push
+  function automatic fold_set_t advance(fold_set_t folds, hist_push_t push, leave_t leave);
+    fold_set_t result;
     // Index folds are advanced at tag width and truncated
     /* verilator lint_off UNUSEDSIGNAL */
     logic [TageTagWidth-1:0] widened;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int t = 0; t < TageTables; t++) begin
+    for (int t = 0; t < Tables; t++) begin
       widened = fold_push(TageTagWidth'(folds.idx[t]), FoldPosWidth'(TageIdxWidth), IdxOutPos[t],
                           push, leave[t]);
       result.idx[t] = widened[TageIdxWidth-1:0];
@@ -196,9 +208,9 @@ module sbp_hist
 
   // Read the bits leaving each length at the current position
   always_comb begin
-    for (int t = 0; t < TageTables; t++) begin
-      s1_leave[t][0] = ghist_q[ghist_ptr_q-GhistPtrWidth'(TageHistLen[t])];
-      s1_leave[t][1] = ghist_q[ghist_ptr_q-GhistPtrWidth'(TageHistLen[t]-1)];
+    for (int t = 0; t < Tables; t++) begin
+      s1_leave[t][0] = ghist_q[ghist_ptr_q-GlobalPtrWidth'(TageHistLen[t])];
+      s1_leave[t][1] = ghist_q[ghist_ptr_q-GlobalPtrWidth'(TageHistLen[t]-1)];
     end
   end
 
@@ -210,8 +222,9 @@ module sbp_hist
       };
 
   // Recompute the folds at a restored position
-  assign restore_window = ghist_window(ghist_q, redirect_i.hist.ghist_ptr);
-  for (genvar t = 0; t < TageTables; t++) begin : g_restore
+  assign restore_ptr = GlobalPtrWidth'(redirect_i.hist.ghist_ptr);
+  assign restore_window = ghist_window(ghist_q, restore_ptr);
+  for (genvar t = 0; t < Tables; t++) begin : g_restore
     for (genvar j = 0; j < TageIdxWidth; j++) begin : g_idx
       localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageIdxWidth, j);
       assign restore_base.idx[t][j] = ^(restore_window & Mask);
@@ -223,7 +236,7 @@ module sbp_hist
   end
 
   always_comb begin
-    for (int t = 0; t < TageTables; t++) begin
+    for (int t = 0; t < Tables; t++) begin
       restore_leave[t][0] = restore_window[TageHistLen[t]-1];
       restore_leave[t][1] = restore_window[TageHistLen[t]-2];
     end
@@ -247,7 +260,7 @@ module sbp_hist
 
     if (redirect_valid_i) begin
       write_en   = 1'b1;
-      write_ptr  = redirect_i.hist.ghist_ptr;
+      write_ptr  = restore_ptr;
       write_push = redirect_i.push;
       // A value replay ends the block at a load, so nothing is taken
       path_en    = redirect_i.taken && !redirect_i.replay;
@@ -269,7 +282,7 @@ module sbp_hist
     end
 
     if (write_en) begin
-      ghist_ptr_d = write_ptr + GhistPtrWidth'(write_push.count);
+      ghist_ptr_d = write_ptr + GlobalPtrWidth'(write_push.count);
     end
     if (write_en || path_en) begin
       phist_ptr_d = path_ptr + (path_en ? PhistPtrWidth'(PhistPerCfi) : '0);
@@ -320,8 +333,16 @@ module sbp_hist
   end
 
   // Outputs
-  assign ckpt_o  = '{ghist_ptr: ghist_ptr_q, phist_ptr: phist_ptr_q};
-  assign folds_o = folds_q;
+  assign ckpt_o = '{ghist_ptr: GhistPtrWidth'(ghist_ptr_q), phist_ptr: phist_ptr_q};
+
+  // Give the tables left out at a reduced size zero folds
+  always_comb begin
+    folds_o = '0;
+    for (int t = 0; t < Tables; t++) begin
+      folds_o.idx[t] = folds_q.idx[t];
+      folds_o.tag[t] = folds_q.tag[t];
+    end
+  end
 
   always_comb begin
     phist_t reversed;
@@ -336,6 +357,19 @@ module sbp_hist
     path_hist_o = rotated[PathOutBits-1:0];
   end
 
+  // Keep the longest history and every in-flight push inside the buffer
+  if (Tables < 1 || Tables > TageTables) begin : g_bad_tables
+    $error("history folds need 1 to %0d tables", TageTables);
+  end
+  if (GlobalBits != 2 ** GlobalPtrWidth || GlobalBits > GhistBits ||
+      HistWindow + 2 * FtqDepth > GlobalBits) begin : g_bad_global_bits
+    $error(
+        "global history of %0d bits cannot hold %0d history bits and the FTQ's pushes",
+        GlobalBits,
+        HistWindow
+    );
+  end
+
   // Assertions
   `SBP_ASSERT(S1PushOnFire_A, s1_push_valid_i == ctrl_i.s1_fire)
   `SBP_ASSERT_NEVER(OverrideWithS1Push_A, override_i && s1_push_valid_i)
@@ -348,11 +382,11 @@ module sbp_hist
 
 `ifdef SBP_ASSERT_ON
   // Compare the incremental folds with a full recompute every cycle
-  tage_folds_t  folds_check;
+  fold_set_t    folds_check;
   hist_window_t check_window;
   assign check_window = ghist_window(ghist_q, ghist_ptr_q);
 
-  for (genvar t = 0; t < TageTables; t++) begin : g_check
+  for (genvar t = 0; t < Tables; t++) begin : g_check
     for (genvar j = 0; j < TageIdxWidth; j++) begin : g_idx
       localparam hist_window_t Mask = fold_mask(TageHistLen[t], TageIdxWidth, j);
       assign folds_check.idx[t][j] = ^(check_window & Mask);

@@ -4,7 +4,10 @@
 
 module sbp_ubtb
   import sbp_pkg::*;
-(
+#(
+    parameter int unsigned Entries     = UbtbEntries,
+    parameter int unsigned HintWindows = 1024
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     // Only the micro-BTB enable is used here
@@ -26,11 +29,12 @@ module sbp_ubtb
   localparam int unsigned TargetLsb = 1;
   localparam int unsigned TargetMsb = 19;
   localparam int unsigned TargetLowWidth = TargetMsb - TargetLsb + 1;
-  localparam int unsigned PlruBits = UbtbEntries - 1;
+  localparam int unsigned IndexWidth = $clog2(Entries);
+  localparam int unsigned PlruBits = Entries - 1;
   localparam offset_t LastOffset = offset_t'(HalfwordsPerWindow - 1);
 
   typedef logic [TagWidth-1:0] tag_t;
-  typedef logic [UbtbIdxWidth-1:0] index_t;
+  typedef logic [IndexWidth-1:0] index_t;
   typedef logic [PlruBits-1:0] plru_t;
 
   // End offset and push bits are rebuilt from the other fields on a hit
@@ -46,33 +50,33 @@ module sbp_ubtb
     hints_t                    hints;
   } entry_t;
 
-  entry_t [UbtbEntries-1:0] entry_q;
-  entry_t [UbtbEntries-1:0] entry_d;
-  logic   [UbtbEntries-1:0] entry_we;
-  logic   [UbtbEntries-1:0] valid_q;
-  logic   [UbtbEntries-1:0] valid_d;
-  plru_t                    plru_q;
-  plru_t                    plru_d;
+  entry_t [Entries-1:0] entry_q;
+  entry_t [Entries-1:0] entry_d;
+  logic   [Entries-1:0] entry_we;
+  logic   [Entries-1:0] valid_q;
+  logic   [Entries-1:0] valid_d;
+  plru_t                plru_q;
+  plru_t                plru_d;
 
-  tag_t                     lookup_tag;
-  logic   [UbtbEntries-1:0] lookup_match;
-  index_t                   lookup_index;
-  entry_t                   hit_entry;
-  logic                     lookup_hit;
-  va_t                      fall_through;
-  hints_t                   window_hints;
+  tag_t                 lookup_tag;
+  logic   [Entries-1:0] lookup_match;
+  index_t               lookup_index;
+  entry_t               hit_entry;
+  logic                 lookup_hit;
+  va_t                  fall_through;
+  hints_t               window_hints;
 
-  tag_t                     train_tag;
-  logic   [UbtbEntries-1:0] train_match;
-  logic                     train_found;
-  index_t                   train_match_index;
-  logic                     train_keep;
-  logic                     has_invalid;
-  index_t                   first_invalid;
-  index_t                   plru_victim;
-  index_t                   train_index;
-  logic                     train_write;
-  entry_t                   train_entry;
+  tag_t                 train_tag;
+  logic   [Entries-1:0] train_match;
+  logic                 train_found;
+  index_t               train_match_index;
+  logic                 train_keep;
+  logic                 has_invalid;
+  index_t               first_invalid;
+  index_t               plru_victim;
+  index_t               train_index;
+  logic                 train_write;
+  entry_t               train_entry;
 
   // Keep the start offset exact and fold the window address onto the rest.
   // An alias then always starts at the same offset, so it can never predict a
@@ -83,10 +87,10 @@ module sbp_ubtb
     return {window_fold, pc[WindowLsb-1:1]};
   endfunction
 
-  function automatic index_t encode(logic [UbtbEntries-1:0] onehot);
+  function automatic index_t encode(logic [Entries-1:0] onehot);
     index_t index;
     index = '0;
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       if (onehot[i]) begin
         index = index | index_t'(i);
       end
@@ -98,9 +102,9 @@ module sbp_ubtb
   function automatic plru_t plru_touch(plru_t tree, index_t index);
     int unsigned node;
     node = 0;
-    for (int level = 0; level < UbtbIdxWidth; level++) begin
-      tree[node] = !index[UbtbIdxWidth-1-level];
-      node = 2 * node + 1 + int'(index[UbtbIdxWidth-1-level]);
+    for (int level = 0; level < IndexWidth; level++) begin
+      tree[node] = !index[IndexWidth-1-level];
+      node = 2 * node + 1 + int'(index[IndexWidth-1-level]);
     end
     return tree;
   endfunction
@@ -109,8 +113,8 @@ module sbp_ubtb
     int unsigned node;
     index_t      index;
     node = 0;
-    for (int level = 0; level < UbtbIdxWidth; level++) begin
-      index[UbtbIdxWidth-1-level] = tree[node];
+    for (int level = 0; level < IndexWidth; level++) begin
+      index[IndexWidth-1-level] = tree[node];
       node = 2 * node + 1 + int'(tree[node]);
     end
     return index;
@@ -147,7 +151,7 @@ module sbp_ubtb
   assign lookup_tag = pc_tag(lookup_i.pc[VaWidth-1:1]);
 
   always_comb begin
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       lookup_match[i] = cfg_i.en_ubtb && valid_q[i] && entry_q[i].tag == lookup_tag;
     end
   end
@@ -157,13 +161,15 @@ module sbp_ubtb
 
   always_comb begin
     hit_entry = '0;
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       hit_entry = hit_entry | (lookup_match[i] ? entry_q[i] : '0);
     end
   end
 
   // Read the window hints for a miss
-  sbp_ubtb_hints u_hints (
+  sbp_ubtb_hints #(
+      .Windows(HintWindows)
+  ) u_hints (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .read_pc_i    (lookup_i.pc),
@@ -182,7 +188,7 @@ module sbp_ubtb
   always_comb begin
     rsp_o               = '0;
     rsp_o.hit           = lookup_hit;
-    rsp_o.entry         = lookup_index;
+    rsp_o.entry         = UbtbIdxWidth'(lookup_index);
     rsp_o.pred.end_off  = LastOffset;
     rsp_o.pred.cfi_kind = CFI_NONE;
     rsp_o.pred.target   = fall_through;
@@ -210,7 +216,7 @@ module sbp_ubtb
   assign train_tag = pc_tag(train_i.start_pc[VaWidth-1:1]);
 
   always_comb begin
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       train_match[i] = valid_q[i] && entry_q[i].tag == train_tag;
     end
   end
@@ -225,7 +231,7 @@ module sbp_ubtb
   always_comb begin
     has_invalid   = 1'b0;
     first_invalid = '0;
-    for (int i = UbtbEntries - 1; i >= 0; i--) begin
+    for (int i = Entries - 1; i >= 0; i--) begin
       if (!valid_q[i]) begin
         has_invalid   = 1'b1;
         first_invalid = index_t'(i);
@@ -252,7 +258,7 @@ module sbp_ubtb
 
   // Rewrite a matching entry in place, or allocate
   always_comb begin
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       logic rewrite;
       logic allocate;
 
@@ -309,7 +315,7 @@ module sbp_ubtb
 
   // Entry contents carry no reset because the valid bits guard them
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < UbtbEntries; i++) begin
+    for (int i = 0; i < Entries; i++) begin
       if (entry_we[i]) begin
         entry_q[i] <= entry_d[i];
       end
@@ -336,6 +342,11 @@ module sbp_ubtb
   `SBP_ASSERT(TrainPushDerived_A,
               train_i.valid && train_i.pred.push.count != 2'd3 |-> train_i.pred.push == push_of(
               train_i.pred.push.count, train_i.pred.taken, train_i.pred.cfi_kind))
+
+  // Require a power of two for the replacement tree, within the response's entry field
+  if (Entries < 2 || Entries > 2 ** UbtbIdxWidth || Entries != 2 ** IndexWidth) begin : g_bad_entries
+    $error("micro-BTB entries must be a power of two from 2 to %0d", 2 ** UbtbIdxWidth);
+  end
 
   // Every entry fits in 64 bits with its valid bit
   if ($bits(entry_t) + 1 > 64) begin : g_entry_too_wide

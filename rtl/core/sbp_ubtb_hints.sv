@@ -4,7 +4,9 @@
 
 module sbp_ubtb_hints
   import sbp_pkg::*;
-(
+#(
+    parameter int unsigned Windows = 1024
+) (
     input  logic   clk_i,
     input  logic   rst_ni,
     input  va_t    read_pc_i,
@@ -14,8 +16,7 @@ module sbp_ubtb_hints
     input  hints_t write_hints_i
 );
 
-  localparam int unsigned Windows = 1024;
-  localparam int unsigned IndexWidth = 10;
+  localparam int unsigned IndexWidth = $clog2(Windows);
   localparam int unsigned TagLsb = WindowLsb + IndexWidth;
   localparam int unsigned TagWidth = 4;
 
@@ -27,12 +28,13 @@ module sbp_ubtb_hints
   index_t               read_index;
   index_t               write_index;
 
-  // Index by the low window bits, so code within 32 KiB never aliases
+  // Index by the low window bits, so code within Windows windows (32 KiB at the
+  // default) never aliases
   assign read_index = read_pc_i[WindowLsb+:IndexWidth];
   assign write_index = write_pc_i[WindowLsb+:IndexWidth];
 
   // Answer all ones for a window whose entry another window wrote, because a
-  // straight-line window would otherwise clear has_cond of a hot loop 32 KiB away
+  // straight-line window would otherwise clear has_cond of a hot loop that shares its entry
   assign read_hints_o = tag_q[read_index] == read_pc_i[TagLsb+:TagWidth] ? hints_q[read_index] : '1;
 
   // Reset to all ones so that an unknown window reads every table
@@ -54,6 +56,11 @@ module sbp_ubtb_hints
     write_pc_i[VaWidth-1:TagLsb+TagWidth],
     write_pc_i[WindowLsb-1:0]
   };
+
+  // Require a power of two for the index
+  if (Windows < 2 || Windows != 2 ** IndexWidth) begin : g_bad_windows
+    $error("window hint count must be a power of two");
+  end
 
   `SBP_ASSERT_KNOWN(WriteKnown_A, write_i)
   `SBP_ASSERT(WriteDataKnown_A, write_i |-> !$isunknown({write_pc_i, write_hints_i}))

@@ -36,7 +36,7 @@ module sbp_vpv
     output logic                               perf_flush_o
 );
 
-  localparam int unsigned SlotWidth = VpTrackerTagWidth;
+  localparam int unsigned SlotWidth = $clog2(Depth);
 
   typedef logic [SlotWidth-1:0] slot_t;
 
@@ -119,11 +119,12 @@ module sbp_vpv
   end
 
   // Validate writebacks
-  logic [WritebackPorts-1:0] wb_live;
-  logic [WritebackPorts-1:0] wb_match;
-  logic [WritebackPorts-1:0] wb_flush;
-  logic                      request;
-  logic [WritebackPorts-1:0] request_port;
+  slot_t [WritebackPorts-1:0] wb_slot;
+  logic  [WritebackPorts-1:0] wb_live;
+  logic  [WritebackPorts-1:0] wb_match;
+  logic  [WritebackPorts-1:0] wb_flush;
+  logic                       request;
+  logic  [WritebackPorts-1:0] request_port;
 
   function automatic logic [FtqIdxWidth+OffsetWidth-1:0] age_key(ftq_idx_t idx, offset_t offset);
     return {ftq_age(idx, ftq_head_i), offset};
@@ -131,13 +132,14 @@ module sbp_vpv
 
   always_comb begin
     for (int p = 0; p < WritebackPorts; p++) begin
-      wb_live[p] = load_wb_i[p].valid && valid_q[load_wb_i[p].tag];
-      wb_match[p] = wb_live[p] && value_q[load_wb_i[p].tag] == load_wb_i[p].value;
-      wb_flush[p] = wb_live[p] && !wb_match[p] && !squash[load_wb_i[p].tag];
+      wb_slot[p] = slot_t'(load_wb_i[p].tag);
+      wb_live[p] = load_wb_i[p].valid && valid_q[wb_slot[p]];
+      wb_match[p] = wb_live[p] && value_q[wb_slot[p]] == load_wb_i[p].value;
+      wb_flush[p] = wb_live[p] && !wb_match[p] && !squash[wb_slot[p]];
       verdict_o[p].valid = wb_live[p];
       verdict_o[p].correct = wb_match[p];
-      verdict_o[p].entry = tag_q[load_wb_i[p].tag].entry;
-      verdict_o[p].offset = tag_q[load_wb_i[p].tag].offset;
+      verdict_o[p].entry = tag_q[wb_slot[p]].entry;
+      verdict_o[p].offset = tag_q[wb_slot[p]].offset;
     end
   end
 
@@ -160,7 +162,7 @@ module sbp_vpv
     best_key = '1;
     for (int p = 0; p < WritebackPorts; p++) begin
       logic [FtqIdxWidth+OffsetWidth-1:0] key;
-      key = age_key(tag_q[load_wb_i[p].tag].ftq_idx, tag_q[load_wb_i[p].tag].offset);
+      key = age_key(tag_q[wb_slot[p]].ftq_idx, tag_q[wb_slot[p]].offset);
       if (wb_flush[p] && (!found || key < best_key)) begin
         found = 1'b1;
         best_key = key;
@@ -193,8 +195,8 @@ module sbp_vpv
       pending_fresh_d = 1'b1;
       for (int p = 0; p < WritebackPorts; p++) begin
         if (request_port[p]) begin
-          pending_idx_d = tag_q[load_wb_i[p].tag].ftq_idx;
-          pending_off_d = tag_q[load_wb_i[p].tag].offset;
+          pending_idx_d = tag_q[wb_slot[p]].ftq_idx;
+          pending_off_d = tag_q[wb_slot[p]].offset;
         end
       end
     end
@@ -208,8 +210,8 @@ module sbp_vpv
     flush_d = '0;
     for (int p = 0; p < WritebackPorts; p++) begin
       if (request_port[p]) begin
-        flush_d.ftq_idx = tag_q[load_wb_i[p].tag].ftq_idx;
-        flush_d.offset  = tag_q[load_wb_i[p].tag].offset;
+        flush_d.ftq_idx = tag_q[wb_slot[p]].ftq_idx;
+        flush_d.offset  = tag_q[wb_slot[p]].offset;
         flush_d.value   = load_wb_i[p].value;
       end
     end
@@ -220,7 +222,7 @@ module sbp_vpv
     valid_d = valid_q & ~squash & ~retiring;
     for (int p = 0; p < WritebackPorts; p++) begin
       if (wb_live[p]) begin
-        valid_d[load_wb_i[p].tag] = 1'b0;
+        valid_d[wb_slot[p]] = 1'b0;
       end
     end
     for (int l = 0; l < VpLoadsPerBlock; l++) begin
@@ -250,7 +252,7 @@ module sbp_vpv
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < WritebackPorts; p++) begin
-      match_tag_q[p] <= tag_q[load_wb_i[p].tag];
+      match_tag_q[p] <= tag_q[wb_slot[p]];
     end
   end
 
@@ -314,7 +316,7 @@ module sbp_vpv
     for (int r = 0; r < RenameLanes; r++) begin
       rename_rsp_o[r].hit   = rsp_hit_q[r];
       rename_rsp_o[r].value = value_q[rsp_slot_q[r]];
-      rename_rsp_o[r].tag   = rsp_slot_q[r];
+      rename_rsp_o[r].tag   = VpTrackerTagWidth'(rsp_slot_q[r]);
     end
   end
 
@@ -328,6 +330,19 @@ module sbp_vpv
   assign vflush_pending_idx_o = pending_idx_q;
   assign perf_used_o = 2'($countones(rsp_hit_q));
   assign perf_flush_o = vflush_valid_o;
+
+  // Take tracker tags below the depth alone, which the core never exceeds
+  if (SlotWidth < VpTrackerTagWidth) begin : g_high_tag
+    logic [WritebackPorts-1:0][VpTrackerTagWidth-SlotWidth-1:0] unused_high_tag;
+    for (genvar p = 0; p < WritebackPorts; p++) begin : g_port
+      assign unused_high_tag[p] = load_wb_i[p].tag[VpTrackerTagWidth-1:SlotWidth];
+    end
+  end
+
+  // Require a power of two that the tracker tag can name
+  if (Depth < 2 || Depth > 2 ** VpTrackerTagWidth || Depth != 2 ** SlotWidth) begin : g_bad_depth
+    $error("tracker depth must be a power of two from 2 to %0d", 2 ** VpTrackerTagWidth);
+  end
 
   // One entry per released load
   for (genvar l = 0; l < VpLoadsPerBlock; l++) begin : g_release_check

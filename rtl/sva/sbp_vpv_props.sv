@@ -32,6 +32,9 @@ module sbp_vpv_props
   typedef logic [FtqIdxWidth+OffsetWidth-1:0] age_key_t;
   typedef logic [$clog2(Depth+1)-1:0] slot_count_t;
 
+  // Scoreboard index, the tag bits below the depth
+  typedef logic [$clog2(Depth)-1:0] slot_t;
+
   function automatic logic slot_held(logic [VpTrackerTagWidth-1:0] slot);
     return 32'(slot) < Depth;
   endfunction
@@ -68,8 +71,10 @@ module sbp_vpv_props
 
     written = '0;
     for (int p = 0; p < WritebackPorts; p++) begin
-      if (load_wb_i[p].valid && slot_held(load_wb_i[p].tag) && live_q[load_wb_i[p].tag]) begin
-        written[load_wb_i[p].tag] = 1'b1;
+      slot_t slot;
+      slot = slot_t'(load_wb_i[p].tag);
+      if (load_wb_i[p].valid && slot_held(load_wb_i[p].tag) && live_q[slot]) begin
+        written[slot] = 1'b1;
       end
     end
 
@@ -128,9 +133,9 @@ module sbp_vpv_props
     mismatch_key = '1;
     mismatch = '0;
     for (int p = 0; p < WritebackPorts; p++) begin
-      logic [VpTrackerTagWidth-1:0] tag;
-      tag = load_wb_i[p].tag;
-      wb_live[p] = load_wb_i[p].valid && slot_held(tag) && live_q[tag];
+      slot_t tag;
+      tag = slot_t'(load_wb_i[p].tag);
+      wb_live[p] = load_wb_i[p].valid && slot_held(load_wb_i[p].tag) && live_q[tag];
       wb_match[p] = wb_live[p] && load_value_q[tag] == load_wb_i[p].value;
       if (wb_live[p] && !wb_match[p] && !squashed[tag] && (!mismatch_found || age_key(
               load_idx_q[tag], load_offset_q[tag]
@@ -164,8 +169,8 @@ module sbp_vpv_props
   always_ff @(posedge clk_i) begin
     flush_expect_q <= mismatch;
     for (int p = 0; p < WritebackPorts; p++) begin
-      match_idx_q[p]    <= load_idx_q[load_wb_i[p].tag];
-      match_offset_q[p] <= load_offset_q[load_wb_i[p].tag];
+      match_idx_q[p]    <= load_idx_q[slot_t'(load_wb_i[p].tag)];
+      match_offset_q[p] <= load_offset_q[slot_t'(load_wb_i[p].tag)];
     end
   end
 
@@ -203,7 +208,7 @@ module sbp_vpv_props
   // Rules of the core and the value predictor
   for (genvar p = 0; p < WritebackPorts; p++) begin : g_writeback_rule
     `SBP_RULE(RuleWritebackTagHeld_A, !load_wb_i[p].valid || slot_held(load_wb_i[p].tag))
-    `SBP_RULE(RuleNoWritebackAfterSquash_A, !wb_live[p] || !squashed[load_wb_i[p].tag])
+    `SBP_RULE(RuleNoWritebackAfterSquash_A, !wb_live[p] || !squashed[slot_t'(load_wb_i[p].tag)])
     for (genvar q = p + 1; q < WritebackPorts; q++) begin : g_pair
       `SBP_RULE(RuleWritebackTagsDiffer_A,
                 !(load_wb_i[p].valid && load_wb_i[q].valid && load_wb_i[p].tag == load_wb_i[q].tag))
