@@ -175,17 +175,15 @@ Layout flow
 
    Setting, Value
    ``SDC_FILE``, ``syn/pnr/constraint.sdc``
-   ``PRE_CTS_TCL``, "``syn/pnr/reset_timing.tcl``, which removes the reset false path"
+   ``PRE_CTS_TCL``, "``syn/pnr/tree_timing.tcl``, which removes the reset false path and moves the port delays to the virtual clock ``clk_core``"
    ``POST_CTS_TCL``, "``syn/pnr/clock_timing.tcl``, which propagates the clocks"
    "``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``", "20 ps each, because the repairs work on estimated wires and the final figures come from the routed ones"
    ``PLACE_DENSITY_LB_ADDON``, "0.10, to leave room for the repair buffers"
    ``PLACE_PINS_ARGS``, "``-min_distance 1 -min_distance_in_tracks``, because a unit alone has far more ports per cell than the whole design (the 1,888 pins of ``sbp_pipe`` did not fit its die at the default two tracks)"
 
-``syn/pnr/constraint.sdc`` has the clock, port delays, driving cell, load and reset false path of the synthesis constraints. Placement buffers the reset nets, so the false path is needed only up to placement. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the exception, so that CTS repairs recovery and removal through the real reset tree, and the hook after CTS propagates the clocks. Both changes are kept in the constraints that CTS writes, and every later step, the final report included, times recovery and removal with propagated clocks.
+``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 118 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_). The 118 ps is the clock latency at a table macro of ``sbp_ittage`` at BC in that run, the only insertion delay measured so far, and it serves every unit. It must be compared with the insertion delay of the next CTS report.
 
-.. note::
-
-   Pending change. The layout constraints are being changed to refer the port delays to a virtual clock that carries the clock tree's insertion delay from CTS on. This paragraph and the port delays above are to be brought up to date when that change is merged.
+Until CTS, every path of ``clk_core`` is false and the ports are timed against ``clk_i`` as in synthesis. Placement buffers the reset nets, so the reset false path is needed only up to placement as well. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the reset exception, the ``clk_i`` port delays and the ``clk_core`` exceptions, so that CTS repairs hold, recovery and removal against the real trees, and the hook after CTS propagates the clocks. The changes are kept in the constraints that CTS writes, and every later step, the final report included, times the ports against ``clk_core`` and times recovery and removal with propagated clocks. The global router warns that it skips ``updated_clks.sdc`` because there are two clocks, and STA warns that the virtual clock cannot be propagated. Both warnings are expected.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -212,12 +210,12 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    "``sbp_pipe``, ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``, ``sbp_pwr``, ``sbp_ras``", "3,446 to 31,797", The whole unit
    ``sbp_vp``, "122,673", "Its four submodules, ``sbp_vp_pattern``, ``sbp_vp_store``, ``sbp_vp_record`` and ``sbp_vp_trainq`` (``PNR_TOPS_vp`` in ``syn/synth.mk``). The glue logic of ``sbp_vp`` itself is not laid out."
    ``sbp_ftq``, "125,444", "The whole unit at a depth of 16 entries instead of 48 (``PNR_PARAMS_ftq``). The entries hold most of its cells, so this copy should come to about a third."
-   "``sbp_ubtb``, ``sbp_hist``", "44,921 and 50,730", "The whole unit, a little past the limit"
-   "``sbp_vpv``, ``sbp_upd``", "80,011 and 153,786", "The whole unit, which needs more memory than the machine has. Neither has a submodule that holds most of its cells. Both now take a size parameter (``Depth``, ``QueueDepth``), which ``syn/synth.mk`` does not set."
+   ``sbp_ubtb``, "44,921", "All 64 entries with 256 hint windows instead of 1,024 (``PNR_PARAMS_ubtb``, ``HintWindows 256``). The 64-way compare, the one-hot select, the next-PC and the replacement are unchanged, and the hint read keeps its indexed select, tag compare and all-ones default, two select levels shorter."
+   ``sbp_hist``, "50,730", "Seven folded tables over 512 history bits instead of eight over 1,024 (``Tables 7 GlobalBits 512``). Fourteen of the sixteen folds keep their update, leaving-bit reads and restore. The restore rotate and the buffer reads are one level shorter, and the longest history is 320 bits, one XOR level less."
+   ``sbp_vpv``, "80,011", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
+   ``sbp_upd``, "153,786", "The whole unit, which needs more memory than the machine has. It takes ``QueueDepth``, which ``syn/synth.mk`` does not set yet."
 
-.. note::
-
-   Pending change. Reduced-size parameters are being added to more units. The rows of this table for those units, and their ``PNR_PARAMS_<unit>`` settings, are to be filled in when that change is merged.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 Netlist simulation
 ------------------
@@ -319,8 +317,8 @@ Each unit was synthesized alone by ``make synth-<unit>`` with 600 ps on every po
    ``sbp_pwr``, "from ``a51ac09``", "1,543.1", Not recorded, Not recorded, "``work_i`` to ``clock_en_o``, port to port"
    ``sbp_pwr_filter``, "``0537536``, speed", "1,066.1", Not run, "16,384", "Lookup PC through the index hash, set read and tag compare to ``present_o``, 16 cells"
 
-Layout
-~~~~~~
+Layout figures
+~~~~~~~~~~~~~~
 
 .. csv-table::
    :header-rows: 1

@@ -66,7 +66,7 @@ After a redirect the folds, the global and path history and the positions equal 
 Parameters
 ----------
 
-The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the Layout section of the Synthesis and timing chapter).
+The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the section on units at reduced size in the Synthesis and layout chapter).
 
 .. list-table::
    :header-rows: 1

@@ -134,7 +134,7 @@ A rewrite never clears a hint bit of a live entry. A training whose BTB lookup m
 Parameters
 ----------
 
-The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the Layout section of the Synthesis and timing chapter).
+The defaults give the unit that this chapter describes. Smaller values are used only to lay the unit out on its own (see the section on units at reduced size in the Synthesis and layout chapter).
 
 .. list-table::
    :header-rows: 1

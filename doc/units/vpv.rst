@@ -6,7 +6,7 @@ Value Validation
 Parameters
 ----------
 
-The depth is the parameter ``Depth`` of ``sbp_vpv``, which defaults to ``VpTrackerDepth`` of ``sbp_pkg`` (64) and must be a power of two from 2 to 64. The entry number has log2(``Depth``) bits. The unit takes those low bits of a writeback's tracker tag and extends the tag of a rename answer with zeros. The core never sends a tag of ``Depth`` or more. ``RuleWritebackTagHeld_A`` of the bound checker ``sbp_vpv_props`` checks this in simulation, and the formal proof assumes it. The proof uses a depth of 4, and a smaller depth is also used to lay the unit out on its own (see the Layout section of the Synthesis and timing chapter). This chapter gives the figures for 64.
+The depth is the parameter ``Depth`` of ``sbp_vpv``, which defaults to ``VpTrackerDepth`` of ``sbp_pkg`` (64) and must be a power of two from 2 to 64. The entry number has log2(``Depth``) bits. The unit takes those low bits of a writeback's tracker tag and extends the tag of a rename answer with zeros. The core never sends a tag of ``Depth`` or more. ``RuleWritebackTagHeld_A`` of the bound checker ``sbp_vpv_props`` checks this in simulation, and the formal proof assumes it. The proof uses a depth of 4, and a smaller depth is also used to lay the unit out on its own (see the section on units at reduced size in the Synthesis and layout chapter). This chapter gives the figures for 64.
 
 Ports
 -----

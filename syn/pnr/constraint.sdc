@@ -9,7 +9,7 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # ports are timed against this virtual clock, which arrives one insertion delay
 # after the edge at the clock pin. The 118 ps is the clock latency at a table
 # macro of sbp_ittage at the BC corner, from a CTS run of that unit stopped
-# before repair (Synthesis and timing, Layout runs). It is the only insertion
+# before repair (Synthesis and layout, Layout figures). It is the only insertion
 # delay measured so far and serves every unit. It is given as a source
 # latency, which holds when the flow propagates every clock after CTS.
 set clk_tree_latency 118
