@@ -240,58 +240,74 @@ The platform's sequential cells are built from sequential UDP tables and the del
 Current figures
 ---------------
 
-Every figure below is at the slow corner for setup and the fast corner for hold, in picoseconds, with the make target and commit that measured it. `Runs`_ lists every run. No run of ``make synth`` on the whole design has passed, and it has not been synthesized on the latest commit.
+Every figure below is at the slow corner for setup and the fast corner for hold, in picoseconds, with the make target and commit that measured it. `Runs`_ lists every run.
 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` with ``SYNTH_TIME_LIMIT=9000`` and four cores on commit ``c53638f`` is the last whole-design run with class figures. It predates the FTQ's registered allocation decision, the update engine split with its read counters, the value predictor's wide-way and hold rules, the value store's per-case arbitration and the tracker's new free-slot search. The Yosys step took 3,803 s. The design has 89,389 registers and 46 macros, and no flop array is over 4,096 bits (344 arrays and memories, the largest 4,096 bits). As synthesized, the worst setup slack is -325.3 ps, the total negative slack -684,955.5 ps, and 3,071 endpoints fail. The worst hold slack with ideal clocks is 8.4 ps, and ``reset_as_data`` has 1,078.2 ps. The floorplan repair resized 723 cells in 6,431 s and reached -2.0 ps with 10 failing endpoints, all at the value store's macro inputs. The step was still writing its metrics when the figures were taken, so ``timing_floorplan`` did not run and the target did not pass.
+``make synth`` on commit ``d59c67c`` passed. The Yosys step took 1,602 s with a peak of 2.9 GB, the timing as synthesized 270 s and the floorplan repair 1,099 s with a peak of 5.2 GB, on four cores of a machine shared with simulations. The design has 918,804 cells, 93,211 registers and 46 macros, and no flop array is over 4,096 bits (357 arrays and memories, the largest 4,096 bits). The worst setup slack is 76.0 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps.
 
-.. csv-table:: Worst path of each class, ``make synth`` on ``c53638f``, as synthesized
+.. csv-table:: Worst path of each class, ``make synth`` on ``d59c67c``, after the floorplan repair
    :header-rows: 1
    :widths: 24 10 7 29 30
 
    Class, Slack, Cells, Start, End
-   "``without_reset_sync``, ``unit_u_vp``", -325.3, 87, ``u_btb/sweep_busy_o``, "``u_vp/u_store/g_bank[2].g_macro[0]`` (``we_in``)"
-   ``unit_u_pwr``, -252.4, 78, ``u_upd/lane_valid_q[8]``, ``u_pwr/g_counter[13].value_q[62]``
-   ``unit_u_vpv``, 107.9, 69, ``u_ftq/head_o[1]``, ``u_vpv/value_q[3962]``
-   ``unit_u_pwr_filter``, 269.3, 65, ``u_upd/lane_valid_q[8]``, ``u_pwr_filter/g_table[4].set_q[412]``
-   ``s1_index_hash``, 303.9, 63, ``u_pipe/s1_pc_q[5]``, ``u_vp/u_store/g_bank[2].g_macro[0]``
-   ``unit_u_upd``, 327.0, 67, ``u_upd/lane_valid_q[8]``, ``u_upd/g_tage[6].u_tage_wbb/state_q[1]``
-   ``unit_u_hist``, 453.3, 66, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[805]``
-   ``unit_u_tage``, 492.4, 58, ``u_upd/lane_valid_q[8]``, ``u_tage/g_table[1].g_bank[0]`` macro
-   ``value_s3``, 586.5, 63, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[310]``
-   ``unit_u_ubtb``, 632.2, 47, ``u_ftq/head_o[0]``, ``u_ubtb/entry_q[177]``
-   ``s1_fold_advance``, 688.1, 60, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[32]``
-   ``unit_u_ftq``, 748.5, 58, ``u_btb/sweep_busy_o``, ``u_ftq/s3_done_q[17]``
-   ``unit_u_ittage``, 803.1, 56, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
-   ``unit_u_btb``, 842.0, 56, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
-   ``value_s5``, 878.6, 57, ``u_vp/s5_idx_q[0]``, ``u_vpv/value_q[3962]``
-   "``redirect_to_pc``, ``unit_u_pipe``", 920.5, 45, ``u_ftq/head_o[0]``, ``u_pipe/s1_pc_q[19]``
-   ``unit_u_ras``, 960.9, 41, ``u_ftq/head_o[0]``, ``u_ras/ckpt_o[17]``
-   ``redirect_to_folds``, 976.4, 50, ``u_ftq/redirect_idx[2]``, ``u_hist/folds_o[160]``
-   ``s3_tables_to_pc``, "1,543.5", 47, ``u_tage/meta_o[23]``, ``u_pipe/s1_pc_q[44]``
-   ``s1_loop_pc``, "1,559.1", 33, ``u_pipe/s1_pc_q[5]``, ``u_pipe/s1_pc_q[39]``
-   ``value_s4``, "1,577.2", 32, ``u_vp/s4_lane_q[282]``, ``u_vp/s5_lane_q[110]``
-   ``s3_to_ftq``, "1,583.7", 34, ``u_pipe/s3_q[77]``, ``u_ftq/s3_done_q[17]``
-   ``s1_index_hash_folds``, "1,848.5", 29, ``u_hist/folds_o[123]``, ``u_tage/g_table[3].g_bank[0]`` macro
-   ``s1_loop_ubtb``, "1,976.6", 26, ``u_ubtb/valid_q[63]``, ``u_pipe/s1_pc_q[39]``
-   ``s3_override_pc``, "2,034.7", 29, ``u_pipe/s3_q[78]``, ``u_pipe/s1_pc_q[44]``
+   "``without_reset_sync``, ``unit_u_vp``", 76.0, 76, ``u_vp/u_store/sweep_busy_o``, ``u_vp/u_trainq/marks_q[62]``
+   ``unit_u_pwr``, 141.1, 72, ``u_btb/sweep_busy_o``, ``u_pwr/rd_update_q[3]``
+   ``unit_u_pwr_filter``, 475.9, 65, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[0]``
+   ``unit_u_hist``, 497.7, 64, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[448]``
+   ``unit_u_upd``, 535.7, 66, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[7].u_tage_wbb/state_q[1]``
+   ``value_s3``, 636.0, 55, ``u_vp/u_store/s3_slot_q[0]``, ``u_vp/s4_lane_q[288]``
+   ``unit_u_tage``, 675.5, 59, ``u_btb/sweep_busy_o``, ``u_tage/g_table[7].g_bank[0]`` macro
+   ``unit_u_vpv``, 693.9, 46, ``load_wb_i[65]``, ``u_vpv/vflush_pending_idx_o[4]``
+   ``s1_fold_advance``, 762.6, 56, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[24]``
+   ``unit_u_ftq``, 788.2, 58, ``u_btb/sweep_busy_o``, ``u_ftq/target_q[18][8]``
+   ``unit_u_ubtb``, 837.1, 54, ``u_btb/sweep_busy_o``, ``u_ubtb/entry_q[161]``
+   ``unit_u_ittage``, 837.2, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
+   ``unit_u_btb``, 878.0, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
+   ``unit_u_ras``, "1,055.6", 48, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[33][25]``
+   ``unit_u_pipe``, "1,056.2", 32, ``boot_addr_i[14]``, ``u_pipe/s1_pc_q[36]``
+   ``redirect_to_folds``, "1,057.8", 49, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_hist/folds_o[82]``
+   ``s1_index_hash``, "1,077.9", 40, ``u_pipe/s1_pc_q[10]``, ``u_vp/u_store/g_bank[0].g_macro[0]`` macro
+   ``redirect_to_pc``, "1,144.5", 44, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[19]``
+   ``s3_tables_to_pc``, "1,501.3", 44, ``u_tage/s3_row_q[200]``, ``u_pipe/s1_pc_q[45]``
+   ``reset_as_data``, "1,520.3", 32, ``u_reset_sync.ready_o``, ``u_pwr/rd_update_q[3]``
+   ``s3_to_ftq``, "1,547.2", 38, ``u_pipe/s3_q[78]``, ``u_ftq/target_q[18][8]``
+   ``s1_loop_pc``, "1,547.7", 34, ``u_pipe/s1_pc_q[14]``, ``u_pipe/s1_pc_q[36]``
+   ``value_s4``, "1,608.3", 36, ``u_vp/s4_lane_q[660]``, ``u_vp/s5_lane_q[257]``
+   ``s1_index_hash_folds``, "1,876.4", 26, ``u_hist/folds_o[159]``, ``u_tage/g_table[7].g_bank[0]`` macro
+   ``s1_loop_ubtb``, "1,920.7", 29, ``u_ubtb/entry_q[2952]``, ``u_pipe/s1_pc_q[41]``
+   ``s3_override_pc``, "1,986.2", 28, ``u_pipe/s3_q[78]``, ``u_pipe/s1_pc_q[45]``
+   ``value_s5``, "2,022.7", 23, ``u_vp/s5_idx_q[1]``, ``u_vpv/tag_q[311]``
 
-A later ``make synth`` on commit ``191c7ef`` includes the FTQ's registered decisions, the update engine split with the two new read counters and the value predictor's wide-way and hold rules, but not the store's per-case arbitration, the counters' late add or the tracker's new search. Its Yosys step took 5,123 s, and the design has 93,349 registers, 46 macros and no flop array over 4,096 bits (351 arrays and memories). As synthesized, the worst setup slack is -708.1 ps, the total negative slack -813,805.0 ps, and 3,146 endpoints fail. The run was stopped in the floorplan step because it no longer matched the design. Its other figures are ``unit_u_vpv`` 147.5 ps, ``s1_index_hash`` 269.4 ps, ``unit_u_pwr_filter`` 415.9 ps, ``unit_u_upd`` 470.9 ps, ``unit_u_hist`` 490.9 ps, ``value_s3`` 591.7 ps and ``unit_u_ftq`` 701.4 ps.
+.. csv-table:: Cells of each unit, ``make synth`` on ``d59c67c``
+   :header-rows: 1
+   :widths: 30 20 20
+
+   Unit, Cells, Macros
+   ``u_vp``, "261,858", 12
+   ``u_upd``, "156,013", 0
+   ``u_pwr_filter``, "116,148", 0
+   ``u_ftq``, "105,065", 5
+   ``u_vpv``, "75,164", 0
+   ``u_ubtb``, "63,971", 0
+   ``u_hist``, "61,273", 0
+   ``u_ras``, "31,799", 0
+   ``u_pwr``, "17,742", 0
+   ``u_tage``, "10,981", 20
+   ``u_btb``, "9,818", 6
+   ``u_pipe``, "4,596", 0
+   ``u_ittage``, "4,279", 3
 
 Failing and at-risk paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The value store's macro inputs fail in both runs (-325.3 ps on ``c53638f``, where they are the worst path, and -351.1 ps on ``191c7ef``). On ``c53638f`` the path goes through the BTB's and TAGE's S3 answer into the pipeline's override, which squashes the S1 lookup in the same cycle, and then through about 900 ps of the store's bank arbitration to the macro pins. The store now computes its fetch and write-back choices and every macro input for each case of the S1 lookup from registered state and the early S1 set, and the late lookup valid only selects among them.
+No class fails, and a class with less than 300 ps before placement is treated as at risk, because placement spreads the 46 macros over the die and adds wire delay. Two classes of ``d59c67c`` are under that margin, and both were restructured after the run.
 
-The second failing path ends in the 64-bit add of ``SRAM_RD_TOTAL`` in ``u_pwr``, behind the TAGE chip enables that the presence filter decides late (-252.4 ps on ``c53638f``, and -708.1 ps on ``191c7ef``, where the sum grew from five to seven read counts). The power unit now registers every counter event and adds it a cycle later, so every counter add starts from flops (see the Counter timing section of the Power control chapter). ``make synth-pwr`` gives at least 1,802.9 ps on every path into a counter flop.
+- The training queue's drop-mark path (76.0 ps) runs from the value store's sweep flag to ``u_trainq/marks_q``.
+- The update engine's SRAM read count (141.1 ps) ran from the BTB's sweep flag through the lookups' chip enables and the update engine's bank grants into a serial count of the granted reads, in front of ``u_pwr/rd_update_q``. The update engine now hands the power unit one flag per bank port, which the power unit registers and counts in a tree in the next cycle. The visible counter values are unchanged, because every visible value includes the pending increment.
 
-The whole design has not been synthesized with either change. After placement these paths are at risk: the training queue's drop-mark assignment in ``make synth-vp`` (60.9 ps, flop to flop from ``u_store/sweep_busy_o`` to ``u_trainq/marks_q``), ``s1_index_hash`` (303.9 ps on ``c53638f``, 269.4 ps on ``191c7ef``) and ``unit_u_vpv`` (107.9 ps on ``c53638f``, 147.5 ps on ``191c7ef``), whose free-slot search has since been restructured.
-
-.. note::
-
-   Pending change. Two value-predictor paths are being restructured. The at-risk paths of ``sbp_vp`` above, and the ``make synth-vp`` row below, are to be brought up to date when that change is merged.
+The value store's macro inputs, which failed in the runs of ``c53638f`` (-325.3 ps) and ``191c7ef`` (-351.1 ps), now have 1,077.9 ps (``s1_index_hash``), since the store computes its choices for every case of the S1 lookup from registered state and the late lookup valid only selects. The 64-bit add of ``SRAM_RD_TOTAL`` in ``u_pwr``, which failed in the same runs, now starts from flops and no longer appears among the worst paths.
 
 Units alone
 ~~~~~~~~~~~
@@ -392,3 +408,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    "from ``a51ac09``", ``make synth-pwr``, Met as synthesized, "1,543.1", "Counter events added a cycle late"
    ``16c5767``, ``make pnr-ras``, Not finished, "33,009 instances", "Detailed routing at 30 %, 4,284 violations"
    "from ``97867ae``", ``make synth-upd``, Met as synthesized, 635.1, "Pairwise mask-port compare, ``SYNTH_CORES=2``"
+   ``d59c67c``, ``make synth``, Pass, "76.0, then 76.0", "Drop-mark path and update read count at risk, both restructured after the run"
