@@ -342,12 +342,14 @@ Layout figures
 
    Unit, Commit, Cells, "Setup, WC", "Hold, BC", DRC, Unrouted, Result
    ``sbp_pipe``, ``c53638f``, "5,294", 505.9, 39.4, 0, 0, Pass
-   ``sbp_ittage``, ``3d44577``, Not reached, Not reached, Not reached, Not reached, Not reached, "Fail in CTS"
+   ``sbp_ittage``, ``0d736ec``, "5,983", "1,281.7", 25.2, 2, 0, "Fail, two router DRC violations"
    ``sbp_ras``, ``16c5767``, "33,009 instances after placement", Not reached, Not reached, Not reached, Not reached, Not finished
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
-``make pnr-ittage`` failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later, which the port delays, referred to the ideal clock, do not cover. A rerun of CTS on the placed design, stopped before the repair, gives these worst hold paths at BC.
+``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue.
+
+The earlier run on commit ``3d44577``, with the ports timed against the ideal clock, failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later, which the port delays, referred to the ideal clock, do not cover. A rerun of CTS on the placed design, stopped before the repair, gives these worst hold paths at BC.
 
 .. csv-table::
    :header-rows: 1
@@ -409,3 +411,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``16c5767``, ``make pnr-ras``, Not finished, "33,009 instances", "Detailed routing at 30 %, 4,284 violations"
    "from ``97867ae``", ``make synth-upd``, Met as synthesized, 635.1, "Pairwise mask-port compare, ``SYNTH_CORES=2``"
    ``d59c67c``, ``make synth``, Pass, "76.0, then 76.0", "Drop-mark path and update read count at risk, both restructured after the run"
+   ``0d736ec``, ``make pnr-ittage``, Fail, "1,281.7 setup at WC, 25.2 hold at BC, 2 DRC", "Ports against ``clk_core``, spacing at the ``clk_i`` pin"
