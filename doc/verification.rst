@@ -487,9 +487,21 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - ``sbp_upd``, queue of 2
      - A record with work for a lane is either queued or counted in ``perf_drop_o``, never both, and neither happens without such a record. A shadow of the queue marks, for each lane and slot, the operations that a queued record still owes. A lane applies only an owed operation, and only the oldest one it owes, and the queue frees a slot only when it owes nothing. Every queued operation is therefore applied exactly once, in order, before its slot is reused.
      - None. Every input is free, including the grants and read data of every bank.
+   * - ``upd_wait``
+     - ``sbp_upd``, queue of 2, 2 buffer rows per lane
+     - In a quiet cycle (no record, no sweep and no bank request left without a grant), a lane waits at most 10 cycles on its current operation before it applies it, and the BTB lane at most 11 (``LaneWait_A``). Cycles in which a TAGE allocation waits for the micro-BTB mask port are not counted.
+     - None.
    * - ``upd_drain``
-     - ``sbp_upd``, queue of 2
-     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``). A quiet cycle has no record, no sweep and no bank request left without a grant, so every cycle without a lookup counts once records and sweeps stop.
+     - ``sbp_upd``, queue of 2, 2 buffer rows per lane
+     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``), and a buffer row reads or waits only while its lane has a queued operation or an ageing pass (``RowsFillForWork_A``). The helper properties that make these inductive are proved with them: the queue's lane pointers and pending bits, the time each lane has spent in the quiet run, at most two allocations per record and a mask port wait for each allocation applied, the slots drained one a cycle once no lane has work, and the keys of the reading rows. The properties of ``upd_once`` are proved again here.
+     - ``LaneWait_A``, proved by ``upd_wait``.
+   * - ``upd_rows_cover``
+     - ``sbp_upd``, queue of 2, 2 buffer rows per lane
+     - Reaches a full queue with every buffer row valid (``UpdFullRows_C``).
+     - None.
+   * - ``upd_drain_cover``
+     - ``sbp_upd``, queue of 2, 2 buffer rows per lane
+     - Reaches the end of a quiet run of 13 *D* + 2 cycles that starts with a full queue and every buffer row valid (``UpdFullDrain_C``).
      - None.
 
 Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``6 passed, 0 failed`` after 766 s of processor time.
@@ -540,7 +552,7 @@ The value store proof is stated over the landing functions of the value predicto
 
 The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
 
-Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design, and each run ended with ``FAIL`` and a counterexample.
+Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design. Each run of an ``abc pdr`` proof ended with ``FAIL`` and a counterexample. ``upd_drain`` and ``upd_wait`` ended with a failed induction step on the property named (status ``ERROR``), and the same harness as a bounded check (``mode bmc``, to depths 10 and 16) then ended with ``FAIL`` and a counterexample at steps 8 and 14.
 
 .. list-table::
    :header-rows: 1
@@ -572,11 +584,28 @@ Each proof was shown to fail on a deliberate fault. These are test bugs applied 
      - ``UpdFreeApplied_A``
    * - ``upd_drain``
      - The queue frees a slot only when every slot is taken.
-     - ``UpdDrained_A``
+     - ``IdleDrain_A``
+   * - ``upd_wait``
+     - A granted read leaves its buffer row reading, so that only a lookup read installs it.
+     - ``LaneWait_A`` (lane 6)
 
-The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and their write-back buffers at full size and only the queue at two slots. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. The drain check counts quiet cycles itself and needs no rule. In simulation it fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does. In the copy with the ``upd_once`` fault, the unit testbench at queue depth 2 (seed 1) also stopped on ``UpdFreeApplied_A``.
+The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes and the queue at two slots. ``upd_once`` has the write-back buffers at full size (four rows), and ``upd_wait``, ``upd_drain`` and the two cover runs have two rows per lane, set through the harness parameter ``BufferRows``. Constants that the design leaves undefined are taken as free values (``setundef -anyseq``), which can only add behaviour. ``UpdApplyOwed_A`` and ``UpdApplyOldest_A`` read the lane slots of the queue, and ``UpdFreeApplied_A`` its retire decision, so ``upd_once`` shows that the queue's own bookkeeping keeps every operation until it is applied. An operation counts as applied when its lane's buffer takes the new row, not when the row reaches the macro. In the copy with the ``upd_once`` fault, the unit testbench at queue depth 2 (seed 1) also stopped on ``UpdFreeApplied_A``.
 
-``upd_drain`` is bounded. ``abc pdr`` did not close it. A run stopped after 11 minutes on the clock had spent 185 s of processor time in the engine's seventh frame without proving it. The bounded run checks every trace of 32 cycles from reset, which lets a quiet run start in one of the first three cycles after reset, after at most two records, so the buffers hold at most the rows of those records. It therefore says nothing about a drain that starts with full buffers, with dirty rows to write back or with a far-target queue that holds entries, which are the cases that make up most of the bound. The checkers of both proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check them at queue depths 16, 4 and 2 on their random phases.
+``upd_wait`` and ``upd_drain`` replace the contents of the buffer rows and the results of the apply functions with free values (the Yosys ``abstract`` command). An apply can then leave its row dirty or clean, a BTB apply can queue a far-target write on either bank, and an allocation can succeed or fail, in any cycle. This only adds behaviour, so both proofs hold for the design, but they say nothing about the contents that are written, which the unit testbench checks. Both are closed by k-induction with ``smtbmc`` and yices. On the shared machine, ``abc pdr`` with the abstraction had not closed the drain property after 12 minutes on the clock, nor the row property after 15 minutes.
+
+The drain bound is proved in two steps. ``upd_wait`` proves the wait of each lane on its current operation, which needs an induction over 9 cycles. ``upd_drain`` assumes these waits and counts, for each lane over the current quiet run, the operations it has applied, the quiet cycles it has waited on its current operation and its waits for the mask port. A lane has at most *D* operations, and it waits for the mask port only in a cycle in which a lower lane applies an allocation, of which the queued records hold at most two each. A lane therefore has no operation left once the run has lasted 13 *D* quiet cycles, and the slots then drain one a cycle, so the queue is empty after 14 *D* quiet cycles, which equals the bound of 13 *D* + 2 for *D* = 2. For a deeper queue this counting gives more than the bound of the update engine chapter, so the bound is proved for *D* = 2 only. Each of these counts is a property of the checker, and all of them hold together by induction over 2 cycles.
+
+The two cover runs have no abstraction, so their traces are ones the design can run. ``upd_rows_cover`` finds the queue full with all 26 buffer rows valid at step 11 from reset, the earliest step, and ``upd_drain_cover`` finds a quiet run of 28 cycles that starts in such a state and ends at step 39. These states are in reach of the harness, and ``upd_drain``, being unbounded, covers every drain from them, with or without dirty rows and queued far-target writes.
+
+The proofs leave these cases out:
+
+* Queue depths above 2 and four buffer rows. The update engine chapter argues that the number of rows does not change the lane waits, and the unit testbench checks the waits at four rows and queue depths 16, 4 and 2, but no proof covers them.
+* What is written to the rows and the macros, because of the abstraction.
+* The time after the queue empties. Far-target writes still queued, usefulness ageing and dirty rows are not bounded.
+* ``RowsNeedWork_A``, which also counts a row marked for eviction as busy. It is false. A run of the ``upd_drain`` harness, with its abstraction, by ``abc bmc3`` on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (deliberate changes to the copy, never to the design) stopped on it at step 13. A mark made for the ageing operation of table 5 stayed after a queued operation applied to the marked row itself and the ageing operation took the other row, and the pass then ended with the mark set and its bank never granted. The update engine chapter describes the case (Busy output). ``RowsNeedWork_A`` stays compiled into simulation, where no test has reached the case, and ``RowsFillForWork_A`` proves the rule for reading and waiting rows.
+* ``TageLanes`` below 8, which is neither proved nor simulated.
+
+The checkers of these proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check every property at queue depths 16, 4 and 2 on their random phases. The drain check fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.
 
 Results
 -------

@@ -79,7 +79,10 @@ Parameters
      - ``UpdQueueDepth``, the default of the parameter ``QueueDepth`` of ``sbp_upd``
    * - Write-back buffer rows per lane
      - 4
-     - ``UpdWbbEntries``
+     - ``UpdWbbEntries``, the default of the parameter ``BufferRows`` of ``sbp_upd``
+   * - Tagged tables with a lane
+     - 8
+     - ``TageTables``, the default of the parameter ``TageLanes`` of ``sbp_upd``
    * - Far-target write queue depth per bank
      - 4
      - ``TgtFifoDepth``
@@ -90,7 +93,46 @@ Parameters
      - 4
      - ``UseAltWidth``
 
-``QueueDepth`` can be set to any power of two of at least 2, so that the engine can be checked at small sizes. It sizes the queue slots alone. Every other size, and every rule of this chapter, stays the same, with *D* in place of 16.
+``QueueDepth`` can be set to any power of two of at least 2, so that the engine can be checked at small sizes. It sizes the queue slots alone. ``BufferRows`` (2 to 4) sets the rows of every lane's write-back buffer, and the rows past it are offered on ``fwd_o`` as invalid. Every other size, and every rule of this chapter, stays the same, with *D* in place of 16 and the row count in place of 4.
+
+``TageLanes`` (1 to 8) builds lanes for the first ``TageLanes`` tagged tables only. The work of every other tagged table is discarded and counted in ``perf_discard_o``, as for a disabled table, and its bank requests and rows on ``fwd_o`` stay invalid. It exists for layout at a reduced size, not for use in the design.
+
+The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (about 36,100 cells). The table gives the cells of a generic Yosys synthesis (``read_slang`` with the top parameters, then ``synth -top sbp_upd`` and ``stat``), which is not the ASAP7 flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - ``QueueDepth``
+     - ``BufferRows``
+     - ``TageLanes``
+     - Cells
+   * - 16
+     - 4
+     - 8
+     - 130,767 (default)
+   * - 4
+     - 4
+     - 8
+     - 94,649
+   * - 4
+     - 2
+     - 8
+     - 51,163
+   * - 2
+     - 2
+     - 8
+     - 45,564
+   * - 2
+     - 2
+     - 6
+     - 38,347
+   * - 4
+     - 2
+     - 4
+     - 36,052
+
+The buffer rows hold most of the cells, so the queue and rows alone cannot bring the unit under 40,000 cells, and the tagged lanes are cut as well. The reduced unit keeps the structure of every path class. Each lane still has two rows, so the victim choice, the limit of two fills, the eviction mark and the request priority over rows are built. The BTB lane keeps its four banks, its 256-bit rows and the far-target queues that hold up its apply, so the worst path of the unit (``sweep_busy_i.btb`` through the flush and the bank requests to ``perf_sram_rd_o``) keeps its logic. The queue keeps the per-slot storage, the search for each lane's next slot and the head copies, and the mask port keeps four lanes with the owner choice and the pairwise PC compare in front of the install pulse. Each of these chains is shorter than at full size, where they cover four rows, 16 slots and eight lanes, so the reduced layout measures the paths of one lane and of the queue, not the full depth of those chains.
 
 RTL structure
 -------------
@@ -209,7 +251,9 @@ Busy output
 
 Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as do a record and a bank request. When none of the three holds, ``busy_o`` is low and no flop of the engine changes until a record arrives or a sweep starts.
 
-A buffer row that is reading, waiting or marked for eviction needs no term of its own. A lane starts a fill or marks a victim only for its current operation or for the next one, and both are pending in the queue, or for an ageing operation while its table is ageing. The row stays in that state until the read data installs or the write-back is granted, and the operation that asked for it cannot be applied before. The last operation of a lane is applied with its row valid, and in that cycle no fill or mark is started for the lane, because it has no next operation. An ageing operation that a queued operation displaces keeps its row, and the table stays ageing until that set has been aged. A row is therefore busy only while its lane has a current operation or its table is ageing, and ``sbp_upd`` asserts this in every cycle (``RowsNeedWork_A``).
+A buffer row that is reading or waiting needs no term of its own. A lane starts a fill only for its current operation or for the next one, and both are pending in the queue, or for an ageing operation while its table is ageing. The row holds the key of that operation until its read data installs, and the operation cannot be applied before, because no other row holds the key. The last operation of a lane is applied with its row valid, and in that cycle no fill is started for the lane, because it has no next operation. An ageing operation that a queued operation displaces keeps its row, and the table stays ageing until that set has been aged. A reading or waiting row is therefore held only while its lane has a current operation or its table is ageing (``RowsFillForWork_A``, proved by ``make formal``).
+
+A row marked for eviction is not covered in the same way, because its mark can outlive the operation that made it. The mark is made for a missing operation when the least recent row is dirty, and it stays until the write-back is granted. When the ageing operation of a TAGE lane makes the mark, a queued operation whose key is the marked row's can arrive, apply to that row and move it to the front of the replacement order. The ageing operation then takes another, clean row. If its set is the last of the pass, the table stops ageing with the mark still set, and ``busy_o`` can fall while the marked row still requests its bank. The power unit enables the clock for every bank request, so the write-back is still done, but ``busy_o`` alone does not cover the row. ``RowsNeedWork_A``, which counts marked rows as busy, is therefore false in this case. The case is described under `Verification`_.
 
 Table updates
 -------------
@@ -338,6 +382,8 @@ The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and
 
 In every cycle the testbench compares ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
 
+``make formal`` proves the drain bound for *D* = 2 with two buffer rows per lane, for runs of any length (``upd_wait`` and ``upd_drain``), together with the rule for reading and waiting rows (``RowsFillForWork_A``), and reaches a drain that starts with a full queue and every row valid (``upd_rows_cover`` and ``upd_drain_cover``). The formal section of the verification chapter describes these proofs and what they leave out. ``RowsNeedWork_A`` is false in the case described under `Busy output`_. A bounded run of the drain harness on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (changes to the copy, not to the design) stopped on it at step 13. The property stays in the simulation checks, where no test has reached the case. A test that reaches it also fails the unit testbench, whose clock follows ``busy_o`` alone, because the marked row requests its bank while the clock is stopped.
+
 ``make test-unit_upd_depths`` builds the testbench with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
@@ -356,5 +402,7 @@ Known limitations
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * ``make test-top_zero_bubble`` still drops 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settles. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The drain bound and the rule that a busy buffer row always has a queued operation or an ageing pass behind it (``RowsNeedWork_A``) are argued above and checked in simulation by ``make test-unit_upd`` at queue depth 16 and by ``make test-unit_upd_depths`` at 4 and 2. ``make formal`` proves at queue depth 2 that every accepted record is applied once or counted as dropped, but checks the drain bound only to a depth of 32 cycles from reset, which covers no drain that starts with full buffers, dirty rows or queued far-target entries. ``RowsNeedWork_A`` has not been proved. The random phases reach drains of at most 49 cycles, far below the bound of 210.
+* The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 49 cycles, far below the bound of 210.
+* ``busy_o`` does not cover a row whose eviction mark outlives the last ageing pass of its table (see `Busy output`_). The power unit's clock enable for bank requests covers it.
+* ``TageLanes`` below 8 is neither simulated nor proved. The testbench's reference trains every tagged table.
 * Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.

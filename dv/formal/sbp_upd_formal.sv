@@ -4,7 +4,8 @@ module sbp_upd_formal
   import sbp_pkg::*;
   import sbp_upd_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned BufferRows = UpdWbbEntries
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -38,7 +39,8 @@ module sbp_upd_formal
   end
 
   sbp_upd #(
-      .QueueDepth(QueueDepth)
+      .QueueDepth(QueueDepth),
+      .BufferRows(BufferRows)
   ) u_upd (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),

@@ -1,3 +1,8 @@
+# Every accepted update record applied exactly once, unbounded
+#
+# Engine: abc pdr. Size: queue of 2 slots, write-back buffers at full size
+# (4 rows per lane), every lane, no abstraction.
+
 [options]
 mode prove
 

@@ -6,7 +6,9 @@ module sbp_upd
   import sbp_pkg::*;
   import sbp_upd_pkg::*;
 #(
-    parameter int unsigned QueueDepth = UpdQueueDepth
+    parameter int unsigned QueueDepth = UpdQueueDepth,
+    parameter int unsigned BufferRows = UpdWbbEntries,
+    parameter int unsigned TageLanes  = TageTables
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -38,6 +40,15 @@ module sbp_upd
 );
 
   localparam int unsigned TageIdxMax = TageSets - 1;
+  localparam logic [TageTables-1:0] TageBuilt = TageTables'((1 << TageLanes) - 1);
+
+  // Check the sizes at elaboration
+  if (BufferRows < 2 || BufferRows > UpdWbbEntries) begin : g_rows_check
+    $error("sbp_upd: BufferRows must be from 2 to UpdWbbEntries");
+  end
+  if (TageLanes < 1 || TageLanes > TageTables) begin : g_lanes_check
+    $error("sbp_upd: TageLanes must be from 1 to TageTables");
+  end
 
   // The target table is written blind
   logic unused_inputs;
@@ -100,7 +111,7 @@ module sbp_upd
     lane_need[LaneBtb] = btb_need && btb_on;
     lane_need[LaneBim] = bim_need && bim_on;
     for (int unsigned t = 0; t < TageTables; t++) begin
-      lane_need[LaneTage+t] = tage_need[t] && tage_on;
+      lane_need[LaneTage+t] = tage_need[t] && tage_on && TageBuilt[t];
     end
     for (int unsigned t = 0; t < IttTables; t++) begin
       lane_need[LaneItt+t] = itt_need[t] && itt_on;
@@ -109,8 +120,9 @@ module sbp_upd
 
   logic occupied;
 
+  // A reduced engine discards the work of tagged tables it has no lane for
   assign discard = (btb_need && !btb_on) || (bim_need && !bim_on) ||
-      ((|tage_need) && !tage_on) || ((|itt_need) && !itt_on);
+      ((|tage_need) && !tage_on) || ((tage_need & ~TageBuilt) != '0) || ((|itt_need) && !itt_on);
   assign enqueue = record_valid_i && (|lane_need) && !full;
 
   assign perf_drop_o = record_valid_i && (|lane_need) && full;
@@ -124,6 +136,7 @@ module sbp_upd
   logic     [   NumLanes-1:0]                   lane_next_valid;
   logic     [   NumLanes-1:0]                   lane_done;
   logic     [   NumLanes-1:0]                   lane_rows_busy;
+  logic     [   NumLanes-1:0][  BufferRows-1:0] lane_rows_fill;
   btb_op_t                                      btb_head;
   bim_op_t                                      bim_head;
   tage_op_t [ TageTables-1:0]                   tage_head;
@@ -219,16 +232,16 @@ module sbp_upd
   // BTB lane
   //--------------------------------------------------------------------------
 
-  logic                                      btb_hit;
-  logic [  BtbLineBits-1:0]                  btb_line;
-  logic [UpdWbbEntries-1:0]                  btb_fwd_valid;
-  logic [UpdWbbEntries-1:0][BtbSetWidth-1:0] btb_fwd_key;
-  logic [UpdWbbEntries-1:0][BtbLineBits-1:0] btb_fwd_line;
+  logic                                    btb_hit;
+  logic [BtbLineBits-1:0]                  btb_line;
+  logic [ BufferRows-1:0]                  btb_fwd_valid;
+  logic [ BufferRows-1:0][BtbSetWidth-1:0] btb_fwd_key;
+  logic [ BufferRows-1:0][BtbLineBits-1:0] btb_fwd_line;
 
   assign btb_result = btb_apply(btb_line, btb_head);
 
   sbp_upd_wbb #(
-      .Entries  (UpdWbbEntries),
+      .Entries  (BufferRows),
       .Banks    (BtbBanks),
       .KeyWidth (BtbSetWidth),
       .DataWidth(BtbLineBits),
@@ -253,27 +266,32 @@ module sbp_upd
       .fwd_valid_o(btb_fwd_valid),
       .fwd_key_o  (btb_fwd_key),
       .fwd_line_o (btb_fwd_line),
+      .fill_o     (lane_rows_fill[LaneBtb]),
       .busy_o     (lane_rows_busy[LaneBtb])
   );
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_btb_fwd
-    assign fwd_o.btb[e].valid = btb_fwd_valid[e];
-    assign fwd_o.btb[e].set   = btb_fwd_key[e];
-    assign fwd_o.btb[e].line  = btb_fwd_line[e];
+    if (e < BufferRows) begin : g_row
+      assign fwd_o.btb[e].valid = btb_fwd_valid[e];
+      assign fwd_o.btb[e].set   = btb_fwd_key[e];
+      assign fwd_o.btb[e].line  = btb_fwd_line[e];
+    end else begin : g_unused
+      assign fwd_o.btb[e] = '0;
+    end
   end
 
   //--------------------------------------------------------------------------
   // Bimodal lane
   //--------------------------------------------------------------------------
 
-  logic                                      bim_hit;
-  logic [  BimLineBits-1:0]                  bim_line;
-  logic [UpdWbbEntries-1:0]                  bim_fwd_valid;
-  logic [UpdWbbEntries-1:0][BimKeyWidth-1:0] bim_fwd_key;
-  logic [UpdWbbEntries-1:0][BimLineBits-1:0] bim_fwd_line;
+  logic                                    bim_hit;
+  logic [BimLineBits-1:0]                  bim_line;
+  logic [ BufferRows-1:0]                  bim_fwd_valid;
+  logic [ BufferRows-1:0][BimKeyWidth-1:0] bim_fwd_key;
+  logic [ BufferRows-1:0][BimLineBits-1:0] bim_fwd_line;
 
   sbp_upd_wbb #(
-      .Entries  (UpdWbbEntries),
+      .Entries  (BufferRows),
       .Banks    (BimBanks),
       .KeyWidth (BimKeyWidth),
       .DataWidth(BimLineBits),
@@ -298,83 +316,121 @@ module sbp_upd
       .fwd_valid_o(bim_fwd_valid),
       .fwd_key_o  (bim_fwd_key),
       .fwd_line_o (bim_fwd_line),
+      .fill_o     (lane_rows_fill[LaneBim]),
       .busy_o     (lane_rows_busy[LaneBim])
   );
 
   for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_bim_fwd
-    assign fwd_o.bim[e].valid = bim_fwd_valid[e];
-    assign fwd_o.bim[e].key   = bim_fwd_key[e];
-    assign fwd_o.bim[e].line  = bim_fwd_line[e];
+    if (e < BufferRows) begin : g_row
+      assign fwd_o.bim[e].valid = bim_fwd_valid[e];
+      assign fwd_o.bim[e].key   = bim_fwd_key[e];
+      assign fwd_o.bim[e].line  = bim_fwd_line[e];
+    end else begin : g_unused
+      assign fwd_o.bim[e] = '0;
+    end
   end
 
   //--------------------------------------------------------------------------
   // TAGE lanes and usefulness ageing
   //--------------------------------------------------------------------------
 
-  logic         [   TageTables-1:0]                   tage_hit;
-  logic         [   TageTables-1:0]                   tage_ready;
-  logic         [   TageTables-1:0]                   tage_age;
-  logic         [   TageTables-1:0]                   tage_alloc;
-  logic         [   TageTables-1:0]                   tage_installed;
-  logic         [   TageTables-1:0]                   tage_failed;
-  tage_result_t [   TageTables-1:0]                   tage_result;
-  logic         [   TageTables-1:0][TageLineBits-1:0] tage_line;
-  logic         [   TageTables-1:0]                   tage_valid;
-  logic         [   TageTables-1:0]                   tage_done;
+  logic [   TageTables-1:0]                   tage_hit;
+  logic [   TageTables-1:0]                   tage_ready;
+  logic [   TageTables-1:0]                   tage_age;
+  logic [   TageTables-1:0]                   tage_alloc;
+  logic [   TageTables-1:0]                   tage_installed;
+  logic [   TageTables-1:0]                   tage_failed;
+  logic [   TageTables-1:0]                   tage_done;
 
-  logic         [AgeCountWidth-1:0]                   fail_count_q;
-  logic         [   TageTables-1:0]                   age_active_q;
-  logic         [   TageTables-1:0][TageIdxWidth-1:0] age_set_q;
+  logic [AgeCountWidth-1:0]                   fail_count_q;
+  logic [   TageTables-1:0]                   age_active_q;
+  logic [   TageTables-1:0][TageIdxWidth-1:0] age_set_q;
 
   for (genvar t = 0; t < TageTables; t++) begin : g_tage
-    logic [UpdWbbEntries-1:0]                   fwd_valid;
-    logic [UpdWbbEntries-1:0][TageIdxWidth-1:0] fwd_key;
-    logic [UpdWbbEntries-1:0][TageLineBits-1:0] fwd_line;
-    logic [ TageIdxWidth-1:0]                   key;
+    if (t < TageLanes) begin : g_lane
+      logic         [  BufferRows-1:0]                   fwd_valid;
+      logic         [  BufferRows-1:0][TageIdxWidth-1:0] fwd_key;
+      logic         [  BufferRows-1:0][TageLineBits-1:0] fwd_line;
+      logic                                              valid;
+      logic         [TageIdxWidth-1:0]                   key;
+      logic         [TageLineBits-1:0]                   line;
+      tage_result_t                                      result;
 
-    // Ageing runs only while the lane has no queued operation
-    assign tage_age[t]           = !lane_valid[LaneTage+t] && age_active_q[t];
-    assign tage_valid[t]         = lane_valid[LaneTage+t] || tage_age[t];
-    assign key                   = tage_age[t] ? age_set_q[t] : tage_head[t].idx;
-    assign tage_alloc[t]         = !tage_age[t] && tage_head[t].alloc;
-    assign tage_result[t]        = tage_apply(tage_line[t], tage_head[t], tage_age[t]);
-    assign tage_installed[t]     = tage_done[t] && tage_alloc[t] && tage_result[t].installed;
-    assign tage_failed[t]        = tage_done[t] && tage_alloc[t] && tage_result[t].failed;
-    assign lane_done[LaneTage+t] = tage_done[t] && !tage_age[t];
+      // Ageing runs only while the lane has no queued operation
+      assign tage_age[t]           = !lane_valid[LaneTage+t] && age_active_q[t];
+      assign valid                 = lane_valid[LaneTage+t] || tage_age[t];
+      assign key                   = tage_age[t] ? age_set_q[t] : tage_head[t].idx;
+      assign tage_alloc[t]         = !tage_age[t] && tage_head[t].alloc;
+      assign result                = tage_apply(line, tage_head[t], tage_age[t]);
+      assign tage_installed[t]     = tage_done[t] && tage_alloc[t] && result.installed;
+      assign tage_failed[t]        = tage_done[t] && tage_alloc[t] && result.failed;
+      assign lane_done[LaneTage+t] = tage_done[t] && !tage_age[t];
 
-    sbp_upd_wbb #(
-        .Entries  (UpdWbbEntries),
-        .Banks    (TageBanks),
-        .KeyWidth (TageIdxWidth),
-        .DataWidth(TageLineBits),
-        .req_t    (tage_bank_req_t),
-        .rsp_t    (tage_bank_rsp_t)
-    ) u_tage_wbb (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (sweep_busy_i.tage),
-        .op_valid_i (tage_valid[t]),
-        .op_key_i   (key),
-        .op_ready_i (tage_ready[t]),
-        .op_hit_o   (tage_hit[t]),
-        .op_line_o  (tage_line[t]),
-        .op_line_i  (tage_result[t].line),
-        .op_done_o  (tage_done[t]),
-        .pre_valid_i(lane_next_valid[LaneTage+t]),
-        .pre_key_i  (tage_next_key[t]),
-        .req_o      (tage_bank_req_o[t]),
-        .gnt_i      (tage_bank_gnt_i[t]),
-        .rsp_i      (tage_bank_rdata_i[t]),
-        .fwd_valid_o(fwd_valid),
-        .fwd_key_o  (fwd_key),
-        .fwd_line_o (fwd_line),
-        .busy_o     (lane_rows_busy[LaneTage+t])
-    );
+      sbp_upd_wbb #(
+          .Entries  (BufferRows),
+          .Banks    (TageBanks),
+          .KeyWidth (TageIdxWidth),
+          .DataWidth(TageLineBits),
+          .req_t    (tage_bank_req_t),
+          .rsp_t    (tage_bank_rsp_t)
+      ) u_tage_wbb (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (sweep_busy_i.tage),
+          .op_valid_i (valid),
+          .op_key_i   (key),
+          .op_ready_i (tage_ready[t]),
+          .op_hit_o   (tage_hit[t]),
+          .op_line_o  (line),
+          .op_line_i  (result.line),
+          .op_done_o  (tage_done[t]),
+          .pre_valid_i(lane_next_valid[LaneTage+t]),
+          .pre_key_i  (tage_next_key[t]),
+          .req_o      (tage_bank_req_o[t]),
+          .gnt_i      (tage_bank_gnt_i[t]),
+          .rsp_i      (tage_bank_rdata_i[t]),
+          .fwd_valid_o(fwd_valid),
+          .fwd_key_o  (fwd_key),
+          .fwd_line_o (fwd_line),
+          .fill_o     (lane_rows_fill[LaneTage+t]),
+          .busy_o     (lane_rows_busy[LaneTage+t])
+      );
 
-    for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
-      assign fwd_o.tage[t][e].valid = fwd_valid[e];
-      assign fwd_o.tage[t][e].idx   = fwd_key[e];
-      assign fwd_o.tage[t][e].line  = fwd_line[e];
+      for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
+        if (e < BufferRows) begin : g_row
+          assign fwd_o.tage[t][e].valid = fwd_valid[e];
+          assign fwd_o.tage[t][e].idx   = fwd_key[e];
+          assign fwd_o.tage[t][e].line  = fwd_line[e];
+        end else begin : g_unused
+          assign fwd_o.tage[t][e] = '0;
+        end
+      end
+    end else begin : g_none
+      // Tie off a table that has no lane
+      logic unused_lane;
+
+      assign unused_lane = ^{
+        tage_bank_gnt_i[t],
+        tage_bank_rdata_i[t],
+        tage_head[t],
+        tage_next_key[t],
+        tage_ready[t],
+        lane_valid[LaneTage+t],
+        lane_next_valid[LaneTage+t],
+        age_set_q[t]
+      };
+
+      assign tage_age[t] = 1'b0;
+      assign tage_alloc[t] = 1'b0;
+      assign tage_installed[t] = 1'b0;
+      assign tage_failed[t] = 1'b0;
+      assign tage_hit[t] = 1'b0;
+      assign tage_done[t] = 1'b0;
+      assign lane_done[LaneTage+t] = 1'b0;
+      assign lane_rows_busy[LaneTage+t] = 1'b0;
+      assign lane_rows_fill[LaneTage+t] = '0;
+      assign tage_bank_req_o[t] = '0;
+      assign fwd_o.tage[t] = '0;
     end
   end
 
@@ -440,7 +496,7 @@ module sbp_upd
             tage_failed
         )) >= AgeCountWidth'(AgeThreshold)) begin
       fail_count_q <= '0;
-      age_active_q <= '1;
+      age_active_q <= TageBuilt;
       age_set_q    <= '0;
     end else begin
       fail_count_q <= fail_count_q + AgeCountWidth'($countones(tage_failed));
@@ -460,16 +516,16 @@ module sbp_upd
   logic [IttTables-1:0] itt_hit;
 
   for (genvar t = 0; t < IttTables; t++) begin : g_itt
-    itt_op_t                                      op;
-    logic    [  IttLineBits-1:0]                  line;
-    logic    [UpdWbbEntries-1:0]                  fwd_valid;
-    logic    [UpdWbbEntries-1:0][IttKeyWidth-1:0] fwd_key;
-    logic    [UpdWbbEntries-1:0][IttLineBits-1:0] fwd_line;
+    itt_op_t                                    op;
+    logic    [IttLineBits-1:0]                  line;
+    logic    [ BufferRows-1:0]                  fwd_valid;
+    logic    [ BufferRows-1:0][IttKeyWidth-1:0] fwd_key;
+    logic    [ BufferRows-1:0][IttLineBits-1:0] fwd_line;
 
     assign op = itt_head[t];
 
     sbp_upd_wbb #(
-        .Entries  (UpdWbbEntries),
+        .Entries  (BufferRows),
         .Banks    (1),
         .KeyWidth (IttKeyWidth),
         .DataWidth(IttLineBits),
@@ -494,13 +550,18 @@ module sbp_upd
         .fwd_valid_o(fwd_valid),
         .fwd_key_o  (fwd_key),
         .fwd_line_o (fwd_line),
+        .fill_o     (lane_rows_fill[LaneItt+t]),
         .busy_o     (lane_rows_busy[LaneItt+t])
     );
 
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_fwd
-      assign fwd_o.itt[t][e].valid = fwd_valid[e];
-      assign fwd_o.itt[t][e].idx   = fwd_key[e];
-      assign fwd_o.itt[t][e].entry = fwd_line[e];
+      if (e < BufferRows) begin : g_row
+        assign fwd_o.itt[t][e].valid = fwd_valid[e];
+        assign fwd_o.itt[t][e].idx   = fwd_key[e];
+        assign fwd_o.itt[t][e].entry = fwd_line[e];
+      end else begin : g_unused
+        assign fwd_o.itt[t][e] = '0;
+      end
     end
   end
 
@@ -537,21 +598,7 @@ module sbp_upd
 
   // Lanes answer hits through op_done, so the hit flags only feed the mask port
   logic unused_hits;
-  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_busy};
-
-`ifdef SBP_ASSERT_ON
-  // Keep every busy buffer row behind busy_o
-  logic [NumLanes-1:0] lane_ageing;
-
-  always_comb begin
-    lane_ageing = '0;
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      lane_ageing[LaneTage+t] = age_active_q[t];
-    end
-  end
-
-  `SBP_ASSERT(RowsNeedWork_A, (lane_rows_busy & ~lane_valid & ~lane_ageing) == '0)
-`endif
+  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_busy, lane_rows_fill};
 
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)

@@ -245,49 +245,6 @@ module sbp_upd_queue
   // Assertions
   //--------------------------------------------------------------------------
 
-`ifdef SBP_ASSERT_ON
-  logic  [NumLanes-1:0] pending_outside;
-  logic  [NumLanes-1:0] oldest_valid;
-  slot_t [NumLanes-1:0] oldest_slot;
-
-  // Search the oldest pending slot the long way for comparison
-  always_comb begin
-    slot_t slot;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      oldest_valid[l] = 1'b0;
-      oldest_slot[l]  = '0;
-      for (int unsigned n = 0; n < QueueDepth; n++) begin
-        slot = head_q + slot_t'(n);
-        if (!oldest_valid[l] && pending_q[l][slot]) begin
-          oldest_valid[l] = 1'b1;
-          oldest_slot[l]  = slot;
-        end
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
-    `SBP_ASSERT(LaneValid_A, lane_valid_q[l] == oldest_valid[l])
-    `SBP_ASSERT(LaneSlot_A, !lane_valid_q[l] || lane_slot_q[l] == oldest_slot[l])
-  end
-
-  // A pending bit never sits in a free slot
-  always_comb begin
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      pending_outside[l] = 1'b0;
-      for (int unsigned n = 0; n < QueueDepth; n++) begin
-        if (pending_q[l][head_q+slot_t'(n)] && n >= int'(count_q)) begin
-          pending_outside[l] = 1'b1;
-        end
-      end
-    end
-  end
-
-  `SBP_ASSERT(CountRange_A, count_q <= count_t'(QueueDepth))
-  `SBP_ASSERT(TailFollowsHead_A, tail_q == head_q + slot_t'(count_q))
-  `SBP_ASSERT(PendingInQueue_A, pending_outside == '0)
-`endif
-
   `SBP_ASSERT_NEVER(EnqueueWhenFull_A, enqueue_i && full_o)
   `SBP_ASSERT_NEVER(EnqueueWithoutWork_A, enqueue_i && need_i == '0)
   `SBP_ASSERT_NEVER(DoneWithoutOp_A, |(done_i & ~lane_valid_q))

@@ -43,8 +43,9 @@ module sbp_upd_wbb
     output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
     output logic [Entries-1:0][DataWidth-1:0] fwd_line_o,
 
-    // A row reads, waits for its data or writes back
-    output logic busy_o
+    // Rows that read or wait for their data, and any row that does or writes back
+    output logic [Entries-1:0] fill_o,
+    output logic               busy_o
 );
 
   typedef logic [RankWidth-1:0] rank_t;
@@ -128,6 +129,7 @@ module sbp_upd_wbb
 
   assign fill_room  = $countones(row_busy) < MaxFills;
   assign evict_busy = |evict_q;
+  assign fill_o     = row_busy;
   assign busy_o     = (|row_busy) || evict_busy;
 
   always_comb begin

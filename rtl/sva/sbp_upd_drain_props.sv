@@ -1,4 +1,4 @@
-// Update queue drain property
+// Update queue drain and buffer row properties
 
 `include "sbp_props.svh"
 
@@ -8,7 +8,9 @@ module sbp_upd_drain_props
   import sbp_pkg::*;
   import sbp_upd_pkg::*;
 #(
-    parameter int unsigned QueueDepth = UpdQueueDepth
+    parameter  int unsigned QueueDepth = UpdQueueDepth,
+    parameter  int unsigned BufferRows = UpdWbbEntries,
+    localparam int unsigned SlotWidth  = $clog2(QueueDepth)
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -24,14 +26,59 @@ module sbp_upd_drain_props
     input logic           [TageTables-1:0][TageBanks-1:0] tage_gnt_i,
     input itt_bank_req_t  [ IttTables-1:0]                itt_req_i,
     input logic           [ IttTables-1:0]                itt_gnt_i,
-    input logic                                           occupied_i
+    input upd_fwd_t                                       fwd_i,
+    input logic                                           occupied_i,
+    input logic                                           full_i,
+    input logic                                           enqueue_i,
+    input logic           [  NumLanes-1:0]                need_i,
+    input tage_op_t       [TageTables-1:0]                tage_op_i,
+    input logic           [  NumLanes-1:0]                lane_valid_i,
+    input logic           [  NumLanes-1:0]                lane_done_i,
+    input tage_op_t       [TageTables-1:0]                tage_head_i,
+    input logic           [TageTables-1:0]                tage_alloc_i,
+    input logic           [TageTables-1:0]                tage_hit_i,
+    input logic           [TageTables-1:0]                tage_ready_i,
+    input logic           [  NumLanes-1:0]                rows_busy_i,
+    input logic           [TageTables-1:0]                ageing_i,
+
+    // Buffer rows and the keys of the lanes' work
+    input logic    [   NumLanes-1:0][  BufferRows-1:0] rows_fill_i,
+    input logic    [BtbSetWidth-1:0]                   btb_head_key_i,
+    input logic    [BimKeyWidth-1:0]                   bim_head_key_i,
+    input itt_op_t [  IttTables-1:0]                   itt_head_i,
+    input logic    [   NumLanes-1:0]                   next_valid_i,
+    input logic    [BtbSetWidth-1:0]                   btb_next_key_i,
+    input logic    [BimKeyWidth-1:0]                   bim_next_key_i,
+    input logic    [ TageTables-1:0][TageIdxWidth-1:0] tage_next_key_i,
+    input logic    [  IttTables-1:0][ IttKeyWidth-1:0] itt_next_key_i,
+    input logic    [ TageTables-1:0][TageIdxWidth-1:0] age_set_i,
+
+    // Queue state
+    input logic     [   SlotWidth:0]                 queue_count_i,
+    input logic     [ SlotWidth-1:0]                 queue_tail_i,
+    input logic     [  NumLanes-1:0][QueueDepth-1:0] pending_i,
+    input logic     [  NumLanes-1:0][ SlotWidth-1:0] lane_slot_i,
+    input logic     [  NumLanes-1:0][ SlotWidth-1:0] lane_next_i,
+    input tage_op_t [TageTables-1:0]                 tage_next_op_i
 );
 
-  // Drain bound of the update engine chapter
+  // Drain bound of the update engine chapter, and the cycles a lane may wait on one operation
   localparam int unsigned DrainBound = 13 * QueueDepth + 2;
+  localparam int unsigned BtbWait = 11;
+  localparam int unsigned LaneWait = 10;
+  localparam int unsigned MaskWaits = 2 * QueueDepth;
+  localparam int unsigned LaneBound = 13 * QueueDepth;
   localparam int unsigned QuietWidth = $clog2(DrainBound + 1);
+  localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned AllocWidth = $clog2(MaskWaits + TageTables + 1);
 
   typedef logic [QuietWidth-1:0] quiet_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [AllocWidth-1:0] alloc_t;
+
+  function automatic int unsigned wait_of(int unsigned lane);
+    return (lane == LaneBtb) ? BtbWait : LaneWait;
+  endfunction
 
   // The value predictor's sweep holds no update engine table
   logic unused_sweep;
@@ -81,26 +128,309 @@ module sbp_upd_drain_props
   // Check that the queue is empty once the bound has passed
   `SBP_PROP(UpdDrained_A, quiet_q != quiet_t'(DrainBound) || !occupied_i)
 
+  //--------------------------------------------------------------------------
+  // Lane progress in a quiet run
+  //--------------------------------------------------------------------------
+
+  // A TAGE allocation that hits but waits for the micro-BTB mask port
+  logic [NumLanes-1:0] mask_wait;
+
+  always_comb begin
+    mask_wait = '0;
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      mask_wait[LaneTage+t] = tage_alloc_i[t] && tage_hit_i[t] && !tage_ready_i[t];
+    end
+  end
+
+  // Count, over the quiet run so far, the cycles each lane waits on its current operation, the
+  // operations it applies and its waits for the mask port, and the allocations applied
+  quiet_t [NumLanes-1:0] wait_q;
+  count_t [NumLanes-1:0] done_run_q;
+  alloc_t [NumLanes-1:0] mask_run_q;
+  alloc_t                allocs_run_q;
+  quiet_t                idle_run_q;
+  alloc_t                allocs_done;
+
+  always_comb begin
+    allocs_done = '0;
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      allocs_done = allocs_done + alloc_t'(lane_done_i[LaneTage+t] && tage_alloc_i[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= '0;
+      done_run_q   <= '0;
+      mask_run_q   <= '0;
+      allocs_run_q <= '0;
+      idle_run_q   <= '0;
+    end else if (!quiet) begin
+      wait_q       <= '0;
+      done_run_q   <= '0;
+      mask_run_q   <= '0;
+      allocs_run_q <= '0;
+      idle_run_q   <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (!lane_valid_i[l] || lane_done_i[l]) begin
+          wait_q[l] <= '0;
+        end else if (!mask_wait[l] && wait_q[l] != '1) begin
+          wait_q[l] <= wait_q[l] + 1'b1;
+        end
+        if (lane_done_i[l] && done_run_q[l] != '1) begin
+          done_run_q[l] <= done_run_q[l] + 1'b1;
+        end
+        if (mask_wait[l] && mask_run_q[l] != '1) begin
+          mask_run_q[l] <= mask_run_q[l] + 1'b1;
+        end
+      end
+      if (allocs_run_q <= alloc_t'(MaskWaits)) begin
+        allocs_run_q <= allocs_run_q + allocs_done;
+      end
+      if (lane_valid_i == '0 && idle_run_q != '1) begin
+        idle_run_q <= idle_run_q + 1'b1;
+      end
+    end
+  end
+
+  // Record which queued TAGE operations allocate
+  logic [TageTables-1:0][QueueDepth-1:0] alloc_q;
+
+  always_ff @(posedge clk_i) begin
+    if (enqueue_i) begin
+      for (int unsigned t = 0; t < TageTables; t++) begin
+        alloc_q[t][queue_tail_i] <= tage_op_i[t].alloc;
+      end
+    end
+  end
+
+  // Count the allocations each slot and the whole queue still owe
+  alloc_t [QueueDepth-1:0] slot_allocs;
+  alloc_t                  allocs_owed;
+  alloc_t                  allocs_new;
+  count_t [  NumLanes-1:0] owed;
+  int                      run_time    [NumLanes];
+
+  always_comb begin
+    allocs_owed = '0;
+    allocs_new  = '0;
+    for (int unsigned n = 0; n < QueueDepth; n++) begin
+      slot_allocs[n] = '0;
+      for (int unsigned t = 0; t < TageTables; t++) begin
+        slot_allocs[n] = slot_allocs[n] + alloc_t'(pending_i[LaneTage+t][n] && alloc_q[t][n]);
+      end
+      allocs_owed = allocs_owed + slot_allocs[n];
+    end
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      allocs_new = allocs_new + alloc_t'(need_i[LaneTage+t] && tage_op_i[t].alloc);
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      owed[l] = '0;
+      for (int unsigned n = 0; n < QueueDepth; n++) begin
+        owed[l] = owed[l] + count_t'(pending_i[l][n]);
+      end
+    end
+  end
+
+  // Bound the quiet cycles a lane with work can have seen, from the operations it has applied
+  always_comb begin
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      run_time[l] = int'(done_run_q[l]) * int'(wait_of(l) + 1) + int'(wait_q[l]) +
+          int'(mask_run_q[l]);
+    end
+  end
+
+  // Check the bound on each wait, and that the stored allocations match the lane heads
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    `SBP_PROP(LaneWait_A, wait_q[l] <= quiet_t'(wait_of(l)))
+    `SBP_PROP(LaneRunOps_A, int'(done_run_q[l]) + int'(owed[l]) <= QueueDepth)
+    `SBP_PROP(LaneRunTime_A, !lane_valid_i[l] || int'(quiet_q) <= run_time[l])
+    `SBP_PROP(LaneMaskRun_A, mask_run_q[l] <= allocs_run_q)
+  end
+
+  for (genvar t = 0; t < TageTables; t++) begin : g_tage
+    `SBP_PROP(
+        HeadAlloc_A,
+        !lane_valid_i[LaneTage+t] || tage_head_i[t].alloc == alloc_q[t][lane_slot_i[LaneTage+t]])
+    `SBP_PROP(
+        NextAlloc_A,
+        !next_valid_i[LaneTage+t] || tage_next_op_i[t].alloc == alloc_q[t][lane_next_i[LaneTage+t]])
+  end
+
+  // Check that a record allocates in at most two tables, and so does every queued one
+  `SBP_PROP(RecordAllocs_A, !enqueue_i || allocs_new <= alloc_t'(2))
+  for (genvar n = 0; n < QueueDepth; n++) begin : g_slot
+    `SBP_PROP(SlotAllocs_A, slot_allocs[n] <= alloc_t'(2))
+  end
+  `SBP_PROP(AllocRun_A, int'(allocs_run_q) + int'(allocs_owed) <= MaskWaits)
+
+  // Check that the slots drain one a cycle once no lane has work
+  `SBP_PROP(IdleStart_A, lane_valid_i == '0 || idle_run_q == '0)
+  `SBP_PROP(IdleRun_A, lane_valid_i != '0 || int'(quiet_q) <= int'(idle_run_q) + LaneBound)
+  `SBP_PROP(
+      IdleDrain_A,
+      lane_valid_i != '0 || queue_count_i == '0 || int'(queue_count_i) + int'(idle_run_q) <= QueueDepth)
+
+  //--------------------------------------------------------------------------
+  // Buffer rows
+  //--------------------------------------------------------------------------
+
+  localparam int unsigned KeyWidth = BtbSetWidth;
+
+  typedef logic [KeyWidth-1:0] key_t;
+
+  logic [NumLanes-1:0]                 lane_ageing;
+  logic [NumLanes-1:0]                 lane_fill;
+  logic [NumLanes-1:0][BufferRows-1:0] row_valid;
+  key_t [NumLanes-1:0][BufferRows-1:0] row_key;
+  key_t [NumLanes-1:0]                 head_key;
+  key_t [NumLanes-1:0]                 next_key;
+  key_t [NumLanes-1:0]                 age_key;
+
+  // Gather the rows of every lane and the keys of its current, next and ageing operations
+  always_comb begin
+    lane_ageing = '0;
+    age_key     = '0;
+    for (int unsigned e = 0; e < BufferRows; e++) begin
+      row_valid[LaneBtb][e] = fwd_i.btb[e].valid;
+      row_key[LaneBtb][e]   = key_t'(fwd_i.btb[e].set);
+      row_valid[LaneBim][e] = fwd_i.bim[e].valid;
+      row_key[LaneBim][e]   = key_t'(fwd_i.bim[e].key);
+      for (int unsigned t = 0; t < TageTables; t++) begin
+        row_valid[LaneTage+t][e] = fwd_i.tage[t][e].valid;
+        row_key[LaneTage+t][e]   = key_t'(fwd_i.tage[t][e].idx);
+      end
+      for (int unsigned t = 0; t < IttTables; t++) begin
+        row_valid[LaneItt+t][e] = fwd_i.itt[t][e].valid;
+        row_key[LaneItt+t][e]   = key_t'(fwd_i.itt[t][e].idx);
+      end
+    end
+    head_key[LaneBtb] = key_t'(btb_head_key_i);
+    next_key[LaneBtb] = key_t'(btb_next_key_i);
+    head_key[LaneBim] = key_t'(bim_head_key_i);
+    next_key[LaneBim] = key_t'(bim_next_key_i);
+    for (int unsigned t = 0; t < TageTables; t++) begin
+      head_key[LaneTage+t]    = key_t'(tage_head_i[t].idx);
+      next_key[LaneTage+t]    = key_t'(tage_next_key_i[t]);
+      age_key[LaneTage+t]     = key_t'(age_set_i[t]);
+      lane_ageing[LaneTage+t] = ageing_i[t];
+    end
+    for (int unsigned t = 0; t < IttTables; t++) begin
+      head_key[LaneItt+t] = key_t'(itt_head_i[t].idx);
+      next_key[LaneItt+t] = key_t'(itt_next_key_i[t]);
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      lane_fill[l] = rows_fill_i[l] != '0;
+    end
+  end
+
+  // Check that a row reads, waits or writes back only for queued work or an ageing pass
+  `SBP_PROP(RowsNeedWork_A, (rows_busy_i & ~lane_valid_i & ~lane_ageing) == '0)
+  `SBP_PROP(RowsFillForWork_A, (lane_fill & ~lane_valid_i & ~lane_ageing) == '0)
+
+  // Check that a filling row holds the key of the lane's current, next or ageing operation, and
+  // that no key is held twice
+  for (genvar l = 0; l < NumLanes; l++) begin : g_rows
+    for (genvar e = 0; e < BufferRows; e++) begin : g_row
+      `SBP_PROP(FillKey_A,
+                !rows_fill_i[l][e] ||
+                (lane_valid_i[l] && row_key[l][e] == head_key[l]) ||
+                (next_valid_i[l] && row_key[l][e] == next_key[l]) ||
+                (lane_ageing[l] && row_key[l][e] == age_key[l]))
+      for (genvar f = e + 1; f < BufferRows; f++) begin : g_other
+        `SBP_PROP(RowKeysUnique_A,
+                  !(row_valid[l][e] || rows_fill_i[l][e]) ||
+                  !(row_valid[l][f] || rows_fill_i[l][f]) || row_key[l][e] != row_key[l][f])
+      end
+    end
+  end
+
+  // Gather the valid rows of every buffer
+  logic rows_full;
+
+  always_comb begin
+    rows_full = 1'b1;
+    for (int unsigned e = 0; e < BufferRows; e++) begin
+      rows_full = rows_full && fwd_i.btb[e].valid && fwd_i.bim[e].valid;
+      for (int unsigned t = 0; t < TageTables; t++) begin
+        rows_full = rows_full && fwd_i.tage[t][e].valid;
+      end
+      for (int unsigned t = 0; t < IttTables; t++) begin
+        rows_full = rows_full && fwd_i.itt[t][e].valid;
+      end
+    end
+  end
+
+  // Follow a quiet run that starts with a full queue and every buffer row valid
+  logic full_run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_run_q <= 1'b0;
+    end else if (!quiet) begin
+      full_run_q <= 1'b0;
+    end else if (quiet_q == '0) begin
+      full_run_q <= full_i && rows_full;
+    end
+  end
+
+  // Reach a full queue with every buffer row valid, and the end of a drain that starts there
+  UpdFullRows_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (full_i && rows_full));
+  UpdFullDrain_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (full_run_q && quiet_q == quiet_t'(DrainBound)));
+
 endmodule
 
 bind sbp_upd sbp_upd_drain_props #(
-    .QueueDepth(QueueDepth)
+    .QueueDepth(QueueDepth),
+    .BufferRows(BufferRows)
 ) u_drain_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .record_valid_i(record_valid_i),
-    .sweep_busy_i  (sweep_busy_i),
-    .btb_req_i     (btb_bank_req_o),
-    .btb_gnt_i     (btb_bank_gnt_i),
-    .tgt_req_i     (tgt_bank_req_o),
-    .tgt_gnt_i     (tgt_bank_gnt_i),
-    .bim_req_i     (bim_bank_req_o),
-    .bim_gnt_i     (bim_bank_gnt_i),
-    .tage_req_i    (tage_bank_req_o),
-    .tage_gnt_i    (tage_bank_gnt_i),
-    .itt_req_i     (itt_bank_req_o),
-    .itt_gnt_i     (itt_bank_gnt_i),
-    .occupied_i    (occupied)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .record_valid_i (record_valid_i),
+    .sweep_busy_i   (sweep_busy_i),
+    .btb_req_i      (btb_bank_req_o),
+    .btb_gnt_i      (btb_bank_gnt_i),
+    .tgt_req_i      (tgt_bank_req_o),
+    .tgt_gnt_i      (tgt_bank_gnt_i),
+    .bim_req_i      (bim_bank_req_o),
+    .bim_gnt_i      (bim_bank_gnt_i),
+    .tage_req_i     (tage_bank_req_o),
+    .tage_gnt_i     (tage_bank_gnt_i),
+    .itt_req_i      (itt_bank_req_o),
+    .itt_gnt_i      (itt_bank_gnt_i),
+    .fwd_i          (fwd_o),
+    .occupied_i     (occupied),
+    .full_i         (full),
+    .enqueue_i      (enqueue),
+    .need_i         (lane_need),
+    .tage_op_i      (tage_op_new),
+    .lane_valid_i   (lane_valid),
+    .lane_done_i    (lane_done),
+    .tage_head_i    (tage_head),
+    .tage_alloc_i   (tage_alloc),
+    .tage_hit_i     (tage_hit),
+    .tage_ready_i   (tage_ready),
+    .rows_busy_i    (lane_rows_busy),
+    .ageing_i       (age_active_q),
+    .rows_fill_i    (lane_rows_fill),
+    .btb_head_key_i (btb_head.set),
+    .bim_head_key_i (bim_head.key),
+    .itt_head_i     (itt_head),
+    .next_valid_i   (lane_next_valid),
+    .btb_next_key_i (btb_next_key),
+    .bim_next_key_i (bim_next_key),
+    .tage_next_key_i(tage_next_key),
+    .itt_next_key_i (itt_next_key),
+    .age_set_i      (age_set_q),
+    .queue_count_i  (u_queue.count_q),
+    .queue_tail_i   (u_queue.tail_q),
+    .pending_i      (u_queue.pending_q),
+    .lane_slot_i    (u_queue.lane_slot_q),
+    .lane_next_i    (u_queue.lane_next),
+    .tage_next_op_i (u_queue.tage_next_op)
 );
 
 `endif

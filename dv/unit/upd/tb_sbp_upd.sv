@@ -1,9 +1,11 @@
 // Update engine testbench
 
 module tb_sbp_upd #(
-    // A queue smaller than the package's, as the proofs use, may drop records
-    // in the hot and hotrow phases, which then only compare the tables
-    parameter int unsigned QueueDepth = 16
+    // A queue or buffer smaller than the package's, as the proofs and the
+    // reduced layout use, may drop records in the hot and hotrow phases,
+    // which then only compare the tables
+    parameter int unsigned QueueDepth = 16,
+    parameter int unsigned BufferRows = 4
 );
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
@@ -91,7 +93,8 @@ module tb_sbp_upd #(
   end
 
   sbp_upd #(
-      .QueueDepth(QueueDepth)
+      .QueueDepth(QueueDepth),
+      .BufferRows(BufferRows)
   ) u_dut (
       .clk_i            (upd_clk),
       .rst_ni           (rst_n),
@@ -1160,7 +1163,7 @@ module tb_sbp_upd #(
     drops_before = records_dropped;
     stream(1000, 0, 1);
     idle(200);
-    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth)
+    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth && BufferRows >= UpdWbbEntries)
       fail($sformatf("hotrow: %0d records dropped", records_dropped - drops_before));
     compare_tables("hotrow");
     hot_rows = 0;
@@ -1313,7 +1316,7 @@ module tb_sbp_upd #(
     set_busy(95, 20, 95, 95, 95);
     stream(2000, 0, 1);
     set_busy(0, 0, 0, 0, 0);
-    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth)
+    if (records_dropped != drops_before && QueueDepth >= UpdQueueDepth && BufferRows >= UpdWbbEntries)
       fail($sformatf("hot window dropped %0d records", records_dropped - drops_before));
     idle(DrainCycles);
     expect_quiet("hot");

@@ -1,0 +1,44 @@
+# A drain from full buffers and a full queue, reached from reset
+#
+# Engine: bounded cover by smtbmc with yices, checked at step 39 only (skip 39,
+# depth 40). UpdFullDrain_C needs a full queue with every buffer row valid,
+# first reached at step 11 (upd_rows_cover.sby), and then the 28 quiet cycles
+# of the drain bound (13 D + 2 for D = 2), so step 39 is the first it can be
+# reached in.
+#
+# Size as in upd_drain.sby (queue of 2 slots, 2 write-back buffer rows per
+# lane, every lane), without the abstraction, so each trace is one the design
+# can run.
+
+[options]
+mode cover
+skip 39
+depth 40
+vcd off
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SBP_FORMAL -G BufferRows=2 -I . sbp_pkg.sv sbp_hash_pkg.sv sbp_upd_pkg.sv sbp_upd_wbb.sv sbp_upd_decode.sv sbp_upd_queue.sv sbp_upd.sv sbp_upd_drain_props.sv sbp_upd_formal.sv --top sbp_upd_formal
+prep -top sbp_upd_formal
+flatten
+chformal -assert -remove
+chformal -cover -remove c:*UpdFullRows_C
+memory_map
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/include/sbp_assert.svh
+../../rtl/include/sbp_props.svh
+../../rtl/pkg/sbp_pkg.sv
+../../rtl/pkg/sbp_hash_pkg.sv
+../../rtl/core/sbp_upd_pkg.sv
+../../rtl/core/sbp_upd_wbb.sv
+../../rtl/core/sbp_upd_decode.sv
+../../rtl/core/sbp_upd_queue.sv
+../../rtl/core/sbp_upd.sv
+../../rtl/sva/sbp_upd_drain_props.sv
+sbp_upd_formal.sv
