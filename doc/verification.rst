@@ -485,7 +485,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - The row satisfies the invariant before the landing.
    * - ``upd_once``
      - ``sbp_upd``, queue of 2
-     - A record with work for a lane is either queued or counted in ``perf_drop_o``, never both, and neither happens without such a record. A shadow of the queue marks, for each lane and slot, the operations that a queued record still owes. A lane applies only an owed operation, and only the oldest one it owes, and the queue frees a slot only when it owes nothing. Every queued operation is therefore applied exactly once, in order, before its slot is reused.
+     - A record with work for a lane is either queued or counted in ``perf_drop_o``, never both, and neither happens without such a record. A shadow of the queue marks, for each lane and slot, the operations that a queued record still owes. A lane applies only an owed operation, and only the oldest one it owes, and the queue frees a slot only when it owes nothing. Every queued operation is therefore applied exactly once, in order, before its slot is reused. The queue's lane pointers, slot count and pending bits are checked against the shadow as well.
      - None. Every input is free, including the grants and read data of every bank.
    * - ``upd_wait``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
@@ -504,47 +504,52 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - Reaches the end of a quiet run of 13 *D* + 2 cycles that starts with a full queue and every buffer row valid (``UpdFullDrain_C``).
      - None.
 
-Every proof except ``upd_drain`` is unbounded, closed by ``abc pdr``. ``upd_drain`` is a bounded model check by ``abc bmc3`` to a depth of 32 cycles from reset. The table below gives the size of each model as SymbiYosys hands it to the engine and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``6 passed, 0 failed`` after 766 s of processor time.
+The ``abc pdr`` proofs are unbounded. ``upd_wait`` and ``upd_drain`` are k-induction proofs by ``smtbmc`` with yices, which are unbounded as well: the base case checks every trace from reset up to the depth, and the induction step shows that the properties, once they have held for that many cycles in a row from any state, hold in the next. ``upd_wait`` needs 9 cycles and ``upd_drain`` 2. The two cover runs are bounded searches by ``smtbmc`` with yices, and a cover passes when it is reached. The table gives the engine, the size of each model as SymbiYosys hands it to the engine (an AIG for ``abc``, Yosys cells for ``smtbmc``) and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``9 passed, 0 failed`` after 1,291 s of processor time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 16 18 16
+   :widths: 18 26 34 16
 
    * - Proof
-     - Kind
-     - Flops
-     - AND gates
+     - Engine
+     - Model
      - Processor time
    * - ``vpv``
-     - unbounded
-     - 835
-     - 20,056
-     - 209 s
+     - ``abc pdr``, unbounded
+     - 835 flops, 20,056 AND gates
+     - 145 s
    * - ``vp_landing``
-     - unbounded
-     - 3
-     - 19,877
-     - 11 s
+     - ``abc pdr``, unbounded
+     - 3 flops, 19,877 AND gates
+     - 8 s
    * - ``ftq``
-     - unbounded
-     - 177
-     - 9,880
+     - ``abc pdr``, unbounded
+     - 177 flops, 9,880 AND gates
      - 5 s
    * - ``bank_port``
-     - unbounded
-     - 5
-     - 53
+     - ``abc pdr``, unbounded
+     - 5 flops, 53 AND gates
      - under 1 s
    * - ``upd_once``
-     - unbounded
-     - 6,525
-     - 192,143
-     - 260 s
+     - ``abc pdr``, unbounded
+     - 6,556 flops, 195,341 AND gates
+     - 156 s
+   * - ``upd_wait``
+     - k-induction, depth 10
+     - 1,015 state bits, 27,773 cells
+     - 257 s
    * - ``upd_drain``
-     - bounded, 32 cycles
-     - 6,470
-     - 191,516
-     - 281 s
+     - k-induction, depth 4
+     - 1,256 state bits, 32,507 cells
+     - 86 s
+   * - ``upd_rows_cover``
+     - cover, depth 12
+     - 4,066 state bits, 59,269 cells
+     - 181 s
+   * - ``upd_drain_cover``
+     - cover, step 39 only
+     - 4,072 state bits, 59,429 cells
+     - 453 s
 
 ``FORMAL_LIMIT`` bounds the processor time of each process of a proof, and ``FORMAL_WALL`` (3,600 s) its time on the clock, so that a loaded machine does not fail a proof that would close.
 
@@ -552,7 +557,7 @@ The value store proof is stated over the landing functions of the value predicto
 
 The tracker and FTQ checkers read a few internal signals of their unit (the insert lanes and slots of the tracker, and the allocate, cut and retire decisions of the FTQ). The tracker's insert decisions are checked against the ports, but the FTQ's decisions are taken as the events that the scoreboard follows, so the FTQ proof shows that those decisions are consistent with the valid bits and the order of the queue, not that every redirect arrives as the port rules require. The port model checks the latter in the top-level tests.
 
-Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design. Each run of an ``abc pdr`` proof ended with ``FAIL`` and a counterexample. ``upd_drain`` and ``upd_wait`` ended with a failed induction step on the property named (status ``ERROR``), and the same harness as a bounded check (``mode bmc``, to depths 10 and 16) then ended with ``FAIL`` and a counterexample at steps 8 and 14.
+Each proof was shown to fail on a deliberate fault. These are test bugs applied to a copy of the repository outside it, never to the design. Each run of an ``abc pdr`` proof ended with ``FAIL`` and a counterexample. ``upd_drain`` and ``upd_wait`` ended with a failed induction step on the property named (status ``ERROR``), and the same harness as a bounded check (``mode bmc``, to depths 10 and 16) then ended with ``FAIL`` and a counterexample at steps 8 and 14. The cover runs were not run on a fault.
 
 .. list-table::
    :header-rows: 1

@@ -97,7 +97,7 @@ Parameters
 
 ``TageLanes`` (1 to 8) builds lanes for the first ``TageLanes`` tagged tables only. The work of every other tagged table is discarded and counted in ``perf_discard_o``, as for a disabled table, and its bank requests and rows on ``fwd_o`` stay invalid. It exists for layout at a reduced size, not for use in the design.
 
-The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (about 36,100 cells). The table gives the cells of a generic Yosys synthesis (``read_slang`` with the top parameters, then ``synth -top sbp_upd`` and ``stat``), which is not the ASAP7 flow.
+The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (about 35,900 cells). The table gives the cells of a generic Yosys synthesis (``read_slang`` with the top parameters, then ``synth -top sbp_upd`` and ``stat``), which is not the ASAP7 flow.
 
 .. list-table::
    :header-rows: 1
@@ -110,27 +110,27 @@ The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (
    * - 16
      - 4
      - 8
-     - 130,767 (default)
+     - 127,666 (default)
    * - 4
      - 4
      - 8
-     - 94,649
+     - 96,547
    * - 4
      - 2
      - 8
-     - 51,163
+     - 50,309
    * - 2
      - 2
      - 8
-     - 45,564
+     - 45,088
    * - 2
      - 2
      - 6
-     - 38,347
+     - 38,472
    * - 4
      - 2
      - 4
-     - 36,052
+     - 35,930
 
 The buffer rows hold most of the cells, so the queue and rows alone cannot bring the unit under 40,000 cells, and the tagged lanes are cut as well. The reduced unit keeps the structure of every path class. Each lane still has two rows, so the victim choice, the limit of two fills, the eviction mark and the request priority over rows are built. The BTB lane keeps its four banks, its 256-bit rows and the far-target queues that hold up its apply, so the worst path of the unit (``sweep_busy_i.btb`` through the flush and the bank requests to ``perf_sram_rd_o``) keeps its logic. The queue keeps the per-slot storage, the search for each lane's next slot and the head copies, and the mask port keeps four lanes with the owner choice and the pairwise PC compare in front of the install pulse. Each of these chains is shorter than at full size, where they cover four rows, 16 slots and eight lanes, so the reduced layout measures the paths of one lane and of the queue, not the full depth of those chains.
 
