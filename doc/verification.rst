@@ -504,7 +504,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - Reaches the end of a quiet run of 13 *D* + 2 cycles that starts with a full queue and every buffer row valid (``UpdFullDrain_C``).
      - None.
 
-The ``abc pdr`` proofs are unbounded. ``upd_wait`` and ``upd_drain`` are k-induction proofs by ``smtbmc`` with yices, which are unbounded as well: the base case checks every trace from reset up to the depth, and the induction step shows that the properties, once they have held for that many cycles in a row from any state, hold in the next. ``upd_wait`` needs 9 cycles and ``upd_drain`` 2. The two cover runs are bounded searches by ``smtbmc`` with yices, and a cover passes when it is reached. The table gives the engine, the size of each model as SymbiYosys hands it to the engine (an AIG for ``abc``, Yosys cells for ``smtbmc``) and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``9 passed, 0 failed`` after 1,291 s of processor time.
+The ``abc pdr`` proofs are unbounded. ``upd_wait`` and ``upd_drain`` are k-induction proofs by ``smtbmc`` with yices, which are unbounded as well. The base case checks every trace from reset up to the depth, and the induction step shows that the properties, once they have held for that many cycles in a row from any state, hold in the next. ``upd_wait`` needs 9 cycles and ``upd_drain`` 2. The two cover runs are bounded searches by ``smtbmc`` with yices, and a cover passes when it is reached. The table gives the engine, the size of each model as SymbiYosys hands it to the engine (an AIG for ``abc``, Yosys cells for ``smtbmc``) and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``9 passed, 0 failed`` after 1,291 s of processor time.
 
 .. list-table::
    :header-rows: 1
