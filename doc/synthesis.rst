@@ -200,22 +200,22 @@ A layout run passes when all of these hold on the routed design.
 Unit by unit and at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from the last whole-design run whose per-unit counts were recorded (``make synth`` on commit ``9239645``, 649,161 cells in all). The presence filter (``sbp_pwr_filter``) was added after that run and has no layout target.
+A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from ``make synth`` on commit ``d59c67c`` (918,804 cells in all). The presence filter (``sbp_pwr_filter``, 116,148 cells) has no layout target yet. Its 16,384 flops of valid and tag bits hold most of its cells, and it takes no size parameter.
 
 .. csv-table::
    :header-rows: 1
    :widths: 28 20 52
 
    Unit, Cells, Laid out as
-   "``sbp_pipe``, ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``, ``sbp_pwr``, ``sbp_ras``", "3,446 to 31,797", The whole unit
-   ``sbp_vp``, "122,673", "Its four submodules, ``sbp_vp_pattern``, ``sbp_vp_store``, ``sbp_vp_record`` and ``sbp_vp_trainq`` (``PNR_TOPS_vp`` in ``syn/synth.mk``). The glue logic of ``sbp_vp`` itself is not laid out."
-   ``sbp_ftq``, "125,444", "The whole unit at a depth of 16 entries instead of 48 (``PNR_PARAMS_ftq``). The entries hold most of its cells, so this copy should come to about a third."
-   ``sbp_ubtb``, "44,921", "All 64 entries with 256 hint windows instead of 1,024 (``PNR_PARAMS_ubtb``, ``HintWindows 256``). The 64-way compare, the one-hot select, the next-PC and the replacement are unchanged, and the hint read keeps its indexed select, tag compare and all-ones default, two select levels shorter."
-   ``sbp_hist``, "50,730", "Seven folded tables over 512 history bits instead of eight over 1,024 (``Tables 7 GlobalBits 512``). Fourteen of the sixteen folds keep their update, leaving-bit reads and restore. The restore rotate and the buffer reads are one level shorter, and the longest history is 320 bits, one XOR level less."
-   ``sbp_vpv``, "80,011", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
-   ``sbp_upd``, "153,786", "The whole unit, which needs more memory than the machine has. It takes ``QueueDepth``, which ``syn/synth.mk`` does not set yet."
+   "``sbp_pipe``, ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``, ``sbp_pwr``, ``sbp_ras``", "4,279 to 31,799", The whole unit
+   ``sbp_vp``, "261,858", "Its four submodules, ``sbp_vp_pattern``, ``sbp_vp_store``, ``sbp_vp_record`` and ``sbp_vp_trainq`` (``PNR_TOPS_vp`` in ``syn/synth.mk``). The glue logic of ``sbp_vp`` itself is not laid out."
+   ``sbp_ftq``, "105,065", "The whole unit at a depth of 16 entries instead of 48 (``PNR_PARAMS_ftq``). The entries hold most of its cells, so this copy should come to about a third."
+   ``sbp_ubtb``, "63,971", "All 64 entries with 256 hint windows instead of 1,024 (``PNR_PARAMS_ubtb``, ``HintWindows 256``). The 64-way compare, the one-hot select, the next-PC and the replacement are unchanged, and the hint read keeps its indexed select, tag compare and all-ones default, two select levels shorter."
+   ``sbp_hist``, "61,273", "Seven folded tables over 512 history bits instead of eight over 1,024 (``Tables 7 GlobalBits 512``). Fourteen of the sixteen folds keep their update, leaving-bit reads and restore. The restore rotate and the buffer reads are one level shorter, and the longest history is 320 bits, one XOR level less."
+   ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
+   ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the mask port keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` below 8 is neither simulated nor proved, because the unit testbench's reference trains every table. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 Netlist simulation
 ------------------

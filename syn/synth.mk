@@ -17,12 +17,13 @@ PNR_UNITS := pipe ubtb hist ras ftq btb tage ittage upd vp vpv pwr
 PNR_WORK  ?= build/pnr
 
 # Lay out the value predictor as its four submodules, and the FTQ, micro-BTB,
-# history and tracker at reduced sizes
+# history, tracker and update engine at reduced sizes
 PNR_TOPS_vp     := sbp_vp_pattern sbp_vp_store sbp_vp_record sbp_vp_trainq
 PNR_PARAMS_ftq  := Depth 16
 PNR_PARAMS_ubtb := HintWindows 256
 PNR_PARAMS_hist := Tables 7 GlobalBits 512
 PNR_PARAMS_vpv  := Depth 16
+PNR_PARAMS_upd  := QueueDepth 4 BufferRows 2 TageLanes 4
 pnr_tops        = $(or $(PNR_TOPS_$(1)),sbp_$(1))
 
 .PHONY: pnr pnr-summary $(addprefix pnr-,$(PNR_UNITS))
