@@ -200,7 +200,7 @@ A layout run passes when all of these hold on the routed design.
 Unit by unit and at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from ``make synth`` on commit ``d59c67c`` (918,804 cells in all). The presence filter (``sbp_pwr_filter``, 116,148 cells) has no layout target yet. Its 16,384 flops of valid and tag bits hold most of its cells, and it takes no size parameter.
+A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from ``make synth`` on commit ``d59c67c`` (918,804 cells in all). The presence filter (``sbp_pwr_filter``, 116,148 cells) has no layout target yet. It takes no size parameter.
 
 .. csv-table::
    :header-rows: 1
