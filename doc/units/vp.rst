@@ -206,7 +206,7 @@ Each instance therefore has one owner. It is counted by its record slot until it
 Training
 --------
 
-A registered lane is discarded when ``en_vp`` is clear in the cycle it reads the record, and a commit stage lane is discarded when it is offered while a sweep runs. A validation mismatch (``verdict_i`` valid and not correct) that arrives while ``en_vp`` is set becomes a confidence reset of the load named by its set, tag and offset. It is registered and offered to the queue in the next cycle, and it is discarded when a sweep runs in that cycle. Every queue offer thus comes from a register, which keeps the ports off the queue's accept chain.
+A registered lane is discarded when ``en_vp`` is clear in the cycle it reads the record, and a commit stage lane is discarded when it is offered while a sweep runs. A validation mismatch (``verdict_i`` valid and not correct) that arrives while ``en_vp`` is set becomes a confidence reset of the load named by its set, tag and offset. It is registered and offered to the queue in the next cycle, and it is discarded when a sweep runs in that cycle. Every queue offer thus comes from a register, which keeps the ports off the queue's accept chain. Whether a sweep runs in the cycle of the offer is known a cycle early from the store's next sweep state, and it is registered with the commit stage lanes and the confidence resets, so the offer valids are flops and the sweep flag, which drives every macro input, is not on the accept chain.
 
 Queue
 ~~~~~

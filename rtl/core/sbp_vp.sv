@@ -63,6 +63,7 @@ module sbp_vp
   logic        store_busy;
   logic        record_busy;
   logic        queue_busy;
+  logic        sweep_busy_next;
 
   // S1: decide whether the block reads the tables
   logic        s1_look;
@@ -161,6 +162,7 @@ module sbp_vp
       .pt_write_entry_o(land_pt_entry),
       .sweep_start_i   (sweep_start),
       .sweep_busy_o    (sweep_busy),
+      .sweep_next_o    (sweep_busy_next),
       .perf_sram_rd_o  (perf_sram_rd_o),
       .busy_o          (store_busy)
   );
@@ -285,7 +287,9 @@ module sbp_vp
   vp_set_idx_t [ CommitLanes-1:0] lost_set_q;
   logic        [ CommitLanes-1:0] becoming_valid;
 
-  // Offer only registered operations, so that no port reaches the queue's accept chain
+  // Offer only registered operations, so that no port reaches the queue's accept chain. Whether
+  // the queue accepts in the next cycle is known from the sweep's next state, and the offers are
+  // registered with it, so that the sweep flag's wide fan-out stays off the accept chain.
   assign accepting = !sweep_busy;
 
   always_comb begin
@@ -295,12 +299,15 @@ module sbp_vp
   end
 
   // A mismatch resets the confidence of the load wherever its entry now lives
+  // A reset that a sweep will discard is not registered. It needs no clock of its own, because the
+  // sweep keeps the store busy.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reset_valid_q <= '0;
     end else begin
       for (int p = 0; p < VpResetPorts; p++) begin
-        reset_valid_q[p] <= verdict_i[p].valid && !verdict_i[p].correct && cfg_i.en_vp;
+        reset_valid_q[p] <= verdict_i[p].valid && !verdict_i[p].correct && cfg_i.en_vp &&
+            !sweep_busy_next;
       end
     end
   end
@@ -322,11 +329,11 @@ module sbp_vp
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .flush_i         (sweep_start),
-      .accept_i        (accepting),
+      .accept_next_i   (!sweep_busy_next),
       .commit_valid_i  (train_enabled),
       .commit_i        (train),
       .stage_valid_o   (stage_valid),
-      .reset_valid_i   (reset_valid_q & {VpResetPorts{accepting}}),
+      .reset_valid_i   (reset_valid_q),
       .reset_i         (reset_op_q),
       .drop_count_o    (drop_count),
       .lost_o          (lost),
@@ -603,6 +610,7 @@ module sbp_vp
     end
   end
 
+  `SBP_ASSERT(ResetOfferGated_A, reset_valid_q != '0 |-> accepting)
   `SBP_ASSERT(S3BlockAligned_A,
               s3_valid_q && !ctrl_i.kill_s3 |-> s3_block_i.valid && s3_block_i.ftq_idx == s3_idx_q)
   `SBP_ASSERT(S3WindowAligned_A, s3_valid_q && !ctrl_i.kill_s3 |-> vp_set_of(s3_block_i.start_pc

@@ -28,6 +28,7 @@ module sbp_vp_store
     output vp_pt_entry_t [VpLandings-1:0] pt_write_entry_o,
     input  logic                          sweep_start_i,
     output logic                          sweep_busy_o,
+    output logic                          sweep_next_o,
     output logic         [           2:0] perf_sram_rd_o,
     output logic                          busy_o
 );
@@ -517,6 +518,7 @@ module sbp_vp_store
 
   assign s3_row_o = s3_from_wbb_q ? wbb_row(s3_slot_q) : s3_macro_q;
   assign sweep_busy_o = sweep_busy_q;
+  assign sweep_next_o = sweep_busy_d;
   // Register the read count to keep the commit port out of the counter adders
   assign perf_sram_rd_d = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
   assign perf_sram_rd_o = perf_sram_rd_q;

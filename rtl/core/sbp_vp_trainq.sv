@@ -9,7 +9,7 @@ module sbp_vp_trainq
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           flush_i,
-    input  logic                           accept_i,
+    input  logic                           accept_next_i,
     input  logic        [ CommitLanes-1:0] commit_valid_i,
     input  vp_train_t   [ CommitLanes-1:0] commit_i,
     output logic        [ CommitLanes-1:0] stage_valid_o,
@@ -43,6 +43,7 @@ module sbp_vp_trainq
 
   vp_train_t  [    CommitLanes-1:0] stage_q;
   logic       [    CommitLanes-1:0] stage_valid_q;
+  logic       [    CommitLanes-1:0] stage_offer_q;
   vp_train_t  [   VpTrainDepth-1:0] queue_q;
   logic       [   VpTrainDepth-1:0] live_q;
   logic       [   VpTrainDepth-1:0] live_d;
@@ -68,12 +69,14 @@ module sbp_vp_trainq
   // verilator lint_on UNUSEDSIGNAL
 
   // Hold committed trainings for one cycle, then offer them ahead of the resets
+  // Whether the queue accepts in the next cycle is registered with the stage, so that the offer
+  // valids start at flops.
   logic      [VpEnqueuePorts-1:0] offer_valid;
   vp_train_t [VpEnqueuePorts-1:0] offer;
 
   always_comb begin
     for (int l = 0; l < CommitLanes; l++) begin
-      offer_valid[l] = stage_valid_q[l] && accept_i;
+      offer_valid[l] = stage_offer_q[l];
       offer[l] = stage_q[l];
     end
     for (int p = 0; p < VpResetPorts; p++) begin
@@ -89,8 +92,10 @@ module sbp_vp_trainq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_offer_q <= '0;
     end else begin
       stage_valid_q <= commit_valid_i;
+      stage_offer_q <= commit_valid_i & {CommitLanes{accept_next_i}};
     end
   end
 
