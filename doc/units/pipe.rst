@@ -60,6 +60,8 @@ S1 allocation and lookup
      - ``hist_ckpt_i``, the history positions before the block's push.
    * - ``hist_s1_push_o``, ``hist_s1_target_o``
      - Push, taken flag and next PC of the S1 prediction.
+   * - ``s1_next_pc_o``
+     - The S1 PC of the next cycle: the redirect target, the override target, the S1 prediction's next PC when the block fires, else the S1 PC. The value predictor registers its set from it, so its macro controls start at flops.
 
 Read gating
 ~~~~~~~~~~~
@@ -247,6 +249,10 @@ Ports
      - out
      - ``lookup_req_t``
      - S1 lookup to every table.
+   * - ``s1_next_pc_o``
+     - out
+     - ``va_t``
+     - S1 PC of the next cycle, the output of the next-PC select.
    * - ``ctrl_o``
      - out
      - ``pipe_ctrl_t``
@@ -291,12 +297,12 @@ Ports
 Assertions
 ----------
 
-The unit asserts that it allocates only when the FTQ is ready, that an override has a block in S3 and is followed by two empty S3 cycles, that a redirect puts its target in S1 in the next cycle, that a stall keeps the S1 PC, that no push count is 3, and that the lookup valid and stage control are known.
+The unit asserts that it allocates only when the FTQ is ready, that an override has a block in S3 and is followed by two empty S3 cycles, that a redirect puts its target in S1 in the next cycle, that a stall keeps the S1 PC, that ``s1_next_pc_o`` is the S1 PC of the next cycle, that no push count is 3, and that the lookup valid and stage control are known.
 
 Verification status
 -------------------
 
-``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the S4 and S5 valids, indexes and kills against the order in which the testbench allocated the blocks, the read enables against the gating table of the power chapter, the window hints of every micro-BTB miss, the override rule and its two bubbles, and that a redirect or override target is in S1 one cycle later. The tests are listed below with the figures of the last run.
+``make test-unit_pipe`` runs ``sbp_pipe`` and ``sbp_ubtb`` together (seeds 1 and 2) against a testbench that plays the BTB, TAGE and FTQ from a small program model. In every cycle it checks the stage valids, allocation, stall, the S4 and S5 valids, indexes and kills against the order in which the testbench allocated the blocks, the read enables against the gating table of the power chapter, the window hints of every micro-BTB miss, the override rule and its two bubbles, that a redirect or override target is in S1 one cycle later, and that the S1 PC is the ``s1_next_pc_o`` of the cycle before. The tests are listed below with the figures of the last run.
 
 .. list-table::
    :header-rows: 1

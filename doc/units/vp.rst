@@ -21,6 +21,9 @@ Ports
    * - ``lookup_i``
      - in
      - S1 lookup. ``valid``, ``pc``, ``ftq_idx`` and ``en.vp`` are used.
+   * - ``s1_next_pc_i``
+     - in
+     - S1 PC of the next cycle, from the pipeline's next-PC select (``s1_next_pc_o``). Only its set bits are used (see Write-back buffer and landing).
    * - ``ctrl_i``
      - in
      - ``kill_s1`` to ``kill_s5``.
@@ -250,6 +253,8 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
 The S1 lookup's valid settles late in the cycle, because an S3 override squashes the S1 block in the same cycle. The store therefore works out steps 5 and 6 and the macro controls in parallel for every case of the lookup (none, one that the buffer serves, and a read of each of the four banks) from registered state and the S1 set, and the valid only selects one of the six answers in front of the macro pins.
+
+Everything that the arbitration needs of the S1 address is registered a cycle early from the pipeline's next-PC select (``s1_next_pc_i``): the S1 set itself, whether each buffer slot holds it (compared with the slot's set of the next cycle, which is the fetched set where a fetched row installs), and whether the head and the second queue entry belong to it (compared by the queue for every entry that can be its next head or second, before the pop picks one). The S1 PC therefore reaches no arbitration logic and no macro pin. The registers always agree with the S1 PC, because the pipeline's clock group never loads a new S1 PC in a cycle in which the predictor's clock is stopped (a lookup, a redirect and an S3 block each keep it running), and assertions check them against the S1 set in every cycle outside a sweep.
 
 A landing marks its slot dirty and recently used. When every valid slot is then recently used, only the slot just landed stays marked. This check sees the slots after the install of step 2 and before the fetch of step 5. A fetch clears the recently-used bit of the slot it invalidates, and a starting sweep clears every bit, so an installed row starts clean and not recently used.
 

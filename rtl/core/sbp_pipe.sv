@@ -40,6 +40,7 @@ module sbp_pipe
     input  logic                           ftq_alloc_ready_i,
     input  ftq_idx_t                       ftq_tail_i,
     output lookup_req_t                    lookup_o,
+    output va_t                            s1_next_pc_o,
     output pipe_ctrl_t                     ctrl_o,
     output logic                           ftq_alloc_valid_o,
     output ftq_alloc_t                     ftq_alloc_o,
@@ -213,6 +214,10 @@ module sbp_pipe
       s1_pc_d = s1_pred.target;
     end
   end
+
+  // The next S1 PC, for units that decode a lookup address into registers a cycle early. A PC
+  // that does not load equals the select's default, so the output is the next cycle's S1 PC.
+  assign s1_next_pc_o = s1_pc_d;
 
   // The PC register is an enable flop, so a held S1 does not toggle it
   assign s1_load = boot_q || redirect_valid_i || override || s1_fire;
@@ -539,6 +544,7 @@ module sbp_pipe
   `SBP_ASSERT(OverrideTwoBubbles_A, override |=> !s3_valid_q ##1 !s3_valid_q)
   `SBP_ASSERT(RedirectLoadsS1_A, redirect_valid_i |=> s1_pc == $past(redirect_i.target))
   `SBP_ASSERT(HoldKeepsPc_A, stall_o |=> s1_pc == $past(s1_pc))
+  `SBP_ASSERT(NextPcLoaded_A, 1'b1 |=> s1_pc == $past(s1_next_pc_o))
   `SBP_ASSERT_NEVER(PushCount_A, s3_valid_q && s3_pred.push.count == 2'd3)
   `SBP_ASSERT_NEVER(S1PushCount_A, s1_fire && s1_pred.push.count == 2'd3)
   `SBP_ASSERT_KNOWN(LookupValidKnown_A, lookup_o.valid)

@@ -125,6 +125,7 @@ module sbp_top
   upd_fwd_t upd_fwd;
 
   vp_stage_t vp_s3_block;
+  va_t s1_next_pc;
   vp_release_t [VpLoadsPerBlock-1:0] vp_release;
   vp_verdict_t [WritebackPorts-1:0] vp_verdict;
 
@@ -242,6 +243,7 @@ module sbp_top
       .ftq_alloc_ready_i     (ftq_alloc_ready),
       .ftq_tail_i            (ftq_tail),
       .lookup_o              (lookup),
+      .s1_next_pc_o          (s1_next_pc),
       .ctrl_o                (ctrl),
       .ftq_alloc_valid_o     (ftq_alloc_valid),
       .ftq_alloc_o           (ftq_alloc),
@@ -469,6 +471,7 @@ module sbp_top
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .lookup_i         (lookup),
+      .s1_next_pc_i     (s1_next_pc),
       .ctrl_i           (ctrl),
       .s3_block_i       (vp_s3_block),
       .commit_i         (commit_i),

@@ -12,6 +12,8 @@ module sbp_vp
     // The predictor uses a few fields of each shared struct.
     input  cfg_t                               cfg_i,
     input  lookup_req_t                        lookup_i,
+    // Only the set bits of the next S1 PC are decoded.
+    input  va_t                                s1_next_pc_i,
     input  pipe_ctrl_t                         ctrl_i,
     input  vp_stage_t                          s3_block_i,
     input  commit_lane_t [    CommitLanes-1:0] commit_i,
@@ -73,6 +75,21 @@ module sbp_vp
   assign s1_look = lookup_i.valid && lookup_i.en.vp && cfg_i.en_vp && !sweep_busy;
   assign s1_set  = vp_set_of(lookup_i.pc);
   assign s1_tag  = vp_tag_of(lookup_i.pc);
+
+  // The store addresses its banks from a register of the S1 set, loaded from the next-PC select a
+  // cycle early, so that no path runs from the pipeline's S1 PC to the macro pins. The pipeline
+  // and the predictor are clocked together whenever the S1 PC loads, so the copy always holds
+  // the set of the current S1 PC.
+  vp_set_idx_t next_set;
+  vp_set_idx_t s1_set_q;
+  logic        head_same;
+  logic        second_same;
+
+  assign next_set = vp_set_of(s1_next_pc_i);
+
+  always_ff @(posedge clk_i) begin
+    s1_set_q <= next_set;
+  end
 
   // S2 and S3 block state
   logic        s2_valid_q;
@@ -144,7 +161,8 @@ module sbp_vp
       .rst_ni          (rst_ni),
       .enable_i        (enable_q),
       .s1_look_i       (s1_look),
-      .s1_set_i        (s1_set),
+      .s1_set_i        (s1_set_q),
+      .next_set_i      (next_set),
       .s2_look_i       (s2_look_q),
       .s2_set_i        (s2_set_q),
       .s3_look_i       (s3_look_q),
@@ -154,6 +172,8 @@ module sbp_vp
       .head_i          (head),
       .second_valid_i  (second_valid),
       .second_i        (second),
+      .head_same_i     (head_same),
+      .second_same_i   (second_same),
       .head_pop_o      (head_pop),
       .head_discard_o  (head_discard),
       .pt_idx_o        (land_pt_idx),
@@ -345,6 +365,9 @@ module sbp_vp
       .head_o          (head),
       .second_valid_o  (second_valid),
       .second_o        (second),
+      .next_set_i      (next_set),
+      .head_same_o     (head_same),
+      .second_same_o   (second_same),
       .pop_i           (head_pop),
       .query_set_i     (s3_set_q),
       .query_tag_i     (s3_tag_q),
@@ -610,6 +633,7 @@ module sbp_vp
     end
   end
 
+  `SBP_ASSERT(S1SetEarly_A, s1_look |-> s1_set_q == s1_set)
   `SBP_ASSERT(ResetOfferGated_A, reset_valid_q != '0 |-> accepting)
   `SBP_ASSERT(S3BlockAligned_A,
               s3_valid_q && !ctrl_i.kill_s3 |-> s3_block_i.valid && s3_block_i.ftq_idx == s3_idx_q)

@@ -11,6 +11,7 @@ module sbp_vp_store
     input  logic                          enable_i,
     input  logic                          s1_look_i,
     input  vp_set_idx_t                   s1_set_i,
+    input  vp_set_idx_t                   next_set_i,
     input  logic                          s2_look_i,
     input  vp_set_idx_t                   s2_set_i,
     input  logic                          s3_look_i,
@@ -20,6 +21,8 @@ module sbp_vp_store
     input  vp_train_t                     head_i,
     input  logic                          second_valid_i,
     input  vp_train_t                     second_i,
+    input  logic                          head_same_i,
+    input  logic                          second_same_i,
     output logic         [           1:0] head_pop_o,
     output logic                          head_discard_o,
     output vp_pt_idx_t   [VpLandings-1:0] pt_idx_o,
@@ -97,6 +100,13 @@ module sbp_vp_store
   // verilator lint_on UNUSEDSIGNAL
 
   // Match the buffer against every requester
+  // The S1 set register and the head's and second's flags are loaded from the next-PC select a
+  // cycle early, and so is the buffer's match with the S1 set: a slot's set in the next cycle is
+  // the fill's set where the fill installs, else its own. The S1 PC then reaches none of the
+  // arbitration.
+  logic [    VpWbbSlots-1:0] s1_same_q;
+  logic [    VpWbbSlots-1:0] s1_same_d;
+  logic                      fill_same;
   logic [    VpWbbSlots-1:0] s1_match;
   logic [    VpWbbSlots-1:0] s2_match;
   logic [    VpWbbSlots-1:0] head_match;
@@ -110,7 +120,7 @@ module sbp_vp_store
     head_slot = '0;
     s2_slot   = '0;
     for (int i = 0; i < VpWbbSlots; i++) begin
-      s1_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
+      s1_match[i]   = wbb_valid_q[i] && s1_same_q[i];
       s2_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s2_set_i;
       head_match[i] = wbb_valid_q[i] && wbb_set_q[i] == head_i.set;
       if (head_match[i]) begin
@@ -171,6 +181,22 @@ module sbp_vp_store
 
   assign arb_active = !sweep_busy_q && !sweep_start_i && !(head_valid_i && !enable_i);
 
+  // A fetched row installs exactly when the arbitration is active
+  assign fill_same  = fill_set_q == next_set_i;
+
+  always_comb begin
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      s1_same_d[i] = wbb_set_q[i] == next_set_i;
+      if (arb_active && fill_wait_q && fill_slot_q == VpWbbSlotWidth'(i)) begin
+        s1_same_d[i] = fill_same;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_same_q <= s1_same_d;
+  end
+
   // Find what the head and the entry behind it need
   logic second_hit;
   logic head_fetching;
@@ -190,8 +216,8 @@ module sbp_vp_store
     head_needs = head_valid_i && !head_hit && !head_fetching;
     second_needs = second_valid_i && !second_hit && second_i.set != head_i.set &&
         !(fill_wait_q && fill_set_q == second_i.set);
-    head_shared = s1_set_i == head_i.set;
-    second_shared = s1_set_i == second_i.set;
+    head_shared = head_same_i;
+    second_shared = second_same_i;
   end
 
   // Arbitrate the banks for every case of the S1 lookup
@@ -543,6 +569,21 @@ module sbp_vp_store
       s2_skipped_q <= s1_look_i && s1_hit;
     end
   end
+
+  // The flags loaded a cycle early agree with the S1 set
+  logic [VpWbbSlots-1:0] s1_match_late;
+
+  always_comb begin
+    for (int i = 0; i < VpWbbSlots; i++) begin
+      s1_match_late[i] = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
+    end
+  end
+
+  `SBP_ASSERT(S1MatchEarly_A, !sweep_busy_q |-> s1_match == s1_match_late)
+  `SBP_ASSERT(HeadSameEarly_A,
+              !sweep_busy_q && head_valid_i |-> head_same_i == (head_i.set == s1_set_i))
+  `SBP_ASSERT(SecondSameEarly_A,
+              !sweep_busy_q && second_valid_i |-> second_same_i == (second_i.set == s1_set_i))
 
   `SBP_ASSERT(SkippedLookupBuffered_A, s2_skipped_q && s2_look_i && !sweep_busy_q |-> |s2_match)
 

@@ -25,6 +25,9 @@ module sbp_vp_trainq
     output vp_train_t                      head_o,
     output logic                           second_valid_o,
     output vp_train_t                      second_o,
+    input  vp_set_idx_t                    next_set_i,
+    output logic                           head_same_o,
+    output logic                           second_same_o,
     input  logic        [             1:0] pop_i,
     input  vp_set_idx_t                    query_set_i,
     input  vp_tag_t                        query_tag_i,
@@ -59,6 +62,10 @@ module sbp_vp_trainq
   vp_train_t                        head_entry_d;
   vp_train_t                        second_entry_q;
   vp_train_t                        second_entry_d;
+  logic                             head_same_q;
+  logic                             head_same_d;
+  logic                             second_same_q;
+  logic                             second_same_d;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the load's identity is compared, not its value.
@@ -266,9 +273,33 @@ module sbp_vp_trainq
     second_entry_d = ahead[advance+1'b1];
   end
 
+  // Flag whether the next head and second belong to the set of the next S1 lookup
+  // Each possible entry is compared before the accepts and the pop pick one, so the compare adds
+  // nothing after the late pop.
+  logic [               3:0] ahead_same;
+  logic [VpEnqueuePorts-1:0] offer_same;
+
+  always_comb begin
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      offer_same[k] = offer[k].set == next_set_i;
+    end
+    for (int j = 0; j < 4; j++) begin
+      ahead_same[j] = queue_q[head_q+VpTrainPtrWidth'(j)].set == next_set_i;
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        if (accept[k] && write_slot[k] == head_q + VpTrainPtrWidth'(j)) begin
+          ahead_same[j] = offer_same[k];
+        end
+      end
+    end
+    head_same_d   = ahead_same[advance];
+    second_same_d = ahead_same[advance+1'b1];
+  end
+
   always_ff @(posedge clk_i) begin
     head_entry_q   <= head_entry_d;
     second_entry_q <= second_entry_d;
+    head_same_q    <= head_same_d;
+    second_same_q  <= second_same_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,6 +357,8 @@ module sbp_vp_trainq
   assign head_o = head_entry_q;
   assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
   assign second_o = second_entry_q;
+  assign head_same_o = head_same_q;
+  assign second_same_o = second_same_q;
   assign drop_count_o = drops;
   assign lost_o = lost;
 

@@ -90,6 +90,7 @@ module tb_sbp_pipe;
   logic                           ftq_alloc_ready;
   ftq_idx_t                       ftq_tail;
   lookup_req_t                    lookup;
+  va_t                            s1_next_pc;
   pipe_ctrl_t                     ctrl;
   logic                           ftq_alloc_valid;
   ftq_alloc_t                     ftq_alloc;
@@ -135,6 +136,7 @@ module tb_sbp_pipe;
       .ftq_alloc_ready_i       (ftq_alloc_ready),
       .ftq_tail_i              (ftq_tail),
       .lookup_o                (lookup),
+      .s1_next_pc_o            (s1_next_pc),
       .ctrl_o                  (ctrl),
       .ftq_alloc_valid_o       (ftq_alloc_valid),
       .ftq_alloc_o             (ftq_alloc),
@@ -211,6 +213,8 @@ module tb_sbp_pipe;
   va_t                override_target;
   va_t                last_pc;
   logic               last_held;
+  va_t                next_pc;
+  logic               next_pc_known;
 
   // Counters of the current test
   int unsigned        lookups;
@@ -520,6 +524,11 @@ module tb_sbp_pipe;
     if (!ftq_alloc_ready) stalls++;
     if (last_held && lookup.pc != last_pc) fail("held S1 changed its PC");
 
+    // The next-PC output named this cycle's S1 PC in the cycle before
+    if (next_pc_known && lookup.pc != next_pc) begin
+      fail($sformatf("S1 PC %h, the cycle before named %h as the next", lookup.pc, next_pc));
+    end
+
     // Redirect and override put their target in S1 one cycle later
     if (expect_s1_valid && lookup.pc != expect_s1_pc) begin
       fail($sformatf("S1 PC %h, expected %h after redirect or override", lookup.pc, expect_s1_pc));
@@ -796,6 +805,8 @@ module tb_sbp_pipe;
     end
     last_held = !lookup.valid && !redirect_now && !ftq_s3_override;
     last_pc = lookup.pc;
+    next_pc = s1_next_pc;
+    next_pc_known = 1'b1;
 
     // Advance the stage and FTQ models
     s5_next = s4_m;
@@ -875,6 +886,7 @@ module tb_sbp_pipe;
     expect_s1_valid = 1'b0;
     override_seen = 1'b0;
     last_held = 1'b0;
+    next_pc_known = 1'b0;
     loop_period = 8;
     ready_percent = 100;
     inject_percent = 0;

@@ -111,6 +111,7 @@ module tb_sbp_vp;
 
   cfg_t                               cfg;
   lookup_req_t                        lookup;
+  va_t                                next_pc;
   pipe_ctrl_t                         ctrl;
   vp_stage_t                          s3_block;
   commit_lane_t [    CommitLanes-1:0] commit;
@@ -145,6 +146,7 @@ module tb_sbp_vp;
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
       .lookup_i         (lookup),
+      .s1_next_pc_i     (next_pc),
       .ctrl_i           (ctrl),
       .s3_block_i       (s3_block),
       .commit_i         (commit),
@@ -188,6 +190,9 @@ module tb_sbp_vp;
   // Store alone, for directed buffer cases
   logic                          reuse_s1_look;
   vp_set_idx_t                   reuse_s1_set;
+  vp_set_idx_t                   reuse_next_set;
+  logic                          reuse_head_same;
+  logic                          reuse_second_same;
   logic                          reuse_s2_look;
   vp_set_idx_t                   reuse_s2_set;
   logic                          reuse_s3_look;
@@ -213,6 +218,7 @@ module tb_sbp_vp;
       .enable_i        (1'b1),
       .s1_look_i       (reuse_s1_look),
       .s1_set_i        (reuse_s1_set),
+      .next_set_i      (reuse_next_set),
       .s2_look_i       (reuse_s2_look),
       .s2_set_i        (reuse_s2_set),
       .s3_look_i       (reuse_s3_look),
@@ -222,6 +228,8 @@ module tb_sbp_vp;
       .head_i          (reuse_head),
       .second_valid_i  (reuse_second_valid),
       .second_i        (reuse_second),
+      .head_same_i     (reuse_head_same),
+      .second_same_i   (reuse_second_same),
       .head_pop_o      (reuse_pop),
       .head_discard_o  (reuse_discard),
       .pt_idx_o        (reuse_pt_idx),
@@ -230,6 +238,7 @@ module tb_sbp_vp;
       .pt_write_entry_o(reuse_pt_write_entry),
       .sweep_start_i   (1'b0),
       .sweep_busy_o    (reuse_sweep_busy),
+      .sweep_next_o    (),
       .perf_sram_rd_o  (reuse_sram_rd),
       .busy_o          (reuse_busy)
   );
@@ -866,6 +875,10 @@ module tb_sbp_vp;
       n_blocks++;
     end
 
+    // Name the PC of the next cycle's lookup, as the pipeline's next-PC select does. A redirect
+    // in that cycle moves the PC, but then no lookup is made.
+    next_pc = va_t'(windows[next_win].base + 2 * next_start);
+
     // Execute the oldest block that left S5
     exec_b = null;
     if (stall_at >= 0 && n_blocks == stall_at && stall_left == 0) begin
@@ -1244,8 +1257,10 @@ module tb_sbp_vp;
   endfunction
 
   // Drive one store cycle from the queue, with an optional lookup, and pop what it took
+  // The set is named before the clock edge ahead of the cycle, as the next-PC select does.
   task automatic reuse_cycle(bit look, int look_set);
     int pops;
+    reuse_next_set = vp_set_idx_t'(look_set);
     @(negedge clk);
     reuse_s3_look = reuse_s2_look;
     reuse_s3_set = reuse_s2_set;
@@ -1257,6 +1272,8 @@ module tb_sbp_vp;
     reuse_head = reuse_queue.size() > 0 ? reuse_queue[0] : '0;
     reuse_second_valid = reuse_queue.size() > 1;
     reuse_second = reuse_queue.size() > 1 ? reuse_queue[1] : '0;
+    reuse_head_same = reuse_head.set == reuse_s1_set;
+    reuse_second_same = reuse_second.set == reuse_s1_set;
     #1;
     pops = int'(reuse_pop);
     repeat (pops) void'(reuse_queue.pop_front());
@@ -1827,8 +1844,12 @@ module tb_sbp_vp;
     tail = 0;
     next_win = 0;
     next_start = 0;
+    next_pc = va_t'(windows[0].base);
     reuse_s1_look = 1'b0;
     reuse_s1_set = '0;
+    reuse_next_set = '0;
+    reuse_head_same = 1'b0;
+    reuse_second_same = 1'b0;
     reuse_s2_look = 1'b0;
     reuse_s2_set = '0;
     reuse_s3_look = 1'b0;
