@@ -5,7 +5,15 @@
 module sbp_vp_store
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    // Macro banks and write-back buffer slots, each a power of two of at least two. A layout copy
+    // may have fewer of either. With fewer banks, sets that differ only above the bank and row bits
+    // share a row.
+    parameter  int unsigned Banks     = VpBanks,
+    parameter  int unsigned WbbSlots  = VpWbbSlots,
+    localparam int unsigned BankWidth = $clog2(Banks),
+    localparam int unsigned SlotWidth = $clog2(WbbSlots)
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          enable_i,
@@ -37,50 +45,76 @@ module sbp_vp_store
 );
 
 
+  if (Banks < 2 || Banks != 2 ** BankWidth || Banks * VpRows > VpSets) begin : g_bank_check
+    $error("sbp_vp_store: %0d banks of %0d rows do not split the %0d sets", Banks, VpRows, VpSets);
+  end
+  if (WbbSlots < 2 || WbbSlots != 2 ** SlotWidth) begin : g_slot_check
+    $error("sbp_vp_store: a buffer of %0d slots is not a power of two of at least two", WbbSlots);
+  end
+
+  // Arbitration for one case of the S1 lookup: none, one that the buffer serves, or a read of
+  // each bank
+  localparam int unsigned ArbIdle = 0;
+  localparam int unsigned ArbBuffered = 1;
+  localparam int unsigned ArbRead = 2;
+  localparam int unsigned ArbCases = ArbRead + Banks;
+
+  typedef struct packed {
+    logic                             fetch;
+    logic                             fill_read;
+    logic                             head_first;
+    logic [SlotWidth-1:0]             fill_slot;
+    logic                             clean;
+    logic [SlotWidth-1:0]             clean_slot;
+    logic [Banks-1:0]                 ce;
+    logic [Banks-1:0]                 we;
+    logic [Banks-1:0][VpRowWidth-1:0] addr;
+  } arb_t;
+
   // Macro ports per bank
-  logic        [       VpBanks-1:0]                       bank_ce;
-  logic        [       VpBanks-1:0]                       bank_we;
-  logic        [       VpBanks-1:0][      VpRowWidth-1:0] bank_addr;
-  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_wdata;
-  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_rdata;
-  vp_row_t     [       VpBanks-1:0]                       bank_row;
+  logic        [      Banks-1:0]                       bank_ce;
+  logic        [      Banks-1:0]                       bank_we;
+  logic        [      Banks-1:0][      VpRowWidth-1:0] bank_addr;
+  logic        [      Banks-1:0][      VpLineBits-1:0] bank_wdata;
+  logic        [      Banks-1:0][      VpLineBits-1:0] bank_rdata;
+  vp_row_t     [      Banks-1:0]                       bank_row;
 
   // Write-back buffer
-  logic        [    VpWbbSlots-1:0]                       wbb_valid_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_valid_d;
-  logic        [    VpWbbSlots-1:0]                       wbb_dirty_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_dirty_d;
-  logic        [    VpWbbSlots-1:0]                       wbb_used_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_used_d;
-  vp_set_idx_t [    VpWbbSlots-1:0]                       wbb_set_q;
-  vp_set_idx_t [    VpWbbSlots-1:0]                       wbb_set_d;
-  logic        [    VpWbbSlots-1:0][VpNarrowPartBits-1:0] wbb_narrow_q;
-  vp_wide_t    [    VpWbbSlots-1:0]                       wbb_wide_q;
-  logic        [    VpWbbSlots-1:0][     VpKeepWidth-1:0] wbb_keep_q;
-  logic                                                   wbb_write;
-  logic        [VpWbbSlotWidth-1:0]                       wbb_write_slot;
-  vp_row_t                                                wbb_write_row;
+  logic        [   WbbSlots-1:0]                       wbb_valid_q;
+  logic        [   WbbSlots-1:0]                       wbb_valid_d;
+  logic        [   WbbSlots-1:0]                       wbb_dirty_q;
+  logic        [   WbbSlots-1:0]                       wbb_dirty_d;
+  logic        [   WbbSlots-1:0]                       wbb_used_q;
+  logic        [   WbbSlots-1:0]                       wbb_used_d;
+  vp_set_idx_t [   WbbSlots-1:0]                       wbb_set_q;
+  vp_set_idx_t [   WbbSlots-1:0]                       wbb_set_d;
+  logic        [   WbbSlots-1:0][VpNarrowPartBits-1:0] wbb_narrow_q;
+  vp_wide_t    [   WbbSlots-1:0]                       wbb_wide_q;
+  logic        [   WbbSlots-1:0][     VpKeepWidth-1:0] wbb_keep_q;
+  logic                                                wbb_write;
+  logic        [  SlotWidth-1:0]                       wbb_write_slot;
+  vp_row_t                                             wbb_write_row;
 
   // Fill, sweep and confidence state
-  logic                                                   fill_wait_q;
-  logic                                                   fill_wait_d;
-  logic        [VpWbbSlotWidth-1:0]                       fill_slot_q;
-  logic        [VpWbbSlotWidth-1:0]                       fill_slot_d;
-  vp_set_idx_t                                            fill_set_q;
-  vp_set_idx_t                                            fill_set_d;
-  logic                                                   sweep_busy_q;
-  logic                                                   sweep_busy_d;
-  logic        [    VpRowWidth-1:0]                       sweep_row_q;
-  logic        [    VpRowWidth-1:0]                       sweep_row_d;
-  logic        [   VpLfsrWidth-1:0]                       lfsr_q;
-  logic        [   VpLfsrWidth-1:0]                       lfsr_d;
+  logic                                                fill_wait_q;
+  logic                                                fill_wait_d;
+  logic        [  SlotWidth-1:0]                       fill_slot_q;
+  logic        [  SlotWidth-1:0]                       fill_slot_d;
+  vp_set_idx_t                                         fill_set_q;
+  vp_set_idx_t                                         fill_set_d;
+  logic                                                sweep_busy_q;
+  logic                                                sweep_busy_d;
+  logic        [ VpRowWidth-1:0]                       sweep_row_q;
+  logic        [ VpRowWidth-1:0]                       sweep_row_d;
+  logic        [VpLfsrWidth-1:0]                       lfsr_q;
+  logic        [VpLfsrWidth-1:0]                       lfsr_d;
 
   // Lookup pipeline
-  logic                                                   s3_from_wbb_q;
-  logic        [VpWbbSlotWidth-1:0]                       s3_slot_q;
-  vp_row_t                                                s3_macro_q;
+  logic                                                s3_from_wbb_q;
+  logic        [  SlotWidth-1:0]                       s3_slot_q;
+  vp_row_t                                             s3_macro_q;
 
-  function automatic vp_row_t wbb_row(logic [VpWbbSlotWidth-1:0] slot);
+  function automatic vp_row_t wbb_row(logic [SlotWidth-1:0] slot);
     vp_row_t row;
     row.keep   = wbb_keep_q[slot];
     row.wide   = wbb_wide_q[slot];
@@ -90,12 +124,12 @@ module sbp_vp_store
 
   // verilator lint_off UNUSEDSIGNAL
   // Each helper takes the whole set index and uses its own part of it.
-  function automatic logic [VpBankWidth-1:0] bank_of(vp_set_idx_t set);
-    return set[VpBankWidth-1:0];
+  function automatic logic [BankWidth-1:0] bank_of(vp_set_idx_t set);
+    return set[BankWidth-1:0];
   endfunction
 
   function automatic logic [VpRowWidth-1:0] row_of(vp_set_idx_t set);
-    return set[VpSetWidth-1:VpBankWidth];
+    return set[BankWidth+:VpRowWidth];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -104,30 +138,30 @@ module sbp_vp_store
   // cycle early, and so is the buffer's match with the S1 set: a slot's set in the next cycle is
   // the fill's set where the fill installs, else its own. The S1 PC then reaches none of the
   // arbitration.
-  logic [    VpWbbSlots-1:0] s1_same_q;
-  logic [    VpWbbSlots-1:0] s1_same_d;
-  logic                      fill_same;
-  logic [    VpWbbSlots-1:0] s1_match;
-  logic [    VpWbbSlots-1:0] s2_match;
-  logic [    VpWbbSlots-1:0] head_match;
-  logic                      s1_hit;
-  logic                      s1_read;
-  logic                      head_hit;
-  logic [VpWbbSlotWidth-1:0] head_slot;
-  logic [VpWbbSlotWidth-1:0] s2_slot;
+  logic [ WbbSlots-1:0] s1_same_q;
+  logic [ WbbSlots-1:0] s1_same_d;
+  logic                 fill_same;
+  logic [ WbbSlots-1:0] s1_match;
+  logic [ WbbSlots-1:0] s2_match;
+  logic [ WbbSlots-1:0] head_match;
+  logic                 s1_hit;
+  logic                 s1_read;
+  logic                 head_hit;
+  logic [SlotWidth-1:0] head_slot;
+  logic [SlotWidth-1:0] s2_slot;
 
   always_comb begin
     head_slot = '0;
     s2_slot   = '0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       s1_match[i]   = wbb_valid_q[i] && s1_same_q[i];
       s2_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s2_set_i;
       head_match[i] = wbb_valid_q[i] && wbb_set_q[i] == head_i.set;
       if (head_match[i]) begin
-        head_slot = VpWbbSlotWidth'(i);
+        head_slot = SlotWidth'(i);
       end
       if (s2_match[i]) begin
-        s2_slot = VpWbbSlotWidth'(i);
+        s2_slot = SlotWidth'(i);
       end
     end
     s1_hit   = |s1_match;
@@ -138,29 +172,29 @@ module sbp_vp_store
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
   typedef struct packed {
-    logic                      found;
-    logic [VpWbbSlotWidth-1:0] slot;
+    logic                 found;
+    logic [SlotWidth-1:0] slot;
   } slot_pick_t;
 
   // Find the lowest slot of a mask
-  function automatic slot_pick_t lowest_slot(logic [VpWbbSlots-1:0] mask);
+  function automatic slot_pick_t lowest_slot(logic [WbbSlots-1:0] mask);
     slot_pick_t pick;
     pick = '0;
-    for (int i = VpWbbSlots - 1; i >= 0; i--) begin
+    for (int i = WbbSlots - 1; i >= 0; i--) begin
       if (mask[i]) begin
         pick.found = 1'b1;
-        pick.slot  = VpWbbSlotWidth'(i);
+        pick.slot  = SlotWidth'(i);
       end
     end
     return pick;
   endfunction
 
   // Slot state that does not depend on the S1 lookup
-  logic [VpWbbSlots-1:0] installing;
-  logic [VpWbbSlots-1:0] stage_pinned;
-  logic [VpWbbSlots-1:0] open_slots;
-  logic [VpWbbSlots-1:0] dirty_slots;
-  logic                  arb_active;
+  logic [WbbSlots-1:0] installing;
+  logic [WbbSlots-1:0] stage_pinned;
+  logic [WbbSlots-1:0] open_slots;
+  logic [WbbSlots-1:0] dirty_slots;
+  logic                arb_active;
 
   always_comb begin
     installing = '0;
@@ -169,7 +203,7 @@ module sbp_vp_store
     end
 
     // A clean slot that the head lands on must not be refetched, or its training is lost
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       stage_pinned[i] = (s2_look_i && wbb_set_q[i] == s2_set_i) ||
           (s3_look_i && wbb_set_q[i] == s3_set_i);
       open_slots[i] = !installing[i] && !(head_valid_i && head_match[i]) &&
@@ -185,9 +219,9 @@ module sbp_vp_store
   assign fill_same  = fill_set_q == next_set_i;
 
   always_comb begin
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       s1_same_d[i] = wbb_set_q[i] == next_set_i;
-      if (arb_active && fill_wait_q && fill_slot_q == VpWbbSlotWidth'(i)) begin
+      if (arb_active && fill_wait_q && fill_slot_q == SlotWidth'(i)) begin
         s1_same_d[i] = fill_same;
       end
     end
@@ -207,7 +241,7 @@ module sbp_vp_store
 
   always_comb begin
     second_hit = 1'b0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       if (wbb_valid_q[i] && wbb_set_q[i] == second_i.set) begin
         second_hit = 1'b1;
       end
@@ -223,26 +257,26 @@ module sbp_vp_store
   // Arbitrate the banks for every case of the S1 lookup
   // The lookup valid settles late in S1, because an S3 override squashes the S1 block in the same
   // cycle. Each case is worked out in full beforehand, and the valid only picks one of them.
-  vp_arb_t [VpArbCases-1:0] arb_case;
+  arb_t [ArbCases-1:0] arb_case;
 
-  for (genvar c = 0; c < VpArbCases; c++) begin : g_arb
-    localparam logic Reads = c >= VpArbRead;
-    localparam logic [VpBankWidth-1:0] ReadBank = VpBankWidth'(c - VpArbRead);
+  for (genvar c = 0; c < ArbCases; c++) begin : g_arb
+    localparam logic Reads = c >= ArbRead;
+    localparam logic [BankWidth-1:0] ReadBank = BankWidth'(c - ArbRead);
 
-    logic        [VpWbbSlots-1:0] pin;
-    logic        [VpWbbSlots-1:0] reusable;
-    logic        [VpWbbSlots-1:0] cleanable;
-    slot_pick_t                   free_pick;
-    slot_pick_t                   clean_pick;
-    logic                         head_can;
-    logic                         second_can;
-    vp_set_idx_t                  case_fetch_set;
-    vp_set_idx_t                  case_clean_set;
-    logic                         case_shared;
-    vp_arb_t                      outcome;
+    logic        [WbbSlots-1:0] pin;
+    logic        [WbbSlots-1:0] reusable;
+    logic        [WbbSlots-1:0] cleanable;
+    slot_pick_t                 free_pick;
+    slot_pick_t                 clean_pick;
+    logic                       head_can;
+    logic                       second_can;
+    vp_set_idx_t                case_fetch_set;
+    vp_set_idx_t                case_clean_set;
+    logic                       case_shared;
+    arb_t                       outcome;
 
     // Pin the slot of a lookup that the buffer serves
-    assign pin = c == VpArbBuffered ? s1_match : '0;
+    assign pin = c == ArbBuffered ? s1_match : '0;
 
     always_comb begin
       // Prefer an invalid slot, then one not recently used, then any
@@ -266,7 +300,7 @@ module sbp_vp_store
       outcome.fill_slot = free_pick.slot;
 
       // Pick a dirty slot to clean, away from the banks this cycle reads
-      for (int i = 0; i < VpWbbSlots; i++) begin
+      for (int i = 0; i < WbbSlots; i++) begin
         cleanable[i] = dirty_slots[i] && !pin[i] && !(Reads && bank_of(wbb_set_q[i]) == ReadBank) &&
             !(outcome.fill_read && bank_of(case_fetch_set) == bank_of(wbb_set_q[i]));
       end
@@ -279,16 +313,16 @@ module sbp_vp_store
       case_clean_set = wbb_set_q[clean_pick.slot];
 
       // Address the banks
-      for (int b = 0; b < VpBanks; b++) begin
+      for (int b = 0; b < Banks; b++) begin
         outcome.ce[b]   = 1'b0;
         outcome.we[b]   = 1'b0;
         outcome.addr[b] = row_of(s1_set_i);
-        if (Reads && ReadBank == VpBankWidth'(b)) begin
+        if (Reads && ReadBank == BankWidth'(b)) begin
           outcome.ce[b] = 1'b1;
-        end else if (outcome.fill_read && bank_of(case_fetch_set) == VpBankWidth'(b)) begin
+        end else if (outcome.fill_read && bank_of(case_fetch_set) == BankWidth'(b)) begin
           outcome.ce[b]   = 1'b1;
           outcome.addr[b] = row_of(case_fetch_set);
-        end else if (outcome.clean && bank_of(case_clean_set) == VpBankWidth'(b)) begin
+        end else if (outcome.clean && bank_of(case_clean_set) == BankWidth'(b)) begin
           outcome.ce[b]   = 1'b1;
           outcome.we[b]   = 1'b1;
           outcome.addr[b] = row_of(case_clean_set);
@@ -300,19 +334,19 @@ module sbp_vp_store
   end
 
   // Select the case of the lookup
-  vp_arb_t     [       VpBanks-1:0] arb_read;
-  vp_arb_t                          arb;
-  vp_arb_t                          arb_looked;
-  logic                             s1_early_read;
-  logic                             fill_read;
-  logic                             clean_write;
-  logic        [VpWbbSlotWidth-1:0] clean_slot;
-  vp_set_idx_t                      fetch_set;
+  arb_t        [    Banks-1:0] arb_read;
+  arb_t                        arb;
+  arb_t                        arb_looked;
+  logic                        s1_early_read;
+  logic                        fill_read;
+  logic                        clean_write;
+  logic        [SlotWidth-1:0] clean_slot;
+  vp_set_idx_t                 fetch_set;
 
   assign s1_early_read = !s1_hit && !sweep_busy_q;
-  assign arb_read = arb_case[VpArbCases-1:VpArbRead];
-  assign arb_looked = s1_early_read ? arb_read[bank_of(s1_set_i)] : arb_case[VpArbBuffered];
-  assign arb = s1_look_i ? arb_looked : arb_case[VpArbIdle];
+  assign arb_read = arb_case[ArbCases-1:ArbRead];
+  assign arb_looked = s1_early_read ? arb_read[bank_of(s1_set_i)] : arb_case[ArbBuffered];
+  assign arb = s1_look_i ? arb_looked : arb_case[ArbIdle];
   assign fill_read = arb.fill_read;
   assign clean_write = arb.clean;
   assign clean_slot = arb.clean_slot;
@@ -457,7 +491,7 @@ module sbp_vp_store
   assign clean_row = wbb_row(clean_slot);
 
   always_comb begin
-    for (int b = 0; b < VpBanks; b++) begin
+    for (int b = 0; b < Banks; b++) begin
       bank_ce[b] = arb.ce[b];
       bank_we[b] = arb.we[b];
       bank_addr[b] = arb.addr[b];
@@ -471,7 +505,7 @@ module sbp_vp_store
     end
   end
 
-  for (genvar b = 0; b < VpBanks; b++) begin : g_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar m = 0; m < VpMacrosPerBank; m++) begin : g_macro
       sbp_sram_sp #(
           .Depth(VpRows),
@@ -491,9 +525,9 @@ module sbp_vp_store
   end
 
   // Capture the lookup view at the end of S2
-  logic                      s2_install;
-  logic                      s3_from_wbb_d;
-  logic [VpWbbSlotWidth-1:0] s3_slot_d;
+  logic                 s2_install;
+  logic                 s3_from_wbb_d;
+  logic [SlotWidth-1:0] s3_slot_d;
 
   assign s2_install = fill_wait_q && !sweep_busy_q && !sweep_start_i && fill_set_q == s2_set_i;
   assign s3_from_wbb_d = |s2_match || s2_install;
@@ -551,12 +585,12 @@ module sbp_vp_store
 
   // Report pending fills, cleanings, sweeps and read counts
   // A buffer with at most one slot that is invalid or clean cleans a slot in the next idle cycle.
-  logic [VpWbbSlots-1:0] held;
+  logic [WbbSlots-1:0] held;
 
   assign held = wbb_valid_q & wbb_dirty_q;
   assign busy_o = sweep_busy_q || fill_wait_q || perf_sram_rd_q != '0 || $countones(
       held
-  ) > VpWbbSlots - 2;
+  ) > WbbSlots - 2;
 
   // A lookup that skipped the macro must find its set in the buffer
 `ifdef SBP_ASSERT_ON
@@ -571,10 +605,10 @@ module sbp_vp_store
   end
 
   // The flags loaded a cycle early agree with the S1 set
-  logic [VpWbbSlots-1:0] s1_match_late;
+  logic [WbbSlots-1:0] s1_match_late;
 
   always_comb begin
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       s1_match_late[i] = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
     end
   end
@@ -588,10 +622,10 @@ module sbp_vp_store
   `SBP_ASSERT(SkippedLookupBuffered_A, s2_skipped_q && s2_look_i && !sweep_busy_q |-> |s2_match)
 
   // A fetched set must not already be buffered
-  logic [VpWbbSlots-1:0] fill_match;
+  logic [WbbSlots-1:0] fill_match;
 
   always_comb begin
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       fill_match[i] = wbb_valid_q[i] && !installing[i] && wbb_set_q[i] == fill_set_q;
     end
   end

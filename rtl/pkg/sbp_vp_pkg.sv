@@ -22,7 +22,6 @@ package sbp_vp_pkg;
 
   // Storage: a set per row, set low bits pick the bank
   localparam int unsigned VpBanks = 4;
-  localparam int unsigned VpBankWidth = 2;
   localparam int unsigned VpRows = 256;
   localparam int unsigned VpRowWidth = 8;
   localparam int unsigned VpMacroBits = 256;
@@ -32,7 +31,6 @@ package sbp_vp_pkg;
 
   // Buffers and queues
   localparam int unsigned VpWbbSlots = 8;
-  localparam int unsigned VpWbbSlotWidth = 3;
   localparam int unsigned VpTrainDepth = 16;
   localparam int unsigned VpTrainPtrWidth = 4;
   localparam int unsigned VpDropMarks = 4;
@@ -45,24 +43,6 @@ package sbp_vp_pkg;
   localparam int unsigned VpLfsrWidth = 16;
   localparam logic [VpLfsrWidth-1:0] VpLfsrSeed = 16'hACE1;
   localparam logic [VpLfsrWidth-1:0] VpLfsrTaps = 16'hB400;
-
-  // Store arbitration for one case of the S1 lookup
-  localparam int unsigned VpArbIdle = 0;
-  localparam int unsigned VpArbBuffered = 1;
-  localparam int unsigned VpArbRead = 2;
-  localparam int unsigned VpArbCases = VpArbRead + VpBanks;
-
-  typedef struct packed {
-    logic                               fetch;
-    logic                               fill_read;
-    logic                               head_first;
-    logic [VpWbbSlotWidth-1:0]          fill_slot;
-    logic                               clean;
-    logic [VpWbbSlotWidth-1:0]          clean_slot;
-    logic [VpBanks-1:0]                 ce;
-    logic [VpBanks-1:0]                 we;
-    logic [VpBanks-1:0][VpRowWidth-1:0] addr;
-  } vp_arb_t;
 
   typedef struct packed {
     logic [VpSetWidth-1:0] set;
