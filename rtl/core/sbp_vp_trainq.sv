@@ -5,7 +5,13 @@
 module sbp_vp_trainq
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    // Queue entries, a power of two of at least four, and drop marks. A layout copy may hold
+    // fewer entries, each with the logic of a full-size one.
+    parameter  int unsigned Depth    = VpTrainDepth,
+    parameter  int unsigned Marks    = VpDropMarks,
+    localparam int unsigned PtrWidth = $clog2(Depth)
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           flush_i,
@@ -44,28 +50,32 @@ module sbp_vp_trainq
     offset_t     offset;
   } drop_mark_t;
 
-  vp_train_t  [    CommitLanes-1:0] stage_q;
-  logic       [    CommitLanes-1:0] stage_valid_q;
-  logic       [    CommitLanes-1:0] stage_offer_q;
-  vp_train_t  [   VpTrainDepth-1:0] queue_q;
-  logic       [   VpTrainDepth-1:0] live_q;
-  logic       [   VpTrainDepth-1:0] live_d;
-  logic       [VpTrainPtrWidth-1:0] head_q;
-  logic       [VpTrainPtrWidth-1:0] head_d;
-  logic       [VpTrainPtrWidth-1:0] tail_q;
-  logic       [VpTrainPtrWidth-1:0] tail_d;
-  logic       [  VpTrainPtrWidth:0] level_q;
-  logic       [  VpTrainPtrWidth:0] level_d;
-  drop_mark_t [    VpDropMarks-1:0] marks_q;
-  drop_mark_t [    VpDropMarks-1:0] marks_d;
-  vp_train_t                        head_entry_q;
-  vp_train_t                        head_entry_d;
-  vp_train_t                        second_entry_q;
-  vp_train_t                        second_entry_d;
-  logic                             head_same_q;
-  logic                             head_same_d;
-  logic                             second_same_q;
-  logic                             second_same_d;
+  if (Depth < 4 || Depth != 2 ** PtrWidth) begin : g_depth_check
+    $error("sbp_vp_trainq: a queue of %0d entries is not a power of two of at least four", Depth);
+  end
+
+  vp_train_t  [CommitLanes-1:0] stage_q;
+  logic       [CommitLanes-1:0] stage_valid_q;
+  logic       [CommitLanes-1:0] stage_offer_q;
+  vp_train_t  [      Depth-1:0] queue_q;
+  logic       [      Depth-1:0] live_q;
+  logic       [      Depth-1:0] live_d;
+  logic       [   PtrWidth-1:0] head_q;
+  logic       [   PtrWidth-1:0] head_d;
+  logic       [   PtrWidth-1:0] tail_q;
+  logic       [   PtrWidth-1:0] tail_d;
+  logic       [     PtrWidth:0] level_q;
+  logic       [     PtrWidth:0] level_d;
+  drop_mark_t [      Marks-1:0] marks_q;
+  drop_mark_t [      Marks-1:0] marks_d;
+  vp_train_t                    head_entry_q;
+  vp_train_t                    head_entry_d;
+  vp_train_t                    second_entry_q;
+  vp_train_t                    second_entry_d;
+  logic                         head_same_q;
+  logic                         head_same_d;
+  logic                         second_same_q;
+  logic                         second_same_d;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the load's identity is compared, not its value.
@@ -111,15 +121,15 @@ module sbp_vp_trainq
   // Accept in port order while space lasts
   logic      [VpEnqueuePorts-1:0] accept;
   vp_train_t [VpEnqueuePorts-1:0] entry;
-  logic      [ VpTrainPtrWidth:0] free;
-  logic      [ VpTrainPtrWidth:0] taken;
+  logic      [        PtrWidth:0] free;
+  logic      [        PtrWidth:0] taken;
   logic      [               2:0] drops;
   logic      [   CommitLanes-1:0] lost;
   logic                           known;
   logic                           placed;
 
   always_comb begin
-    free = (VpTrainPtrWidth + 1)'(VpTrainDepth) - level_q;
+    free = (PtrWidth + 1)'(Depth) - level_q;
     taken = '0;
     drops = '0;
     lost = '0;
@@ -140,7 +150,7 @@ module sbp_vp_trainq
 
     // A later training of a dropped load takes over its mark
     for (int k = 0; k < VpEnqueuePorts; k++) begin
-      for (int m = 0; m < VpDropMarks; m++) begin
+      for (int m = 0; m < Marks; m++) begin
         if (accept[k] && same_load(offer[k], marks_q[m])) begin
           entry[k].mark = 1'b1;
           marks_d[m].valid = 1'b0;
@@ -154,12 +164,12 @@ module sbp_vp_trainq
         drops  = drops + 1'b1;
         known  = offer[k].op != OP_TRAIN;
         placed = 1'b0;
-        for (int m = 0; m < VpDropMarks; m++) begin
+        for (int m = 0; m < Marks; m++) begin
           if (same_load(offer[k], marks_d[m])) begin
             known = 1'b1;
           end
         end
-        for (int m = 0; m < VpDropMarks; m++) begin
+        for (int m = 0; m < Marks; m++) begin
           if (!known && !placed && !marks_d[m].valid) begin
             marks_d[m].valid = 1'b1;
             marks_d[m].set = offer[k].set;
@@ -180,15 +190,15 @@ module sbp_vp_trainq
   end
 
   // Place accepted entries at consecutive slots
-  logic [VpEnqueuePorts-1:0][VpTrainPtrWidth-1:0] write_slot;
+  logic [VpEnqueuePorts-1:0][PtrWidth-1:0] write_slot;
 
-  logic [VpTrainPtrWidth-1:0] next_slot;
+  logic [PtrWidth-1:0] next_slot;
 
   always_comb begin
     next_slot = tail_q;
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       write_slot[k] = next_slot;
-      next_slot = next_slot + VpTrainPtrWidth'(accept[k]);
+      next_slot = next_slot + PtrWidth'(accept[k]);
     end
   end
 
@@ -200,16 +210,16 @@ module sbp_vp_trainq
     if (pop_i != '0 && level_q != '0) begin
       advance = 2'd1;
     end
-    if (pop_i == 2'd2 && level_q > (VpTrainPtrWidth + 1)'(1)) begin
+    if (pop_i == 2'd2 && level_q > (PtrWidth + 1)'(1)) begin
       advance = 2'd2;
     end
   end
 
   always_comb begin
     live_d  = live_q;
-    head_d  = head_q + VpTrainPtrWidth'(advance);
-    tail_d  = tail_q + VpTrainPtrWidth'(taken);
-    level_d = level_q + taken - (VpTrainPtrWidth + 1)'(advance);
+    head_d  = head_q + PtrWidth'(advance);
+    tail_d  = tail_q + PtrWidth'(taken);
+    level_d = level_q + taken - (PtrWidth + 1)'(advance);
     if (advance != 2'd0) begin
       live_d[head_q] = 1'b0;
     end
@@ -231,16 +241,16 @@ module sbp_vp_trainq
 
   // Trainings already queued are older than a training lost in the cycle before, so they lose
   // the flag when their set becomes held
-  logic [VpTrainDepth-1:0] unhold_clear;
+  logic [Depth-1:0] unhold_clear;
 
   always_comb begin
-    for (int e = 0; e < VpTrainDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       unhold_clear[e] = vp_set_listed(queue_q[e].set, becoming_valid_i, becoming_set_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < VpTrainDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       if (unhold_clear[e]) begin
         queue_q[e].unhold <= 1'b0;
       end
@@ -259,12 +269,12 @@ module sbp_vp_trainq
 
   always_comb begin
     for (int j = 0; j < 4; j++) begin
-      ahead[j] = queue_q[head_q+VpTrainPtrWidth'(j)];
-      if (unhold_clear[head_q+VpTrainPtrWidth'(j)]) begin
+      ahead[j] = queue_q[head_q+PtrWidth'(j)];
+      if (unhold_clear[head_q+PtrWidth'(j)]) begin
         ahead[j].unhold = 1'b0;
       end
       for (int k = 0; k < VpEnqueuePorts; k++) begin
-        if (accept[k] && write_slot[k] == head_q + VpTrainPtrWidth'(j)) begin
+        if (accept[k] && write_slot[k] == head_q + PtrWidth'(j)) begin
           ahead[j] = entry[k];
         end
       end
@@ -284,9 +294,9 @@ module sbp_vp_trainq
       offer_same[k] = offer[k].set == next_set_i;
     end
     for (int j = 0; j < 4; j++) begin
-      ahead_same[j] = queue_q[head_q+VpTrainPtrWidth'(j)].set == next_set_i;
+      ahead_same[j] = queue_q[head_q+PtrWidth'(j)].set == next_set_i;
       for (int k = 0; k < VpEnqueuePorts; k++) begin
-        if (accept[k] && write_slot[k] == head_q + VpTrainPtrWidth'(j)) begin
+        if (accept[k] && write_slot[k] == head_q + PtrWidth'(j)) begin
           ahead_same[j] = offer_same[k];
         end
       end
@@ -323,7 +333,7 @@ module sbp_vp_trainq
     for (int w = 0; w < VpWays; w++) begin
       query_count_o[w]   = '0;
       query_blocked_o[w] = 1'b0;
-      for (int e = 0; e < VpTrainDepth; e++) begin
+      for (int e = 0; e < Depth; e++) begin
         if (live_q[e] && queue_q[e].op == OP_TRAIN && queue_q[e].set == query_set_i &&
             queue_q[e].tag == query_tag_i && queue_q[e].offset == query_off_i[w]) begin
           if (queue_q[e].owned) begin
@@ -344,7 +354,7 @@ module sbp_vp_trainq
           end
         end
       end
-      for (int m = 0; m < VpDropMarks; m++) begin
+      for (int m = 0; m < Marks; m++) begin
         if (marks_q[m].valid && marks_q[m].set == query_set_i && marks_q[m].tag == query_tag_i &&
             marks_q[m].offset == query_off_i[w]) begin
           query_blocked_o[w] = 1'b1;
@@ -355,7 +365,7 @@ module sbp_vp_trainq
 
   assign head_valid_o = level_q != '0;
   assign head_o = head_entry_q;
-  assign second_valid_o = level_q > (VpTrainPtrWidth + 1)'(1);
+  assign second_valid_o = level_q > (PtrWidth + 1)'(1);
   assign second_o = second_entry_q;
   assign head_same_o = head_same_q;
   assign second_same_o = second_same_q;
@@ -372,10 +382,10 @@ module sbp_vp_trainq
   `SBP_ASSERT(HeadCopy_A, head_valid_o |-> head_entry_q == queue_q[head_q])
   `SBP_ASSERT(SecondCopy_A, second_valid_o |-> second_entry_q == queue_q[head_q+1'b1])
 
-  `SBP_ASSERT(LevelBound_A, level_q <= (VpTrainPtrWidth + 1)'(VpTrainDepth))
+  `SBP_ASSERT(LevelBound_A, level_q <= (PtrWidth + 1)'(Depth))
   `SBP_ASSERT(LiveMatchesLevel_A, $countones(live_q) == int'(level_q))
   `SBP_ASSERT_NEVER(PopEmpty_A, pop_i > 2'd0 && level_q == '0)
-  `SBP_ASSERT_NEVER(PopTwoShort_A, pop_i > 2'd1 && level_q < (VpTrainPtrWidth + 1)'(2))
+  `SBP_ASSERT_NEVER(PopTwoShort_A, pop_i > 2'd1 && level_q < (PtrWidth + 1)'(2))
   `SBP_ASSERT_NEVER(PopThree_A, pop_i == 2'd3)
   for (genvar k = 1; k < VpEnqueuePorts; k++) begin : g_order_check
     `SBP_ASSERT_NEVER(AcceptAfterDrop_A, accept[k] && offer_valid[k-1] && !accept[k-1])

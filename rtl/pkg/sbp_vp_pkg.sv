@@ -32,7 +32,6 @@ package sbp_vp_pkg;
   // Buffers and queues
   localparam int unsigned VpWbbSlots = 8;
   localparam int unsigned VpTrainDepth = 16;
-  localparam int unsigned VpTrainPtrWidth = 4;
   localparam int unsigned VpDropMarks = 4;
   localparam int unsigned VpResetPorts = WritebackPorts;
   localparam int unsigned VpEnqueuePorts = CommitLanes + VpResetPorts;
