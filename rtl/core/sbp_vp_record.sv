@@ -5,7 +5,12 @@
 module sbp_vp_record
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    // Records, one per FTQ entry. A layout copy may hold fewer, and then keeps the per-entry
+    // logic of the entries it has and takes the low bits of an FTQ index.
+    parameter  int unsigned Depth    = FtqDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth)
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           write_i,
@@ -28,8 +33,19 @@ module sbp_vp_record
     output logic                           busy_o
 );
 
-  vp_record_t   [   FtqDepth-1:0] rec_q;
-  vp_record_t   [   FtqDepth-1:0] rec_d;
+  if (Depth > FtqDepth || Depth < 2) begin : g_depth_check
+    $error("sbp_vp_record: %0d records do not fit the FTQ's %0d entries", Depth, FtqDepth);
+  end
+
+  vp_record_t [Depth-1:0] rec_q;
+  vp_record_t [Depth-1:0] rec_d;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A copy with fewer records uses only the low bits of an FTQ index.
+  function automatic logic [IdxWidth-1:0] entry_of(ftq_idx_t idx);
+    return idx[IdxWidth-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Register the commit lanes and the retire, which must follow them
   commit_lane_t [CommitLanes-1:0] commit_q;
@@ -60,7 +76,7 @@ module sbp_vp_record
 
   always_comb begin
     for (int l = 0; l < CommitLanes; l++) begin
-      commit_rec[l] = rec_q[commit_q[l].ftq_idx];
+      commit_rec[l] = rec_q[entry_of(commit_q[l].ftq_idx)];
       commit_known[l] = commit_rec[l].valid;
       train_valid_o[l] = commit_valid_q[l] && commit_q[l].is_load && commit_known[l];
       train_o[l].op = OP_TRAIN;
@@ -81,13 +97,13 @@ module sbp_vp_record
 
   // Add the bits of an entry mask in pairs, level by level, so the adder depth grows with the
   // logarithm of the queue depth rather than with the depth itself
-  function automatic vp_count_t count_entries(logic [FtqDepth-1:0] mask);
-    vp_count_t partial[FtqDepth];
-    for (int e = 0; e < FtqDepth; e++) begin
+  function automatic vp_count_t count_entries(logic [Depth-1:0] mask);
+    vp_count_t partial[Depth];
+    for (int e = 0; e < Depth; e++) begin
       partial[e] = vp_count_t'(mask[e]);
     end
-    for (int step = 1; step < FtqDepth; step = step * 2) begin
-      for (int e = 0; e + step < FtqDepth; e = e + 2 * step) begin
+    for (int step = 1; step < Depth; step = step * 2) begin
+      for (int e = 0; e + step < Depth; e = e + 2 * step) begin
         partial[e] = partial[e] + partial[e+step];
       end
     end
@@ -95,16 +111,16 @@ module sbp_vp_record
   endfunction
 
   // Count older instances of each way and find uncounted ones
-  logic [FtqDepth-1:0] same_window;
-  logic [FtqDepth-1:0] counted[VpWays];
+  logic [Depth-1:0] same_window;
+  logic [Depth-1:0] counted[VpWays];
 
   always_comb begin
-    for (int e = 0; e < FtqDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       same_window[e] = rec_q[e].valid && rec_q[e].set == query_set_i && rec_q[e].tag == query_tag_i;
     end
     for (int w = 0; w < VpWays; w++) begin
       query_uncounted_o[w] = 1'b0;
-      for (int e = 0; e < FtqDepth; e++) begin
+      for (int e = 0; e < Depth; e++) begin
         logic owned;
         owned = 1'b0;
         for (int s = 0; s < VpLoadsPerBlock; s++) begin
@@ -127,7 +143,7 @@ module sbp_vp_record
 
   always_comb begin
     redirect_age = ftq_age(redirect_idx_i, ftq_head_i);
-    for (int e = 0; e < FtqDepth; e++) begin
+    for (int e = 0; e < Depth; e++) begin
       rec_d[e] = rec_q[e];
 
       // Commits run in program order, so everything up to a committed offset is done
@@ -184,10 +200,9 @@ module sbp_vp_record
 
   assign busy_o = commit_valid_q != '0 || retire_valid_q;
 
-  `SBP_ASSERT_NEVER(
-      WriteOverLive_A,
-      write_i && rec_q[write_idx_i].valid && !(retire_valid_q && retire_idx_q == write_idx_i))
-  `SBP_ASSERT_NEVER(WriteOutOfRange_A, write_i && write_idx_i >= ftq_idx_t'(FtqDepth))
+  `SBP_ASSERT_NEVER(WriteOverLive_A, write_i && rec_q[entry_of(write_idx_i
+                    )].valid && !(retire_valid_q && retire_idx_q == write_idx_i))
+  `SBP_ASSERT_NEVER(WriteOutOfRange_A, write_i && write_idx_i >= ftq_idx_t'(Depth))
   for (genvar l = 0; l < CommitLanes; l++) begin : g_commit_check
     `SBP_ASSERT_NEVER(LoadCommitUnknown_A,
                       commit_valid_q[l] && commit_q[l].is_load && !commit_known[l])
