@@ -3,6 +3,10 @@
 package sbp_vp_pkg;
   import sbp_pkg::*;
 
+  // verilator lint_off UNUSEDPARAM
+  // Each submodule of the predictor is also linted and laid out as its own top, which uses only
+  // some of these sizes.
+
   // Entry fields
   localparam int unsigned VpStrideWidth = 16;
   localparam int unsigned VpRunWidth = 9;
@@ -42,6 +46,7 @@ package sbp_vp_pkg;
   localparam int unsigned VpLfsrWidth = 16;
   localparam logic [VpLfsrWidth-1:0] VpLfsrSeed = 16'hACE1;
   localparam logic [VpLfsrWidth-1:0] VpLfsrTaps = 16'hB400;
+  // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {
     logic [VpSetWidth-1:0] set;
@@ -111,10 +116,11 @@ package sbp_vp_pkg;
   } vp_row_t;
 
   // verilator lint_off UNUSEDPARAM
-  // Checked against the macro tiling by an assertion in the store.
+  // Used by the store alone. The row width is checked against the macro tiling by an assertion in
+  // the store.
   localparam int unsigned VpRowBits = $bits(vp_row_t);
-  // verilator lint_on UNUSEDPARAM
   localparam int unsigned VpNarrowPartBits = VpNarrowWays * $bits(vp_narrow_t);
+  // verilator lint_on UNUSEDPARAM
 
   // A way widened to full values for training and prediction
   typedef struct packed {
