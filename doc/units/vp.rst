@@ -354,30 +354,39 @@ The split table needs 742,400 bits against 1,629,184, which is 45.6% and within 
 Sizes of a layout copy
 ----------------------
 
-The value predictor is laid out as its four submodules, each as its own top. Three of them take their sizes as parameters whose defaults are the package constants, so the whole design does not change, and a layout can set smaller sizes with ``VERILOG_TOP_PARAMS`` on that module alone.
+The value predictor is laid out as its four submodules, each as its own top. Each takes its sizes as parameters whose defaults are the package constants, so the whole design does not change, and a layout can set smaller sizes with ``VERILOG_TOP_PARAMS`` on that module alone. The cells below are the ASAP7 cells of each submodule in the whole-design synthesis of commit ``d59c67c``, and the copy's cells are that figure scaled by the ratio of two generic Yosys syntheses (``synth`` with the macros as black boxes) of the module at full and at reduced size.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 24 14 46
+   :widths: 14 18 14 12 42
 
    * - Module
      - Parameters (default)
      - Layout copy
+     - Cells, full and copy
      - What the copy keeps
    * - ``sbp_vp_store``
      - ``Banks`` (4), ``WbbSlots`` (8)
-     - ``Banks 2 WbbSlots 4``
-     - The three macros per bank, the 722-bit row, both landings, the pairing and the arbitration of every lookup case with its S1 registers. Each case's chain from the slot state through the fetch, the write-back choice and the bank compare to the macro pins is the same logic, but its slot searches and its row selects cover four slots instead of eight. With two banks a row holds two sets that differ in ``set[9]``, which a layout does not mind.
+     - ``Banks 2 WbbSlots 2``
+     - 84,805 and about 36,000
+     - The three macros per bank, the 722-bit row, both landings with the training and the pairing, and every case of the arbitration with the S1 registers. A case's chain from the slot state through the fetch, the write-back choice and the bank compare to the macro pins is the same logic, but its slot searches cover two slots instead of eight, and the landing selects its row from two slots, so the copy's slack on those paths is too high by a few cells. With two banks a row holds two sets that differ in ``set[9]``, which a layout does not mind. Four slots keep more of the searches but come to about 53,000 cells.
    * - ``sbp_vp_trainq``
      - ``Depth`` (16), ``Marks`` (4)
      - ``Depth 8``
-     - The four commit stage lanes and three resets, the accept chain over the seven offers and the drop mark assignment, which form its worst path, and the logic of each entry. The head and second entries are read from eight entries instead of sixteen, and the in-flight count adds eight entries.
+     - 53,864 and about 35,800
+     - The four commit stage lanes and three resets, the accept chain over the seven offers and the drop mark assignment, which hold its worst path, and the logic of each entry. The head and second entries are read from eight entries instead of sixteen, and the in-flight count adds eight entries.
    * - ``sbp_vp_record``
      - ``Depth`` (48)
-     - ``Depth 32``
-     - The logic of each record and the commit lanes' read. A copy takes the low bits of an FTQ index. The in-flight count's adder tree has five levels instead of six, and the read of a record by a commit lane selects from 32 records instead of 48.
+     - The full size
+     - 28,542
+     - Everything. A copy of fewer records takes the low bits of an FTQ index, and its in-flight count has fewer adder levels.
+   * - ``sbp_vp_pattern``
+     - ``Entries`` (256)
+     - ``Entries 128``
+     - 71,925 and about 35,300
+     - The eight read ports and two write ports and the logic of each entry. Each read selects from 128 entries instead of 256, one mux level less, and a copy takes the low bits of an index.
 
-A generic Yosys synthesis (``synth`` with the macros as black boxes, counting generic gates and flops, not ASAP7 cells) gives 61,449 cells for the store and 38,742 for its copy, 43,759 for the queue and 29,105 for its copy, and 40,135 for the record and 27,023 for its copy. ``sbp_vp_pattern`` keeps its size. A depth of the queue must be a power of two of at least four, the store needs at least two banks and two slots, each a power of two, and the record at least two and at most 48 records. Other sizes stop the elaboration with an error.
+The generic counts are 61,449 and 26,108 for the store, 43,759 and 29,105 for the queue, 40,135 for the record and 70,987 and 34,877 for the pattern table. A depth of the queue must be a power of two of at least four, the store needs at least two banks and two slots, each a power of two, the record holds 2 to 48 records, and the pattern table a power of two of entries up to 256. Other sizes stop the elaboration with an error.
 
 Verification
 ------------

@@ -5,7 +5,12 @@
 module sbp_vp_pattern
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    // Table entries. A layout copy may hold fewer, a power of two, and then takes the low bits of
+    // an index.
+    parameter  int unsigned Entries  = VpPatternEntries,
+    localparam int unsigned IdxWidth = $clog2(Entries)
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  clear_i,
@@ -18,15 +23,28 @@ module sbp_vp_pattern
     input  vp_pt_entry_t [        VpLandings-1:0] write_entry_i
 );
 
-  vp_pt_entry_t [VpPatternEntries-1:0] table_q;
-  vp_pt_entry_t [VpPatternEntries-1:0] table_d;
+  if (Entries < 2 || Entries > VpPatternEntries || Entries != 2 ** IdxWidth) begin : g_entry_check
+    $error(
+        "sbp_vp_pattern: %0d entries are not a power of two up to %0d", Entries, VpPatternEntries
+    );
+  end
+
+  vp_pt_entry_t [Entries-1:0] table_q;
+  vp_pt_entry_t [Entries-1:0] table_d;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A copy with fewer entries uses only the low bits of an index.
+  function automatic logic [IdxWidth-1:0] entry_of(vp_pt_idx_t idx);
+    return idx[IdxWidth-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // The later landing already includes the earlier one when both name one entry
   always_comb begin
     table_d = table_q;
     for (int l = 0; l < VpLandings; l++) begin
       if (write_i[l]) begin
-        table_d[write_idx_i[l]] = write_entry_i[l];
+        table_d[entry_of(write_idx_i[l])] = write_entry_i[l];
       end
     end
     if (clear_i) begin
@@ -44,10 +62,10 @@ module sbp_vp_pattern
 
   always_comb begin
     for (int r = 0; r < VpPatternReadPorts; r++) begin
-      lookup_entry_o[r] = table_q[lookup_idx_i[r]];
+      lookup_entry_o[r] = table_q[entry_of(lookup_idx_i[r])];
     end
     for (int l = 0; l < VpLandings; l++) begin
-      land_entry_o[l] = table_q[land_idx_i[l]];
+      land_entry_o[l] = table_q[entry_of(land_idx_i[l])];
     end
   end
 
