@@ -21,6 +21,9 @@ Ports
    * - ``lookup_i``
      - in
      - S1 lookup. ``valid``, ``pc``, ``ftq_idx`` and ``en.vp`` are used.
+   * - ``s1_next_pc_i``
+     - in
+     - S1 PC of the next cycle, from the pipeline's next-PC select (``s1_next_pc_o``). Only its set bits are used (see Write-back buffer and landing).
    * - ``ctrl_i``
      - in
      - ``kill_s1`` to ``kill_s5``.
@@ -206,7 +209,7 @@ Each instance therefore has one owner. It is counted by its record slot until it
 Training
 --------
 
-A registered lane is discarded when ``en_vp`` is clear in the cycle it reads the record, and a commit stage lane is discarded when it is offered while a sweep runs. A validation mismatch (``verdict_i`` valid and not correct) that arrives while ``en_vp`` is set becomes a confidence reset of the load named by its set, tag and offset. It is registered and offered to the queue in the next cycle, and it is discarded when a sweep runs in that cycle. Every queue offer thus comes from a register, which keeps the ports off the queue's accept chain.
+A registered lane is discarded when ``en_vp`` is clear in the cycle it reads the record, and a commit stage lane is discarded when it is offered while a sweep runs. A validation mismatch (``verdict_i`` valid and not correct) that arrives while ``en_vp`` is set becomes a confidence reset of the load named by its set, tag and offset. It is registered and offered to the queue in the next cycle, and it is discarded when a sweep runs in that cycle. Every queue offer thus comes from a register, which keeps the ports off the queue's accept chain. Whether a sweep runs in the cycle of the offer is known a cycle early from the store's next sweep state, and it is registered with the commit stage lanes and the confidence resets, so the offer valids are flops and the sweep flag, which drives every macro input, is not on the accept chain.
 
 Queue
 ~~~~~
@@ -250,6 +253,8 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
 The S1 lookup's valid settles late in the cycle, because an S3 override squashes the S1 block in the same cycle. The store therefore works out steps 5 and 6 and the macro controls in parallel for every case of the lookup (none, one that the buffer serves, and a read of each of the four banks) from registered state and the S1 set, and the valid only selects one of the six answers in front of the macro pins.
+
+Everything that the arbitration needs of the S1 address is registered a cycle early from the pipeline's next-PC select (``s1_next_pc_i``): the S1 set itself, whether each buffer slot holds it (compared with the slot's set of the next cycle, which is the fetched set where a fetched row installs), and whether the head and the second queue entry belong to it (compared by the queue for every entry that can be its next head or second, before the pop picks one). The S1 PC therefore reaches no arbitration logic and no macro pin. The registers always agree with the S1 PC, because the pipeline's clock group never loads a new S1 PC in a cycle in which the predictor's clock is stopped (a lookup, a redirect and an S3 block each keep it running), and assertions check them against the S1 set in every cycle outside a sweep.
 
 A landing marks its slot dirty and recently used. When every valid slot is then recently used, only the slot just landed stays marked. This check sees the slots after the install of step 2 and before the fetch of step 5. A fetch clears the recently-used bit of the slot it invalidates, and a starting sweep clears every bit, so an installed row starts clean and not recently used.
 
@@ -346,6 +351,43 @@ Storage
 
 The split table needs 742,400 bits against 1,629,184, which is 45.6% and within the 50% limit.
 
+Sizes of a layout copy
+----------------------
+
+The value predictor is laid out as its four submodules, each as its own top. Each takes its sizes as parameters whose defaults are the package constants, so the whole design does not change, and a layout can set smaller sizes with ``VERILOG_TOP_PARAMS`` on that module alone. The cells below are the ASAP7 cells of each submodule in the whole-design synthesis of commit ``d59c67c``, and the copy's cells are that figure scaled by the ratio of two generic Yosys syntheses (``synth`` with the macros as black boxes) of the module at full and at reduced size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 12 42
+
+   * - Module
+     - Parameters (default)
+     - Layout copy
+     - Cells, full and copy
+     - What the copy keeps
+   * - ``sbp_vp_store``
+     - ``Banks`` (4), ``WbbSlots`` (8)
+     - ``Banks 2 WbbSlots 2``
+     - 84,805 and about 36,000
+     - The three macros per bank, the 722-bit row, both landings with the training and the pairing, and every case of the arbitration with the S1 registers. A case's chain from the slot state through the fetch, the write-back choice and the bank compare to the macro pins is the same logic, but its slot searches cover two slots instead of eight, and the landing selects its row from two slots, so the copy's slack on those paths is too high by a few cells. With two banks a row holds two sets that differ in ``set[9]``, which a layout does not mind. Four slots keep more of the searches but come to about 53,000 cells.
+   * - ``sbp_vp_trainq``
+     - ``Depth`` (16), ``Marks`` (4)
+     - ``Depth 8``
+     - 53,864 and about 35,800
+     - The four commit stage lanes and three resets, the accept chain over the seven offers and the drop mark assignment, which hold its worst path, and the logic of each entry. The head and second entries are read from eight entries instead of sixteen, and the in-flight count adds eight entries.
+   * - ``sbp_vp_record``
+     - ``Depth`` (48)
+     - The full size
+     - 28,542
+     - Everything. A copy of fewer records takes the low bits of an FTQ index, and its in-flight count has fewer adder levels.
+   * - ``sbp_vp_pattern``
+     - ``Entries`` (256)
+     - ``Entries 128``
+     - 71,925 and about 35,300
+     - The eight read ports and two write ports and the logic of each entry. Each read selects from 128 entries instead of 256, one mux level less, and a copy takes the low bits of an index.
+
+The generic counts are 61,449 and 26,108 for the store, 43,759 and 29,105 for the queue, 40,135 for the record and 70,987 and 34,877 for the pattern table. A depth of the queue must be a power of two of at least four, the store needs at least two banks and two slots, each a power of two, the record holds 2 to 48 records, and the pattern table a power of two of entries up to 256. Other sizes stop the elaboration with an error.
+
 Verification
 ------------
 
@@ -405,7 +447,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized and after the floorplan step with 60.9 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays, which is below the 300 ps margin that a path needs before placement to be considered safe. The worst path runs from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop of ``sbp_vp_trainq``, in about 2,400 ps of queue logic. The worst path into ``sbp_vp_store`` has 347.8 ps of slack and runs from the registered queue head through the buffer set match, the row and pattern table reads and the training into a buffer row, and the pattern table has 462.7 ps. From the lookup's valid and enable the store adds 666 ps of logic to the macro pins (19 cells), and from any bit of the lookup 1,529 ps, which is taken through the S1 set. These two figures come from a query of the synthesized netlist with OpenSTA that is not part of the target. The unit has not been placed, and the whole design has not been synthesized with the per-case arbitration. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
+* ``make synth-vp`` times ``sbp_vp`` as synthesized and after the floorplan step with 60.9 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays, which is below the 300 ps margin that a path needs before placement to be considered safe. The worst path runs from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop of ``sbp_vp_trainq``, in about 2,400 ps of queue logic. The worst path into ``sbp_vp_store`` has 347.8 ps of slack and runs from the registered queue head through the buffer set match, the row and pattern table reads and the training into a buffer row, and the pattern table has 462.7 ps. From the lookup's valid and enable the store adds 666 ps of logic to the macro pins (19 cells), and from any bit of the lookup 1,529 ps, which is taken through the S1 set. These two figures come from a query of the synthesized netlist with OpenSTA that is not part of the target. The unit has not been placed. The whole-design run of commit ``d59c67c`` has the same drop mark path as its worst path, 76.0 ps over 76 cells from ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]`` (classes ``without_reset_sync`` and ``unit_u_vp``), and the value macros' address and chip enable at 1,077.9 ps over 40 cells from ``u_pipe/s1_pc_q[10]`` (class ``s1_index_hash``). Since then the queue's offer valids are registered with the sweep's next state (see Training), and the S1 set and its compares are registered from the next-PC select (see Write-back buffer and landing), so neither path exists any more. The changed unit has not been synthesized. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.

@@ -5,12 +5,21 @@
 module sbp_vp_store
   import sbp_pkg::*;
   import sbp_vp_pkg::*;
-(
+#(
+    // Macro banks and write-back buffer slots, each a power of two of at least two. A layout copy
+    // may have fewer of either. With fewer banks, sets that differ only above the bank and row bits
+    // share a row.
+    parameter  int unsigned Banks     = VpBanks,
+    parameter  int unsigned WbbSlots  = VpWbbSlots,
+    localparam int unsigned BankWidth = $clog2(Banks),
+    localparam int unsigned SlotWidth = $clog2(WbbSlots)
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          enable_i,
     input  logic                          s1_look_i,
     input  vp_set_idx_t                   s1_set_i,
+    input  vp_set_idx_t                   next_set_i,
     input  logic                          s2_look_i,
     input  vp_set_idx_t                   s2_set_i,
     input  logic                          s3_look_i,
@@ -20,6 +29,8 @@ module sbp_vp_store
     input  vp_train_t                     head_i,
     input  logic                          second_valid_i,
     input  vp_train_t                     second_i,
+    input  logic                          head_same_i,
+    input  logic                          second_same_i,
     output logic         [           1:0] head_pop_o,
     output logic                          head_discard_o,
     output vp_pt_idx_t   [VpLandings-1:0] pt_idx_o,
@@ -28,55 +39,82 @@ module sbp_vp_store
     output vp_pt_entry_t [VpLandings-1:0] pt_write_entry_o,
     input  logic                          sweep_start_i,
     output logic                          sweep_busy_o,
+    output logic                          sweep_next_o,
     output logic         [           2:0] perf_sram_rd_o,
     output logic                          busy_o
 );
 
 
+  if (Banks < 2 || Banks != 2 ** BankWidth || Banks * VpRows > VpSets) begin : g_bank_check
+    $error("sbp_vp_store: %0d banks of %0d rows do not split the %0d sets", Banks, VpRows, VpSets);
+  end
+  if (WbbSlots < 2 || WbbSlots != 2 ** SlotWidth) begin : g_slot_check
+    $error("sbp_vp_store: a buffer of %0d slots is not a power of two of at least two", WbbSlots);
+  end
+
+  // Arbitration for one case of the S1 lookup: none, one that the buffer serves, or a read of
+  // each bank
+  localparam int unsigned ArbIdle = 0;
+  localparam int unsigned ArbBuffered = 1;
+  localparam int unsigned ArbRead = 2;
+  localparam int unsigned ArbCases = ArbRead + Banks;
+
+  typedef struct packed {
+    logic                             fetch;
+    logic                             fill_read;
+    logic                             head_first;
+    logic [SlotWidth-1:0]             fill_slot;
+    logic                             clean;
+    logic [SlotWidth-1:0]             clean_slot;
+    logic [Banks-1:0]                 ce;
+    logic [Banks-1:0]                 we;
+    logic [Banks-1:0][VpRowWidth-1:0] addr;
+  } arb_t;
+
   // Macro ports per bank
-  logic        [       VpBanks-1:0]                       bank_ce;
-  logic        [       VpBanks-1:0]                       bank_we;
-  logic        [       VpBanks-1:0][      VpRowWidth-1:0] bank_addr;
-  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_wdata;
-  logic        [       VpBanks-1:0][      VpLineBits-1:0] bank_rdata;
-  vp_row_t     [       VpBanks-1:0]                       bank_row;
+  logic        [      Banks-1:0]                       bank_ce;
+  logic        [      Banks-1:0]                       bank_we;
+  logic        [      Banks-1:0][      VpRowWidth-1:0] bank_addr;
+  logic        [      Banks-1:0][      VpLineBits-1:0] bank_wdata;
+  logic        [      Banks-1:0][      VpLineBits-1:0] bank_rdata;
+  vp_row_t     [      Banks-1:0]                       bank_row;
 
   // Write-back buffer
-  logic        [    VpWbbSlots-1:0]                       wbb_valid_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_valid_d;
-  logic        [    VpWbbSlots-1:0]                       wbb_dirty_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_dirty_d;
-  logic        [    VpWbbSlots-1:0]                       wbb_used_q;
-  logic        [    VpWbbSlots-1:0]                       wbb_used_d;
-  vp_set_idx_t [    VpWbbSlots-1:0]                       wbb_set_q;
-  vp_set_idx_t [    VpWbbSlots-1:0]                       wbb_set_d;
-  logic        [    VpWbbSlots-1:0][VpNarrowPartBits-1:0] wbb_narrow_q;
-  vp_wide_t    [    VpWbbSlots-1:0]                       wbb_wide_q;
-  logic        [    VpWbbSlots-1:0][     VpKeepWidth-1:0] wbb_keep_q;
-  logic                                                   wbb_write;
-  logic        [VpWbbSlotWidth-1:0]                       wbb_write_slot;
-  vp_row_t                                                wbb_write_row;
+  logic        [   WbbSlots-1:0]                       wbb_valid_q;
+  logic        [   WbbSlots-1:0]                       wbb_valid_d;
+  logic        [   WbbSlots-1:0]                       wbb_dirty_q;
+  logic        [   WbbSlots-1:0]                       wbb_dirty_d;
+  logic        [   WbbSlots-1:0]                       wbb_used_q;
+  logic        [   WbbSlots-1:0]                       wbb_used_d;
+  vp_set_idx_t [   WbbSlots-1:0]                       wbb_set_q;
+  vp_set_idx_t [   WbbSlots-1:0]                       wbb_set_d;
+  logic        [   WbbSlots-1:0][VpNarrowPartBits-1:0] wbb_narrow_q;
+  vp_wide_t    [   WbbSlots-1:0]                       wbb_wide_q;
+  logic        [   WbbSlots-1:0][     VpKeepWidth-1:0] wbb_keep_q;
+  logic                                                wbb_write;
+  logic        [  SlotWidth-1:0]                       wbb_write_slot;
+  vp_row_t                                             wbb_write_row;
 
   // Fill, sweep and confidence state
-  logic                                                   fill_wait_q;
-  logic                                                   fill_wait_d;
-  logic        [VpWbbSlotWidth-1:0]                       fill_slot_q;
-  logic        [VpWbbSlotWidth-1:0]                       fill_slot_d;
-  vp_set_idx_t                                            fill_set_q;
-  vp_set_idx_t                                            fill_set_d;
-  logic                                                   sweep_busy_q;
-  logic                                                   sweep_busy_d;
-  logic        [    VpRowWidth-1:0]                       sweep_row_q;
-  logic        [    VpRowWidth-1:0]                       sweep_row_d;
-  logic        [   VpLfsrWidth-1:0]                       lfsr_q;
-  logic        [   VpLfsrWidth-1:0]                       lfsr_d;
+  logic                                                fill_wait_q;
+  logic                                                fill_wait_d;
+  logic        [  SlotWidth-1:0]                       fill_slot_q;
+  logic        [  SlotWidth-1:0]                       fill_slot_d;
+  vp_set_idx_t                                         fill_set_q;
+  vp_set_idx_t                                         fill_set_d;
+  logic                                                sweep_busy_q;
+  logic                                                sweep_busy_d;
+  logic        [ VpRowWidth-1:0]                       sweep_row_q;
+  logic        [ VpRowWidth-1:0]                       sweep_row_d;
+  logic        [VpLfsrWidth-1:0]                       lfsr_q;
+  logic        [VpLfsrWidth-1:0]                       lfsr_d;
 
   // Lookup pipeline
-  logic                                                   s3_from_wbb_q;
-  logic        [VpWbbSlotWidth-1:0]                       s3_slot_q;
-  vp_row_t                                                s3_macro_q;
+  logic                                                s3_from_wbb_q;
+  logic        [  SlotWidth-1:0]                       s3_slot_q;
+  vp_row_t                                             s3_macro_q;
 
-  function automatic vp_row_t wbb_row(logic [VpWbbSlotWidth-1:0] slot);
+  function automatic vp_row_t wbb_row(logic [SlotWidth-1:0] slot);
     vp_row_t row;
     row.keep   = wbb_keep_q[slot];
     row.wide   = wbb_wide_q[slot];
@@ -86,37 +124,44 @@ module sbp_vp_store
 
   // verilator lint_off UNUSEDSIGNAL
   // Each helper takes the whole set index and uses its own part of it.
-  function automatic logic [VpBankWidth-1:0] bank_of(vp_set_idx_t set);
-    return set[VpBankWidth-1:0];
+  function automatic logic [BankWidth-1:0] bank_of(vp_set_idx_t set);
+    return set[BankWidth-1:0];
   endfunction
 
   function automatic logic [VpRowWidth-1:0] row_of(vp_set_idx_t set);
-    return set[VpSetWidth-1:VpBankWidth];
+    return set[BankWidth+:VpRowWidth];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Match the buffer against every requester
-  logic [    VpWbbSlots-1:0] s1_match;
-  logic [    VpWbbSlots-1:0] s2_match;
-  logic [    VpWbbSlots-1:0] head_match;
-  logic                      s1_hit;
-  logic                      s1_read;
-  logic                      head_hit;
-  logic [VpWbbSlotWidth-1:0] head_slot;
-  logic [VpWbbSlotWidth-1:0] s2_slot;
+  // The S1 set register and the head's and second's flags are loaded from the next-PC select a
+  // cycle early, and so is the buffer's match with the S1 set: a slot's set in the next cycle is
+  // the fill's set where the fill installs, else its own. The S1 PC then reaches none of the
+  // arbitration.
+  logic [ WbbSlots-1:0] s1_same_q;
+  logic [ WbbSlots-1:0] s1_same_d;
+  logic                 fill_same;
+  logic [ WbbSlots-1:0] s1_match;
+  logic [ WbbSlots-1:0] s2_match;
+  logic [ WbbSlots-1:0] head_match;
+  logic                 s1_hit;
+  logic                 s1_read;
+  logic                 head_hit;
+  logic [SlotWidth-1:0] head_slot;
+  logic [SlotWidth-1:0] s2_slot;
 
   always_comb begin
     head_slot = '0;
     s2_slot   = '0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
-      s1_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
+    for (int i = 0; i < WbbSlots; i++) begin
+      s1_match[i]   = wbb_valid_q[i] && s1_same_q[i];
       s2_match[i]   = wbb_valid_q[i] && wbb_set_q[i] == s2_set_i;
       head_match[i] = wbb_valid_q[i] && wbb_set_q[i] == head_i.set;
       if (head_match[i]) begin
-        head_slot = VpWbbSlotWidth'(i);
+        head_slot = SlotWidth'(i);
       end
       if (s2_match[i]) begin
-        s2_slot = VpWbbSlotWidth'(i);
+        s2_slot = SlotWidth'(i);
       end
     end
     s1_hit   = |s1_match;
@@ -127,29 +172,29 @@ module sbp_vp_store
   assign s1_read = s1_look_i && !s1_hit && !sweep_busy_q;
 
   typedef struct packed {
-    logic                      found;
-    logic [VpWbbSlotWidth-1:0] slot;
+    logic                 found;
+    logic [SlotWidth-1:0] slot;
   } slot_pick_t;
 
   // Find the lowest slot of a mask
-  function automatic slot_pick_t lowest_slot(logic [VpWbbSlots-1:0] mask);
+  function automatic slot_pick_t lowest_slot(logic [WbbSlots-1:0] mask);
     slot_pick_t pick;
     pick = '0;
-    for (int i = VpWbbSlots - 1; i >= 0; i--) begin
+    for (int i = WbbSlots - 1; i >= 0; i--) begin
       if (mask[i]) begin
         pick.found = 1'b1;
-        pick.slot  = VpWbbSlotWidth'(i);
+        pick.slot  = SlotWidth'(i);
       end
     end
     return pick;
   endfunction
 
   // Slot state that does not depend on the S1 lookup
-  logic [VpWbbSlots-1:0] installing;
-  logic [VpWbbSlots-1:0] stage_pinned;
-  logic [VpWbbSlots-1:0] open_slots;
-  logic [VpWbbSlots-1:0] dirty_slots;
-  logic                  arb_active;
+  logic [WbbSlots-1:0] installing;
+  logic [WbbSlots-1:0] stage_pinned;
+  logic [WbbSlots-1:0] open_slots;
+  logic [WbbSlots-1:0] dirty_slots;
+  logic                arb_active;
 
   always_comb begin
     installing = '0;
@@ -158,7 +203,7 @@ module sbp_vp_store
     end
 
     // A clean slot that the head lands on must not be refetched, or its training is lost
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       stage_pinned[i] = (s2_look_i && wbb_set_q[i] == s2_set_i) ||
           (s3_look_i && wbb_set_q[i] == s3_set_i);
       open_slots[i] = !installing[i] && !(head_valid_i && head_match[i]) &&
@@ -170,6 +215,22 @@ module sbp_vp_store
 
   assign arb_active = !sweep_busy_q && !sweep_start_i && !(head_valid_i && !enable_i);
 
+  // A fetched row installs exactly when the arbitration is active
+  assign fill_same  = fill_set_q == next_set_i;
+
+  always_comb begin
+    for (int i = 0; i < WbbSlots; i++) begin
+      s1_same_d[i] = wbb_set_q[i] == next_set_i;
+      if (arb_active && fill_wait_q && fill_slot_q == SlotWidth'(i)) begin
+        s1_same_d[i] = fill_same;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_same_q <= s1_same_d;
+  end
+
   // Find what the head and the entry behind it need
   logic second_hit;
   logic head_fetching;
@@ -180,7 +241,7 @@ module sbp_vp_store
 
   always_comb begin
     second_hit = 1'b0;
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       if (wbb_valid_q[i] && wbb_set_q[i] == second_i.set) begin
         second_hit = 1'b1;
       end
@@ -189,33 +250,33 @@ module sbp_vp_store
     head_needs = head_valid_i && !head_hit && !head_fetching;
     second_needs = second_valid_i && !second_hit && second_i.set != head_i.set &&
         !(fill_wait_q && fill_set_q == second_i.set);
-    head_shared = s1_set_i == head_i.set;
-    second_shared = s1_set_i == second_i.set;
+    head_shared = head_same_i;
+    second_shared = second_same_i;
   end
 
   // Arbitrate the banks for every case of the S1 lookup
   // The lookup valid settles late in S1, because an S3 override squashes the S1 block in the same
   // cycle. Each case is worked out in full beforehand, and the valid only picks one of them.
-  vp_arb_t [VpArbCases-1:0] arb_case;
+  arb_t [ArbCases-1:0] arb_case;
 
-  for (genvar c = 0; c < VpArbCases; c++) begin : g_arb
-    localparam logic Reads = c >= VpArbRead;
-    localparam logic [VpBankWidth-1:0] ReadBank = VpBankWidth'(c - VpArbRead);
+  for (genvar c = 0; c < ArbCases; c++) begin : g_arb
+    localparam logic Reads = c >= ArbRead;
+    localparam logic [BankWidth-1:0] ReadBank = BankWidth'(c - ArbRead);
 
-    logic        [VpWbbSlots-1:0] pin;
-    logic        [VpWbbSlots-1:0] reusable;
-    logic        [VpWbbSlots-1:0] cleanable;
-    slot_pick_t                   free_pick;
-    slot_pick_t                   clean_pick;
-    logic                         head_can;
-    logic                         second_can;
-    vp_set_idx_t                  case_fetch_set;
-    vp_set_idx_t                  case_clean_set;
-    logic                         case_shared;
-    vp_arb_t                      outcome;
+    logic        [WbbSlots-1:0] pin;
+    logic        [WbbSlots-1:0] reusable;
+    logic        [WbbSlots-1:0] cleanable;
+    slot_pick_t                 free_pick;
+    slot_pick_t                 clean_pick;
+    logic                       head_can;
+    logic                       second_can;
+    vp_set_idx_t                case_fetch_set;
+    vp_set_idx_t                case_clean_set;
+    logic                       case_shared;
+    arb_t                       outcome;
 
     // Pin the slot of a lookup that the buffer serves
-    assign pin = c == VpArbBuffered ? s1_match : '0;
+    assign pin = c == ArbBuffered ? s1_match : '0;
 
     always_comb begin
       // Prefer an invalid slot, then one not recently used, then any
@@ -239,7 +300,7 @@ module sbp_vp_store
       outcome.fill_slot = free_pick.slot;
 
       // Pick a dirty slot to clean, away from the banks this cycle reads
-      for (int i = 0; i < VpWbbSlots; i++) begin
+      for (int i = 0; i < WbbSlots; i++) begin
         cleanable[i] = dirty_slots[i] && !pin[i] && !(Reads && bank_of(wbb_set_q[i]) == ReadBank) &&
             !(outcome.fill_read && bank_of(case_fetch_set) == bank_of(wbb_set_q[i]));
       end
@@ -252,16 +313,16 @@ module sbp_vp_store
       case_clean_set = wbb_set_q[clean_pick.slot];
 
       // Address the banks
-      for (int b = 0; b < VpBanks; b++) begin
+      for (int b = 0; b < Banks; b++) begin
         outcome.ce[b]   = 1'b0;
         outcome.we[b]   = 1'b0;
         outcome.addr[b] = row_of(s1_set_i);
-        if (Reads && ReadBank == VpBankWidth'(b)) begin
+        if (Reads && ReadBank == BankWidth'(b)) begin
           outcome.ce[b] = 1'b1;
-        end else if (outcome.fill_read && bank_of(case_fetch_set) == VpBankWidth'(b)) begin
+        end else if (outcome.fill_read && bank_of(case_fetch_set) == BankWidth'(b)) begin
           outcome.ce[b]   = 1'b1;
           outcome.addr[b] = row_of(case_fetch_set);
-        end else if (outcome.clean && bank_of(case_clean_set) == VpBankWidth'(b)) begin
+        end else if (outcome.clean && bank_of(case_clean_set) == BankWidth'(b)) begin
           outcome.ce[b]   = 1'b1;
           outcome.we[b]   = 1'b1;
           outcome.addr[b] = row_of(case_clean_set);
@@ -273,19 +334,19 @@ module sbp_vp_store
   end
 
   // Select the case of the lookup
-  vp_arb_t     [       VpBanks-1:0] arb_read;
-  vp_arb_t                          arb;
-  vp_arb_t                          arb_looked;
-  logic                             s1_early_read;
-  logic                             fill_read;
-  logic                             clean_write;
-  logic        [VpWbbSlotWidth-1:0] clean_slot;
-  vp_set_idx_t                      fetch_set;
+  arb_t        [    Banks-1:0] arb_read;
+  arb_t                        arb;
+  arb_t                        arb_looked;
+  logic                        s1_early_read;
+  logic                        fill_read;
+  logic                        clean_write;
+  logic        [SlotWidth-1:0] clean_slot;
+  vp_set_idx_t                 fetch_set;
 
   assign s1_early_read = !s1_hit && !sweep_busy_q;
-  assign arb_read = arb_case[VpArbCases-1:VpArbRead];
-  assign arb_looked = s1_early_read ? arb_read[bank_of(s1_set_i)] : arb_case[VpArbBuffered];
-  assign arb = s1_look_i ? arb_looked : arb_case[VpArbIdle];
+  assign arb_read = arb_case[ArbCases-1:ArbRead];
+  assign arb_looked = s1_early_read ? arb_read[bank_of(s1_set_i)] : arb_case[ArbBuffered];
+  assign arb = s1_look_i ? arb_looked : arb_case[ArbIdle];
   assign fill_read = arb.fill_read;
   assign clean_write = arb.clean;
   assign clean_slot = arb.clean_slot;
@@ -430,7 +491,7 @@ module sbp_vp_store
   assign clean_row = wbb_row(clean_slot);
 
   always_comb begin
-    for (int b = 0; b < VpBanks; b++) begin
+    for (int b = 0; b < Banks; b++) begin
       bank_ce[b] = arb.ce[b];
       bank_we[b] = arb.we[b];
       bank_addr[b] = arb.addr[b];
@@ -444,7 +505,7 @@ module sbp_vp_store
     end
   end
 
-  for (genvar b = 0; b < VpBanks; b++) begin : g_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar m = 0; m < VpMacrosPerBank; m++) begin : g_macro
       sbp_sram_sp #(
           .Depth(VpRows),
@@ -464,9 +525,9 @@ module sbp_vp_store
   end
 
   // Capture the lookup view at the end of S2
-  logic                      s2_install;
-  logic                      s3_from_wbb_d;
-  logic [VpWbbSlotWidth-1:0] s3_slot_d;
+  logic                 s2_install;
+  logic                 s3_from_wbb_d;
+  logic [SlotWidth-1:0] s3_slot_d;
 
   assign s2_install = fill_wait_q && !sweep_busy_q && !sweep_start_i && fill_set_q == s2_set_i;
   assign s3_from_wbb_d = |s2_match || s2_install;
@@ -517,18 +578,19 @@ module sbp_vp_store
 
   assign s3_row_o = s3_from_wbb_q ? wbb_row(s3_slot_q) : s3_macro_q;
   assign sweep_busy_o = sweep_busy_q;
+  assign sweep_next_o = sweep_busy_d;
   // Register the read count to keep the commit port out of the counter adders
   assign perf_sram_rd_d = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
   assign perf_sram_rd_o = perf_sram_rd_q;
 
   // Report pending fills, cleanings, sweeps and read counts
   // A buffer with at most one slot that is invalid or clean cleans a slot in the next idle cycle.
-  logic [VpWbbSlots-1:0] held;
+  logic [WbbSlots-1:0] held;
 
   assign held = wbb_valid_q & wbb_dirty_q;
   assign busy_o = sweep_busy_q || fill_wait_q || perf_sram_rd_q != '0 || $countones(
       held
-  ) > VpWbbSlots - 2;
+  ) > WbbSlots - 2;
 
   // A lookup that skipped the macro must find its set in the buffer
 `ifdef SBP_ASSERT_ON
@@ -542,13 +604,28 @@ module sbp_vp_store
     end
   end
 
+  // The flags loaded a cycle early agree with the S1 set
+  logic [WbbSlots-1:0] s1_match_late;
+
+  always_comb begin
+    for (int i = 0; i < WbbSlots; i++) begin
+      s1_match_late[i] = wbb_valid_q[i] && wbb_set_q[i] == s1_set_i;
+    end
+  end
+
+  `SBP_ASSERT(S1MatchEarly_A, !sweep_busy_q |-> s1_match == s1_match_late)
+  `SBP_ASSERT(HeadSameEarly_A,
+              !sweep_busy_q && head_valid_i |-> head_same_i == (head_i.set == s1_set_i))
+  `SBP_ASSERT(SecondSameEarly_A,
+              !sweep_busy_q && second_valid_i |-> second_same_i == (second_i.set == s1_set_i))
+
   `SBP_ASSERT(SkippedLookupBuffered_A, s2_skipped_q && s2_look_i && !sweep_busy_q |-> |s2_match)
 
   // A fetched set must not already be buffered
-  logic [VpWbbSlots-1:0] fill_match;
+  logic [WbbSlots-1:0] fill_match;
 
   always_comb begin
-    for (int i = 0; i < VpWbbSlots; i++) begin
+    for (int i = 0; i < WbbSlots; i++) begin
       fill_match[i] = wbb_valid_q[i] && !installing[i] && wbb_set_q[i] == fill_set_q;
     end
   end

@@ -3,6 +3,10 @@
 package sbp_vp_pkg;
   import sbp_pkg::*;
 
+  // verilator lint_off UNUSEDPARAM
+  // Each submodule of the predictor is also linted and laid out as its own top, which uses only
+  // some of these sizes.
+
   // Entry fields
   localparam int unsigned VpStrideWidth = 16;
   localparam int unsigned VpRunWidth = 9;
@@ -22,7 +26,6 @@ package sbp_vp_pkg;
 
   // Storage: a set per row, set low bits pick the bank
   localparam int unsigned VpBanks = 4;
-  localparam int unsigned VpBankWidth = 2;
   localparam int unsigned VpRows = 256;
   localparam int unsigned VpRowWidth = 8;
   localparam int unsigned VpMacroBits = 256;
@@ -32,9 +35,7 @@ package sbp_vp_pkg;
 
   // Buffers and queues
   localparam int unsigned VpWbbSlots = 8;
-  localparam int unsigned VpWbbSlotWidth = 3;
   localparam int unsigned VpTrainDepth = 16;
-  localparam int unsigned VpTrainPtrWidth = 4;
   localparam int unsigned VpDropMarks = 4;
   localparam int unsigned VpResetPorts = WritebackPorts;
   localparam int unsigned VpEnqueuePorts = CommitLanes + VpResetPorts;
@@ -45,24 +46,7 @@ package sbp_vp_pkg;
   localparam int unsigned VpLfsrWidth = 16;
   localparam logic [VpLfsrWidth-1:0] VpLfsrSeed = 16'hACE1;
   localparam logic [VpLfsrWidth-1:0] VpLfsrTaps = 16'hB400;
-
-  // Store arbitration for one case of the S1 lookup
-  localparam int unsigned VpArbIdle = 0;
-  localparam int unsigned VpArbBuffered = 1;
-  localparam int unsigned VpArbRead = 2;
-  localparam int unsigned VpArbCases = VpArbRead + VpBanks;
-
-  typedef struct packed {
-    logic                               fetch;
-    logic                               fill_read;
-    logic                               head_first;
-    logic [VpWbbSlotWidth-1:0]          fill_slot;
-    logic                               clean;
-    logic [VpWbbSlotWidth-1:0]          clean_slot;
-    logic [VpBanks-1:0]                 ce;
-    logic [VpBanks-1:0]                 we;
-    logic [VpBanks-1:0][VpRowWidth-1:0] addr;
-  } vp_arb_t;
+  // verilator lint_on UNUSEDPARAM
 
   typedef struct packed {
     logic [VpSetWidth-1:0] set;
@@ -132,10 +116,11 @@ package sbp_vp_pkg;
   } vp_row_t;
 
   // verilator lint_off UNUSEDPARAM
-  // Checked against the macro tiling by an assertion in the store.
+  // Used by the store alone. The row width is checked against the macro tiling by an assertion in
+  // the store.
   localparam int unsigned VpRowBits = $bits(vp_row_t);
-  // verilator lint_on UNUSEDPARAM
   localparam int unsigned VpNarrowPartBits = VpNarrowWays * $bits(vp_narrow_t);
+  // verilator lint_on UNUSEDPARAM
 
   // A way widened to full values for training and prediction
   typedef struct packed {
