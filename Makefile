@@ -42,6 +42,25 @@ ifneq ($(COVERAGE),)
 $(shell mkdir -p $(COV_DATA))
 endif
 
+# Verilator compiles its C++ through ccache when ccache is installed, so that
+# the runtime library and the unchanged parts of a testbench are compiled once
+# for all the tests and mutants that share them. The cache lives in BUILD_DIR,
+# and a mutant's copy inherits the path and so shares it. The sloppiness lets
+# ccache use Verilator's precompiled headers and headers written just before
+# the compile.
+# The unit testbenches compile with two jobs. In a mutant's copy (dv/mutants/run.py
+# sets MUTANT_COPY) Verilator compiles each generated file by itself, because a
+# mutant changes only a few of them and ccache serves the rest. A fresh build
+# of the copy is about as fast either way, and the grouped files of the normal
+# build are faster for the larger testbenches.
+TB_BUILD := -j 2 $(if $(MUTANT_COPY),--output-groups 0)
+
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          ?= ccache
+export CCACHE_DIR        ?= $(CURDIR)/$(BUILD_DIR)/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
 include dv/formal/formal.mk
@@ -84,10 +103,16 @@ elab:
 	@mkdir -p $(BUILD_DIR)
 	SBP_ELAB_DIR=$(BUILD_DIR) TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab.log -c syn/elab.tcl
 
-# Run the unit and top-level tests
+# Run the unit and top-level tests, one per core. The longest start first, in
+# the order below, so that none of them is left running alone at the end; the
+# others follow in the order they registered.
+TEST_FIRST := top_power_mispredict unit_ftq top_power_reads unit_upd_depths unit_upd unit_pipe unit_vp \
+              top_value_accuracy unit_tage unit_btb harness_selftest top_power_reads_ref unit_pwr
+TEST_ORDER  = $(foreach name,$(TEST_FIRST),$(filter $(name),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+
 test: $(TEST_PREREQS)
 	$(if $(COVERAGE),rm -f $(COV_DATA)/*.dat)
-	$(PYTHON) dv/run_tests.py --logs $(BUILD_DIR)/tests $(TEST_ARGS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --logs $(BUILD_DIR)/tests $(TEST_ARGS) $(TEST_ORDER)
 
 # Run the tests with coverage, then merge and check the data
 coverage:

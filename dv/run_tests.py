@@ -50,7 +50,7 @@ def main():
     parser.add_argument("tests", nargs="*")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_failures.txt")
     parser.add_argument("--logs", type=Path, default=ROOT / "build" / "infra" / "tests")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)), help="tests at a time, one per core")
     parser.add_argument("-t", "--timeout", type=int, default=900, help="limit per test in seconds")
     parser.add_argument("-k", "--only", action="append", default=[], help="run tests whose name contains this")
     args = parser.parse_args()

@@ -200,13 +200,19 @@ def main():
     total = [sum(figures[i] for figures in per_unit.values()) for i in range(4)]
 
     print(f"\n{'unit':14} {'line points':>22} {'branch points':>22}")
+    low_units = []
     for unit, (line_hit, line_all, branch_hit, branch_all) in sorted(per_unit.items()):
-        low = percent(line_hit, line_all) < args.least or (branch_all and percent(branch_hit, branch_all) < args.least)
+        low = (line_all and percent(line_hit, line_all) < args.least) or \
+            (branch_all and percent(branch_hit, branch_all) < args.least)
+        if low:
+            low_units.append(unit)
         note = f"  under {args.least:.0f}%" if low else ""
         print(f"{unit:14} {figure(line_hit, line_all)} {figure(branch_hit, branch_all)}{note}")
     print(f"{'total':14} {figure(total[0], total[1])} {figure(total[2], total[3])}\n")
     checks.append((f"line coverage at least {args.least:.0f}%", percent(total[0], total[1]) >= args.least))
     checks.append((f"branch coverage at least {args.least:.0f}%", percent(total[2], total[3]) >= args.least))
+    checks.append((f"line and branch coverage at least {args.least:.0f}% in every unit"
+                   + (f" (under: {', '.join(low_units)})" if low_units else ""), not low_units))
 
     # List what was not reached
     gaps = defaultdict(list)

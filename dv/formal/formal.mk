@@ -4,29 +4,39 @@ SBY           ?= sby
 FORMAL_DIR    ?= build/formal
 FORMAL_LIMIT  ?= 900
 FORMAL_WALL   ?= 3600
+FORMAL_JOBS   ?= $(shell nproc)
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+# The longest proofs start first, so that none of them is left running alone
+# at the end; the others follow in name order
+FORMAL_FIRST  := upd_drain upd_once vpv
+FORMAL_ORDER  := $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
+FORMAL_RESULTS = $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
 
-# Prove every property and count only a proof that ends in PASS
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-status-,$(FORMAL_PROOFS))
+
+# Prove every property, FORMAL_JOBS proofs at a time, and count only a proof
+# that ends in PASS
 formal:
-	@passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  echo "formal: proving $$proof"; \
-	  start=$$SECONDS; \
-	  $(MAKE) --no-print-directory -s formal-$$proof > /dev/null 2>&1; \
-	  code=$$?; \
-	  status=$$(head -n 1 $(FORMAL_DIR)/$$proof/status 2>/dev/null | cut -d ' ' -f 1); \
-	  if [ $$code -eq 124 ]; then status=TIMEOUT; fi; \
-	  if [ "$$status" = PASS ]; then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	  echo "$${status:-ERROR} $$proof ($$((SECONDS - start)) s, log in $(FORMAL_DIR)/$$proof/logfile.txt)"; \
-	done; \
+	@rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-status-,$(FORMAL_ORDER)) || true
+	@passed=$$(cat $(FORMAL_RESULTS) 2>/dev/null | grep -c '^PASS$$'); \
+	failed=$$(($(words $(FORMAL_PROOFS)) - passed)); \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Run one proof and print its status and time; the status also goes to
+# FORMAL_DIR/<name>.result for the count
+$(addprefix formal-status-,$(FORMAL_PROOFS)): formal-status-%:
+	@echo "formal: proving $*"
+	@mkdir -p $(FORMAL_DIR)
+	@start=$$SECONDS; \
+	$(MAKE) --no-print-directory -s formal-$* > /dev/null 2>&1; \
+	code=$$?; \
+	status=$$(head -n 1 $(FORMAL_DIR)/$*/status 2>/dev/null | cut -d ' ' -f 1); \
+	if [ $$code -eq 124 ]; then status=TIMEOUT; fi; \
+	echo "$${status:-ERROR}" > $(FORMAL_DIR)/$*.result; \
+	echo "$${status:-ERROR} $* ($$((SECONDS - start)) s, log in $(FORMAL_DIR)/$*/logfile.txt)"
 
 # Run one proof, stopped after FORMAL_LIMIT seconds of processor time in any one process or
 # FORMAL_WALL seconds on the clock, so that a loaded machine does not fail a proof by itself

@@ -33,8 +33,12 @@ HARNESS_TESTS += top_value_wide_swap top_value_wide_pair top_value_mark_burst
 # The tests that measure a stated target judge the design alone, so that a
 # met target keeps failing CI on its own when it regresses. Each runs again in
 # lockstep with the reference model as its own test, named with a _ref suffix.
+# A twin runs the whole workload of its target unless a limit is named here.
+# top_power_reads_ref runs the first 40,000 instructions of each workload
+# trace, because the target itself is judged by top_power_reads.
 TARGET_TESTS := top_zero_bubble top_redirect_latency top_value_accuracy top_power_reads top_power_mispredict
 REF_TWINS    := top_zero_bubble_ref top_redirect_latency_ref top_power_reads_ref
+REF_TWIN_MAX_INSTS_top_power_reads := 40000
 
 TESTS += harness_selftest $(HARNESS_TESTS) $(REF_TWINS)
 
@@ -74,4 +78,5 @@ $(addprefix test-,$(HARNESS_TESTS)): test-%: harness-sim
 
 $(addprefix test-,$(REF_TWINS)): test-%_ref: harness-sim
 	$(HARNESS_SIM) +test=$* +traces=$(TRACE_DIR) $(HARNESS_RUN) $(call cov_file,$*_ref) \
-	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED))
+	  +verilator+seed+$(or $(HARNESS_STATE_SEED_$*),$(HARNESS_STATE_SEED)) \
+	  $(addprefix +max_insts=,$(REF_TWIN_MAX_INSTS_$*))

@@ -127,7 +127,7 @@ def main():
         result, reason = prove(copy, top, sources.split(), unmatched.split(), log, args.proof_limit)
     else:
         print(f"mutant {args.id}: running {test} on the copy, limit {args.test_limit} s", flush=True)
-        code = run(["make", "-s", f"test-{test}"], copy, log, args.test_limit)
+        code = run(["make", "-s", f"test-{test}", "MUTANT_COPY=1"], copy, log, args.test_limit)
         result, reason = judge(copy, code, log, args.test_limit)
     seconds = time.monotonic() - start
     print(f"mutant {args.id}: {result} ({reason}) after {seconds:.0f} s, log {log}")

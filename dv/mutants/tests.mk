@@ -12,12 +12,15 @@ ifeq ($(strip $(MUTANT_IDS)),)
 $(error no mutants read from $(MUTANT_TABLE))
 endif
 
-# Start the proofs and the mutants of the longest unit tests first, so that
-# none of them is left running alone at the end
+# Start the mutants of the longest tests first, in the order of MUTANT_SLOW_TESTS,
+# so that none of them is left running alone at the end: the FTQ testbench runs
+# every seed to its end before it fails, and the pipeline testbench takes the
+# longest to build. The proofs and the other mutants follow in table order.
+MUTANT_SLOW_TESTS := unit_ftq unit_pipe unit_vp unit_upd
 MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(shell awk -F'\t' '/^[0-9]/ {print $$1}' dv/mutants/equivalent.tsv))
-MUTANT_SLOW   := $(shell awk -F'\t' '/^[0-9]/ && $$9 ~ /^unit_(vp|upd)$$/ {print $$1}' $(MUTANT_TABLE))
-MUTANT_ORDER  := $(MUTANT_PROOFS) $(filter-out $(MUTANT_PROOFS),$(MUTANT_SLOW)) \
-                 $(filter-out $(MUTANT_PROOFS) $(MUTANT_SLOW),$(MUTANT_IDS))
+MUTANT_SLOW   := $(filter-out $(MUTANT_PROOFS),$(foreach test,$(MUTANT_SLOW_TESTS),\
+                   $(shell awk -F'\t' '/^[0-9]/ && $$9 == "$(test)" {print $$1}' $(MUTANT_TABLE))))
+MUTANT_ORDER  := $(MUTANT_SLOW) $(MUTANT_PROOFS) $(filter-out $(MUTANT_PROOFS) $(MUTANT_SLOW),$(MUTANT_IDS))
 
 # Pass only when the mutant is killed or proved equivalent
 MUTANTS += $(addprefix mutant_,$(MUTANT_ORDER))
@@ -39,7 +42,7 @@ test-unit_ittage_ports:
 	@echo "unit_ittage_ports: building in $(ITT_PORTS_DIR)"
 	@mkdir -p $(ITT_PORTS_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(ITT_PORTS_SRCS) --top-module tb_sbp_ittage \
 	  --Mdir $(ITT_PORTS_DIR) -o Vtb_sbp_ittage > $(ITT_PORTS_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(ITT_PORTS_DIR)/build.log; exit 1; }
@@ -66,7 +69,7 @@ test-unit_tage_fwd:
 	@echo "unit_tage_fwd: building in $(TAGE_FWD_DIR)"
 	@mkdir -p $(TAGE_FWD_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
 	  -Irtl/include lint/sbp.vlt $(TAGE_FWD_SRCS) --top-module tb_sbp_tage_fwd \
 	  --Mdir $(TAGE_FWD_DIR) -o Vtb_sbp_tage_fwd > $(TAGE_FWD_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TAGE_FWD_DIR)/build.log; exit 1; }

@@ -12,7 +12,7 @@ test-unit_btb:
 	@echo "unit_btb: building in $(BTB_TB_DIR)"
 	@mkdir -p $(BTB_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(BTB_TB_SRCS) --top-module tb_sbp_btb \
 	  --Mdir $(BTB_TB_DIR) -o Vtb_sbp_btb > $(BTB_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(BTB_TB_DIR)/build.log; exit 1; }

@@ -21,7 +21,7 @@ test-unit_ftq:
 	  echo "unit_ftq: building depth $$depth in $(FTQ_TB_DIR)/depth$$depth"; \
 	  mkdir -p $(FTQ_TB_DIR)/depth$$depth; \
 	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
-	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 $$params \
+	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) $$params \
 	    -Irtl/include lint/sbp.vlt $(FTQ_TB_SRCS) --top-module tb_sbp_ftq \
 	    --Mdir $(FTQ_TB_DIR)/depth$$depth -o Vtb_sbp_ftq > $(FTQ_TB_DIR)/depth$$depth/build.log 2>&1 \
 	    || { tail -n 40 $(FTQ_TB_DIR)/depth$$depth/build.log; exit 1; }; \

@@ -11,7 +11,7 @@ test-unit_hist:
 	@echo "unit_hist: building in $(HIST_TB_DIR)"
 	@mkdir -p $(HIST_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
 	  -Irtl/include lint/sbp.vlt $(HIST_TB_SRCS) --top-module tb_sbp_hist \
 	  --Mdir $(HIST_TB_DIR) -o Vtb_sbp_hist > $(HIST_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(HIST_TB_DIR)/build.log; exit 1; }

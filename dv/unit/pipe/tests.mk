@@ -12,7 +12,7 @@ test-unit_pipe:
 	@echo "unit_pipe: building in $(PIPE_TB_DIR)"
 	@mkdir -p $(PIPE_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
 	  -Irtl/include lint/sbp.vlt $(PIPE_TB_SRCS) --top-module tb_sbp_pipe \
 	  --Mdir $(PIPE_TB_DIR) -o Vtb_sbp_pipe > $(PIPE_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(PIPE_TB_DIR)/build.log; exit 1; }

@@ -16,7 +16,7 @@ test-unit_pwr:
 	@echo "unit_pwr: building in $(PWR_TB_DIR)"
 	@mkdir -p $(PWR_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
+	  --x-initial unique --x-assign unique $(TB_BUILD) --timescale 1ns/1ps \
 	  -Irtl/include lint/sbp.vlt $(PWR_TB_SRCS) --top-module tb_sbp_pwr \
 	  --Mdir $(PWR_TB_DIR) -o Vtb_sbp_pwr > $(PWR_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(PWR_TB_DIR)/build.log; exit 1; }
@@ -26,7 +26,7 @@ test-unit_pwr:
 	done
 	@echo "unit_pwr: building the presence filter testbench"
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 --timescale 1ns/1ps \
+	  --x-initial unique --x-assign unique $(TB_BUILD) --timescale 1ns/1ps \
 	  -Irtl/include lint/sbp.vlt $(FILTER_TB_SRCS) --top-module tb_sbp_pwr_filter \
 	  --Mdir $(PWR_TB_DIR)/filter -o Vtb_sbp_pwr_filter > $(PWR_TB_DIR)/filter_build.log 2>&1 \
 	  || { tail -n 40 $(PWR_TB_DIR)/filter_build.log; exit 1; }

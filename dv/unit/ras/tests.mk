@@ -11,7 +11,7 @@ test-unit_ras:
 	@echo "unit_ras: building in $(RAS_TB_DIR)"
 	@mkdir -p $(RAS_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
 	  -Irtl/include lint/sbp.vlt $(RAS_TB_SRCS) --top-module tb_sbp_ras \
 	  --Mdir $(RAS_TB_DIR) -o Vtb_sbp_ras > $(RAS_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(RAS_TB_DIR)/build.log; exit 1; }

@@ -12,7 +12,7 @@ test-unit_tage:
 	@echo "unit_tage: building in $(TAGE_TB_DIR)"
 	@mkdir -p $(TAGE_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(TAGE_TB_SRCS) --top-module tb_sbp_tage \
 	  --Mdir $(TAGE_TB_DIR) -o Vtb_sbp_tage > $(TAGE_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TAGE_TB_DIR)/build.log; exit 1; }

@@ -19,7 +19,7 @@ test-unit_upd:
 	@echo "unit_upd: building in $(UPD_TB_DIR)"
 	@mkdir -p $(UPD_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
 	  --Mdir $(UPD_TB_DIR) -o Vtb_sbp_upd > $(UPD_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(UPD_TB_DIR)/build.log; exit 1; }
@@ -33,7 +33,7 @@ test-unit_upd_depths:
 	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_SMALL_DIR)/depth$$depth"; \
 	  mkdir -p $(UPD_TB_SMALL_DIR)/depth$$depth; \
 	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	    --x-initial unique --x-assign unique --timescale 1ns/1ps -j 2 -Wno-fatal -GQueueDepth=$$depth \
+	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal -GQueueDepth=$$depth \
 	    -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
 	    --Mdir $(UPD_TB_SMALL_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_SMALL_DIR)/depth$$depth/build.log 2>&1 \
 	    || { tail -n 40 $(UPD_TB_SMALL_DIR)/depth$$depth/build.log; exit 1; }; \

@@ -16,7 +16,7 @@ test-unit_vp:
 	@echo "unit_vp: building in $(VP_TB_DIR)"
 	@mkdir -p $(VP_TB_DIR)
 	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique -j 2 -Wno-fatal \
+	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
 	  -Irtl/include lint/sbp.vlt $(VP_TB_SRCS) --top-module tb_sbp_vp \
 	  --Mdir $(VP_TB_DIR) -o Vtb_sbp_vp > $(VP_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(VP_TB_DIR)/build.log; exit 1; }
