@@ -454,5 +454,7 @@ Known limitations
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
 * Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.
-* Trainings offered while the reset sweep runs are discarded and counted by ``perf_train_drop_o``. ``top_value_two_per_cycle`` (with ``+no_ref``) counts 80 such discards in the first 260 cycles and no queue drop (shown with a display added to a copy of the RTL), so it still fails its limit of 0 drops.
+* Trainings offered while the reset sweep runs are discarded and counted by ``perf_train_drop_o``. ``top_value_two_per_cycle`` therefore starts fetch after the sweep, and it counts no drop.
+* Only the first two loads of a block in offset order are picked, so a third load of the same block is not predicted when the two before it are loads that are committed with it. In ``bump_list`` the next-pointer load is the third load of its block and 0.56% of the program's loads are predicted, although its entry holds full confidence.
+* The pattern table index XORs the value-history pattern onto the key bits that hold the load's offset in its window, so two loads of one window whose patterns differ in the same bits as their offsets share a table entry. In ``hot_chain`` the bucket load and the key load collide in this way, and the bucket load never reaches confidence.
 * A lost drop mark holds its whole set. When the hold ends by a training of another load, the load whose training was lost can release wrong values until its own training or confidence reset lands, which costs value flushes (see Holds). While the queue keeps dropping, a set stays held until one of its trainings is accepted and lands, so a hold has no bound in cycles. The longest in the overflow scenario lasted 309 cycles.
