@@ -245,40 +245,45 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``d59c67c`` passed. The Yosys step took 1,602 s with a peak of 2.9 GB, the timing as synthesized 270 s and the floorplan repair 1,099 s with a peak of 5.2 GB, on four cores of a machine shared with simulations. The design has 918,804 cells, 93,211 registers and 46 macros, and no flop array is over 4,096 bits (357 arrays and memories, the largest 4,096 bits). The worst setup slack is 76.0 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps.
+``make synth`` on commit ``a3a5d62``, whose RTL is that of the latest commit, passed. The Yosys step took 2,094 s with a peak of 3.0 GB, the timing as synthesized 180 s and the floorplan repair 1,293 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 913,818 cells, 93,257 registers and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits). The worst setup slack is 289.7 ps as synthesized and 321.3 ps after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. After the repair every class has more than 300 ps.
 
-.. csv-table:: Worst path of each class, ``make synth`` on ``d59c67c``, after the floorplan repair
+.. csv-table:: Worst path of each class, ``make synth`` on ``a3a5d62``, after the floorplan repair
    :header-rows: 1
    :widths: 24 10 7 29 30
 
    Class, Slack, Cells, Start, End
-   "``without_reset_sync``, ``unit_u_vp``", 76.0, 76, ``u_vp/u_store/sweep_busy_o``, ``u_vp/u_trainq/marks_q[62]``
-   ``unit_u_pwr``, 141.1, 72, ``u_btb/sweep_busy_o``, ``u_pwr/rd_update_q[3]``
-   ``unit_u_pwr_filter``, 475.9, 65, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[0]``
-   ``unit_u_hist``, 497.7, 64, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[448]``
-   ``unit_u_upd``, 535.7, 66, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[7].u_tage_wbb/state_q[1]``
-   ``value_s3``, 636.0, 55, ``u_vp/u_store/s3_slot_q[0]``, ``u_vp/s4_lane_q[288]``
-   ``unit_u_tage``, 675.5, 59, ``u_btb/sweep_busy_o``, ``u_tage/g_table[7].g_bank[0]`` macro
-   ``unit_u_vpv``, 693.9, 46, ``load_wb_i[65]``, ``u_vpv/vflush_pending_idx_o[4]``
-   ``s1_fold_advance``, 762.6, 56, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[24]``
-   ``unit_u_ftq``, 788.2, 58, ``u_btb/sweep_busy_o``, ``u_ftq/target_q[18][8]``
-   ``unit_u_ubtb``, 837.1, 54, ``u_btb/sweep_busy_o``, ``u_ubtb/entry_q[161]``
-   ``unit_u_ittage``, 837.2, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
-   ``unit_u_btb``, 878.0, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
-   ``unit_u_ras``, "1,055.6", 48, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[33][25]``
-   ``unit_u_pipe``, "1,056.2", 32, ``boot_addr_i[14]``, ``u_pipe/s1_pc_q[36]``
-   ``redirect_to_folds``, "1,057.8", 49, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_hist/folds_o[82]``
-   ``s1_index_hash``, "1,077.9", 40, ``u_pipe/s1_pc_q[10]``, ``u_vp/u_store/g_bank[0].g_macro[0]`` macro
-   ``redirect_to_pc``, "1,144.5", 44, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[19]``
-   ``s3_tables_to_pc``, "1,501.3", 44, ``u_tage/s3_row_q[200]``, ``u_pipe/s1_pc_q[45]``
-   ``reset_as_data``, "1,520.3", 32, ``u_reset_sync.ready_o``, ``u_pwr/rd_update_q[3]``
-   ``s3_to_ftq``, "1,547.2", 38, ``u_pipe/s3_q[78]``, ``u_ftq/target_q[18][8]``
-   ``s1_loop_pc``, "1,547.7", 34, ``u_pipe/s1_pc_q[14]``, ``u_pipe/s1_pc_q[36]``
-   ``value_s4``, "1,608.3", 36, ``u_vp/s4_lane_q[660]``, ``u_vp/s5_lane_q[257]``
-   ``s1_index_hash_folds``, "1,876.4", 26, ``u_hist/folds_o[159]``, ``u_tage/g_table[7].g_bank[0]`` macro
-   ``s1_loop_ubtb``, "1,920.7", 29, ``u_ubtb/entry_q[2952]``, ``u_pipe/s1_pc_q[41]``
-   ``s3_override_pc``, "1,986.2", 28, ``u_pipe/s3_q[78]``, ``u_pipe/s1_pc_q[45]``
-   ``value_s5``, "2,022.7", 23, ``u_vp/s5_idx_q[1]``, ``u_vpv/tag_q[311]``
+   ``without_reset_sync``, 321.3, 55, ``u_btb/sweep_busy_o``, ``fetch_block_o[4]``
+   ``unit_u_vp``, 444.5, 64, ``u_vp/u_trainq/level_q[0]``, ``u_vp/u_trainq/marks_q[41]``
+   ``unit_u_pwr_filter``, 492.6, 65, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[400]``
+   ``unit_u_hist``, 562.4, 62, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[112]``
+   ``unit_u_upd``, 575.9, 63, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[4].g_lane.u_tage_wbb/state_q[1]``
+   ``value_s3``, 659.6, 62, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[682]``
+   ``unit_u_vpv``, 666.7, 55, ``u_ftq/head_o[5]``, ``u_vpv/vflush_pending_idx_o[4]``
+   ``unit_u_pwr``, 712.4, 60, ``u_btb/sweep_busy_o``, ``u_pwr/increment[135]``
+   ``unit_u_tage``, 733.0, 59, ``u_btb/sweep_busy_o``, ``u_tage/g_table[4].g_bank[0]`` macro
+   ``unit_u_ubtb``, 752.3, 42, ``u_vpv/vflush_pending_idx_o[4]``, ``u_ubtb/entry_q[762]``
+   ``unit_u_ftq``, 822.2, 60, ``u_btb/sweep_busy_o``, ``u_ftq/head_ready_q``
+   ``s1_fold_advance``, 840.0, 56, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[127]``
+   ``unit_u_ittage``, 856.9, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
+   ``unit_u_btb``, 895.5, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
+   ``unit_u_pipe``, "1,019.5", 36, ``boot_addr_i[14]``, ``u_pipe/s1_pc_q[47]``
+   ``redirect_to_folds``, "1,061.0", 46, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_hist/folds_o[82]``
+   ``unit_u_ras``, "1,070.2", 48, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[27][45]``
+   ``redirect_to_pc``, "1,072.4", 43, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[7]``
+   ``s1_index_hash``, "1,204.8", 36, ``u_pipe/s1_pc_q[14]``, ``u_vp/u_store/g_bank[0]`` macro
+   ``s1_loop_pc``, "1,558.3", 36, ``u_pipe/s1_pc_q[14]``, ``u_pipe/s1_pc_q[47]``
+   ``s3_tables_to_pc``, "1,568.0", 47, ``u_tage/meta_o[20]``, ``u_pipe/s1_pc_q[27]``
+   ``value_s4``, "1,600.2", 35, ``u_vp/s4_lane_q[282]``, ``u_vp/s5_lane_q[110]``
+   ``s3_to_ftq``, "1,615.1", 38, ``u_pipe/s3_q[77]``, ``u_ftq/head_ready_q``
+   ``reset_as_data``, "1,861.4", 25, ``u_reset_sync.ready_o``, ``u_pwr_filter/g_table[7].set_q[400]``
+   ``s1_index_hash_folds``, "1,865.4", 28, ``u_hist/folds_o[150]``, ``u_tage/g_table[6].g_bank[0]`` macro
+   ``s1_loop_ubtb``, "1,894.4", 29, ``u_ubtb/valid_q[57]``, ``u_pipe/s1_pc_q[47]``
+   ``value_s5``, "2,030.2", 22, ``u_vp/s5_idx_q[0]``, ``u_vpv/tag_q[356]``
+   ``s3_override_pc``, "2,070.9", 30, ``u_pipe/s3_q[79]``, ``u_pipe/s1_pc_q[27]``
+
+The micro-BTB's S1 loop is unchanged by the value store's early S1 set: ``s1_loop_pc`` has 1,558.3 ps against 1,547.7 ps on ``d59c67c``, and ``s1_loop_ubtb`` 1,894.4 ps against 1,920.7 ps.
+
+The previous run, on commit ``d59c67c``, passed with 76.0 ps both as synthesized and after the repair (Yosys 1,602 s, floorplan 1,099 s, 918,804 cells, 93,211 registers). Its worst classes were the training queue's drop-mark path (76.0 ps, ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]``), the update engine's read count in front of ``u_pwr/rd_update_q`` (141.1 ps) and ``unit_u_hist`` (497.7 ps).
 
 .. csv-table:: Cells of each unit, ``make synth`` on ``d59c67c``
    :header-rows: 1
@@ -302,12 +307,12 @@ Whole design
 Failing and at-risk paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No class fails, and a class with less than 300 ps before placement is treated as at risk, because placement spreads the 46 macros over the die and adds wire delay. Two classes of ``d59c67c`` are under that margin, and both were restructured after the run.
+No class fails, and a class with less than 300 ps before placement is treated as at risk, because placement spreads the 46 macros over the die and adds wire delay. On ``d59c67c`` two classes were under that margin, and both were restructured before ``a3a5d62``.
 
-- The training queue's drop-mark path (76.0 ps) runs from the value store's sweep flag to ``u_trainq/marks_q``.
-- The update engine's SRAM read count (141.1 ps) ran from the BTB's sweep flag through the lookups' chip enables and the update engine's bank grants into a serial count of the granted reads, in front of ``u_pwr/rd_update_q``. The update engine now hands the power unit one flag per bank port, which the power unit registers and counts in a tree in the next cycle. The visible counter values are unchanged, because every visible value includes the pending increment.
+- The training queue's drop-mark path (76.0 ps) ran from the value store's sweep flag into ``u_trainq/marks_q``. The queue's offer valids are now registered with the sweep's next state, so the flag is off the accept chain, and ``unit_u_vp`` has 444.5 ps.
+- The update engine's SRAM read count (141.1 ps) ran from the BTB's sweep flag through the lookups' chip enables and the update engine's bank grants into a serial count of the granted reads. The update engine now hands the power unit one flag per bank port, which the power unit registers and counts in a tree in the next cycle, and ``unit_u_pwr`` has 712.4 ps. The visible counter values are unchanged, because every visible value includes the pending increment.
 
-The value store's macro inputs, which failed in the runs of ``c53638f`` (-325.3 ps) and ``191c7ef`` (-351.1 ps), now have 1,077.9 ps (``s1_index_hash``), since the store computes its choices for every case of the S1 lookup from registered state and the late lookup valid only selects. The 64-bit add of ``SRAM_RD_TOTAL`` in ``u_pwr``, which failed in the same runs, now starts from flops and no longer appears among the worst paths.
+On ``a3a5d62`` the worst path as synthesized, 289.7 ps over 56 cells, runs from the BTB's sweep flag through the S3 override into the FTQ and out of ``fetch_block_o[4]``, whose 600 ps output delay is part of the path. The floorplan repair brings it to 321.3 ps. It is the class closest to the margin and the first candidate for a restructure. The value store's macro inputs, which failed in the runs of ``c53638f`` (-325.3 ps) and ``191c7ef`` (-351.1 ps), have 1,204.8 ps (``s1_index_hash``), because the store's S1 set and its buffer compares are registered from the next-PC select.
 
 Units alone
 ~~~~~~~~~~~
@@ -412,3 +417,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    "from ``97867ae``", ``make synth-upd``, Met as synthesized, 635.1, "Pairwise mask-port compare, ``SYNTH_CORES=2``"
    ``d59c67c``, ``make synth``, Pass, "76.0, then 76.0", "Drop-mark path and update read count at risk, both restructured after the run"
    ``0d736ec``, ``make pnr-ittage``, Fail, "1,281.7 setup at WC, 25.2 hold at BC, 2 DRC", "Ports against ``clk_core``, spacing at the ``clk_i`` pin"
+   ``a3a5d62``, ``make synth``, Pass, "289.7, then 321.3", "Worst path through the S3 override to ``fetch_block_o``"

@@ -656,7 +656,7 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
 
 CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``fcb22b5``, in which every test passed and all 97 cover points were reached. The check passed (``105 passed, 0 failed``). Verilator's own summary over every point, the assertion blocks included, was 97.5% of line points and 90.4% of branch points.
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``60c3468``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +678,7 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 54 of 54 (100%)
      - 122 of 122 (100%)
    * - ``sbp_hist``
-     - 24 of 29 (82.8%)
+     - 26 of 26 (100%)
      - 28 of 28 (100%)
    * - ``sbp_ittage``
      - 11 of 11 (100%)
@@ -687,8 +687,8 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 25 of 25 (100%)
      - 38 of 38 (100%)
    * - ``sbp_pwr``, ``sbp_pwr_filter``
-     - 33 of 33 (100%)
-     - 32 of 32 (100%)
+     - 36 of 36 (100%)
+     - 34 of 34 (100%)
    * - ``sbp_ras``
      - 12 of 12 (100%)
      - 30 of 30 (100%)
@@ -708,17 +708,17 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 29 of 30 (96.7%)
      - 33 of 34 (97.1%)
    * - ``sbp_upd`` and its submodules
-     - 108 of 108 (100%)
-     - 118 of 118 (100%)
+     - 150 of 150 (100%)
+     - 137 of 138 (99.3%)
    * - ``sbp_vp`` and its submodules
-     - 132 of 132 (100%)
-     - 201 of 202 (99.5%)
+     - 141 of 141 (100%)
+     - 197 of 198 (99.5%)
    * - ``sbp_vpv``
      - 56 of 56 (100%)
      - 39 of 40 (97.5%)
    * - Whole design
-     - 541 of 547 (98.9%)
-     - 751 of 754 (99.6%)
+     - 597 of 598 (99.8%)
+     - 768 of 772 (99.5%)
 
 Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
 
@@ -728,14 +728,14 @@ Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
 
    * - Unit
      - Points not reached
-   * - ``sbp_hist``
-     - The line points of the constant functions ``out_position``, ``out_positions`` and ``fold_mask`` (lines 35 to 47 and 135 to 142). They are evaluated only during elaboration, for parameters, so no run can reach them. They are not excluded, so the unit stays under 90% until they are rewritten as constant expressions outside a procedural block.
    * - ``sbp_ubtb``
-     - The ``else if (taken)`` arm of ``end_of`` (lines 121 to 123), a taken 4-byte CFI that ends before the last halfword.
+     - The ``else if (taken)`` arm of ``end_of`` (lines 125 to 127), a taken 4-byte CFI that ends before the last halfword.
+   * - ``sbp_upd``
+     - The ``else`` at line 188 of ``rtl/sva/sbp_upd_drain_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
    * - ``sbp_vp``
-     - The ``cond_then`` arm of a conditional at line 574 of ``sbp_vp.sv``.
+     - The ``cond_then`` arm of a conditional at line 604 of ``sbp_vp.sv``.
    * - ``sbp_vpv``
-     - The ``if`` at line 219 of ``rtl/sva/sbp_vpv_props.sv``, a checker that is compiled for simulation and proofs only, which the exclusion row does not cover because it is not inside an ``ifdef SBP_ASSERT_ON`` block.
+     - The ``if`` at line 224 of ``rtl/sva/sbp_vpv_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
 
 Continuous integration
 ----------------------
@@ -768,7 +768,9 @@ Continuous integration
      - ``make mutants``
      - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
 
-Each mutant runs only the test named in its row (or the test added for it), and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. The equivalence proofs and the mutants of the value predictor and update engine start first, because they take longest.
+The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row (or the test added for it), and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
+
+One run of ``bash .ci/run`` on a clean clone of commit ``60c3468`` with an empty HOME, on two cores (``taskset -c 2,3``) of a machine that ran a synthesis on four others, took 3,151 s (52.5 minutes, 3,147 s of them in the steps) and ended with ``211 passed, 0 failed``. The steps took 21 s (lint), 37 s (elab), 1,674 s (test, 65 passed), 1 s (coverage, 106 passed), 556 s (formal, 9 passed) and 858 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 Known issues
 ------------

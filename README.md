@@ -50,7 +50,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-One run on a clean clone of commit `fcb22b5` with an empty HOME, on an 8-core machine that was also running a layout, took 57 minutes and ended with `207 passed, 0 failed`. The steps took 97 s (lint), 182 s (elab), 1,576 s (test, 65 passed), 2 s (coverage, 105 passed), 799 s (formal, 6 passed, one proof after another) and 752 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents. CI has not been timed on two cores: a run under `taskset -c 0,1` on an earlier commit, on a machine loaded by other jobs, took 5,414 s for its test step alone and was stopped before its mutants, so whether it fits well inside 120 minutes there is not known.
+The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `60c3468` with an empty HOME, on two cores (`taskset -c 2,3`) of an 8-core machine that ran a synthesis on four other cores, took 3,151 s (52.5 minutes, against the aim of 60) and ended with `211 passed, 0 failed`. The steps took 21 s (lint), 37 s (elab), 1,674 s (test, 65 passed, of which about 8 minutes go to the traces and the coverage harness build), 1 s (coverage, 106 passed), 556 s (formal, 9 passed) and 858 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 | Command | What it does |
 | --- | --- |
@@ -60,7 +60,7 @@ One run on a clean clone of commit `fcb22b5` with an empty HOME, on an 8-core ma
 | `make test` | Builds the workload traces, then runs every unit and top-level test and prints `N passed, N failed` |
 | `make coverage` | Runs every test with line and branch coverage, then checks the figures and cover points (see the Coverage section of the Verification chapter) |
 | `make coverage-report` | Checks the coverage data of the last `make test COVERAGE=1` or `make coverage` without running the tests |
-| `make formal` | Runs the SymbiYosys proofs of `dv/formal/` (FTQ order, value-store ownership, update engine applied once and drain, tracker, bank ports) and prints `N passed, N failed` |
+| `make formal` | Runs the nine SymbiYosys proofs and covers of `dv/formal/` in parallel (FTQ order, value-store ownership, update engine applied once, lane waits and drain by induction with covers that fill every buffer, tracker, bank ports) and prints `N passed, N failed` |
 | `make mutants` | Applies each row of `dv/mutants/mutants.tsv` to a copy and runs its test (see `doc/mutants.rst`) |
 | `make traces` | Builds the RV64GC workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing with the OpenROAD flow (outside CI) |
@@ -79,39 +79,56 @@ Each figure names the make target that measured it. The figures come from one ru
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
 | Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 42.1% over the whole set (3,606.1 against 8,555.8), with the update engine's and the FTQ's reads; 29.8% to 52.3% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | -0.20% over the whole set (18,312 against 18,349) | `make test-top_power_mispredict` |
+| SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 41.0% over the whole set (3,421.6 against 8,337.1), with the update engine's and the FTQ's reads; 29.6% to 51.8% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.40% over the whole set (20,209 against 20,128) | `make test-top_power_mispredict` |
 | Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.850% of 53,830 validated predictions | `make test-top_value_accuracy` |
-| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.11 | `make test-top_power_reads` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.859% of 59,059 validated predictions | `make test-top_value_accuracy` |
+| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.08 | `make test-top_power_reads` |
 
 Value coverage (used predictions per committed load) per program, from `make test-top_value_accuracy` with gating on:
 
 | Program | Coverage | Accuracy |
 | --- | --- | --- |
-| counter_loop | 96.4% | 99.91% |
-| window_straddle | 93.9% | 100% |
-| strided_sum | 65.8% | 99.95% |
-| narrow_wide | 54.4% | 99.71% |
-| jump_table | 9.5% | 99.88% |
-| hash_probe, many_functions, recursion | under 0.6% | 81.6% to 100% |
+| counter_loop | 96.2% | 99.92% |
+| window_straddle | 93.7% | 100% |
+| strided_sum | 65.9% | 99.95% |
+| narrow_wide | 54.0% | 99.67% |
+| hot_chain | 31.2% | 100% |
+| jump_table | 9.5% | 99.85% |
+| bump_list | 0.56% | 100% |
+| hash_probe, many_functions, recursion | under 0.6% | 87.2% to 100% |
 | pointer_chase, ubtb_loop | 0% | no prediction used |
 
-`pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
+`pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. `bump_list` walks a list whose next pointers step by 56 bytes, but its pointer load is the third load of its block and only two loads a block are predicted. In `hot_chain` the chained pointer loads of three hot keys share the single wide way, and the bucket load shares a pattern table entry with the key load of its window (see Known issues). Its coverage comes from the two narrow loads of its request loop. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
 
-Synthesis with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`): `make synth` on the whole design of commit `c53638f` finished its Yosys step in 3,803 s with 89,389 registers, 46 macros and no flop array over 4,096 bits. As synthesized it fails by 325.3 ps (3,071 endpoints) on two paths, the value store's bank arbitration behind the S1 lookup valid, which the S3 override decides late, and the power unit's 64-bit add of `SRAM_RD_TOTAL` behind the TAGE chip enables (-252.4 ps). The floorplan repair brought the worst slack to -2.0 ps with 10 failing endpoints, all on the first path, and the target did not pass. Both paths were restructured afterwards without a change at the ports: the store computes its arbitration for every case of the lookup and the late valid only selects, and the counters add their events one cycle late behind a pending increment that every read includes. The FTQ's allocation decision and the tracker's free-slot search were registered or restructured as well. Units synthesized alone after these changes (`make synth-<unit>`, 600 ps port delays, before placement) have 60.9 ps of slack in `sbp_vp` (the training queue's drop-mark path), 623.5 ps in `sbp_vpv`, 1,543.1 ps in `sbp_pwr`, 635.1 ps in `sbp_upd` and 1,051.4 ps in `sbp_ftq`. A later run on commit `191c7ef`, before those two changes but with the two new read counters, failed by 708.1 ps as synthesized on the same counter add and by 351.1 ps on the store. The whole design has not been synthesized on the final commit. `make pnr-pipe` placed and routed `sbp_pipe` (commit `c53638f`) with every net routed, no DRC violation, 505.9 ps of setup slack at WC and 39.4 ps of hold slack at BC. `make pnr-ras` (33,009 instances, commit `16c5767`) passed placement and clock-tree synthesis and had not finished detailed routing when these figures were written. `make pnr-ittage` failed in CTS, where the hold repair reached the flow's buffer limit on paths from input ports at their 100 ps minimum delay (worst -29.9 ps at BC). No other unit has been laid out. On the whole-design netlist of `c53638f`, the reset test from an unknown state in Icarus Verilog passed (`make netlist-reset-x`), and the lockstep harness run (`make netlist-harness`) has not finished.
+Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/synthesis.rst`):
+
+| Run | Commit | Result |
+| --- | --- | --- |
+| `make synth`, whole design | `a3a5d62` (the RTL of the latest commit) | Pass. Worst setup slack 289.7 ps as synthesized and 321.3 ps after the floorplan repair, no failing endpoint, every class above 300 ps after the repair, 913,818 cells, 93,257 registers, 46 macros, no flop array over 4,096 bits |
+| `make synth`, whole design | `d59c67c` | Pass. 76.0 ps as synthesized and after the floorplan repair |
+| `make pnr-pipe` | `c53638f` | Pass. Every net routed, no DRC violation, 505.9 ps setup slack at WC, 39.4 ps hold slack at BC |
+| `make pnr-ittage` | `0d736ec` | Fail. Every net routed, 1,281.7 ps setup slack at WC, 25.2 ps hold slack at BC, 2 router DRC violations |
+| `make pnr-ras` | `16c5767` | Not finished (detailed routing still running when stopped) |
+| `make netlist-reset-x` | `c53638f` | Pass |
+| `make netlist-harness` | `c53638f` | Not finished (stopped at 8.5 GB in Verilator's front end) |
+
+The two classes of `d59c67c` under 300 ps before placement, the training queue's drop-mark path (76.0 ps) and the update engine's SRAM read count in front of the power unit (141.1 ps), were restructured, together with the value store's S1 addressing, which now starts from registers loaded a cycle early. On `a3a5d62` they have 444.5 ps and 712.4 ps, and the value macros' inputs 1,204.8 ps. The worst path as synthesized (289.7 ps) runs from the BTB's sweep flag through the S3 override and the FTQ to the fetch port.
 
 ## Known issues
 
-- Timing is not met on the whole design as last measured. `make synth` on commit `c53638f` fails by 325.3 ps as synthesized, and on `191c7ef` by 708.1 ps, on the value store's bank arbitration behind the S1 lookup valid and on the power unit's 64-bit add of `SRAM_RD_TOTAL`. Both were restructured afterwards, and the whole design has not been synthesized again on the final commit (see above). In `make synth-vp` the training queue's drop-mark path from the store's sweep flag has only 60.9 ps of slack, and `s1_index_hash` had 303.9 ps in the whole-design run, so both are at risk after placement.
-- Layout covers only part of the design. `make pnr-pipe` passes, `make pnr-ras` had not finished routing, `make pnr-ittage` fails hold repair in CTS (the flow's buffer limit on input paths whose 100 ps minimum delay does not cover the propagated clock at the macros, worst -29.9 ps at BC), and the other units have not been laid out. `make pnr` as a whole has not been run. `sbp_ubtb`, `sbp_hist`, `sbp_vpv` and `sbp_upd` are past about 40,000 cells and take their sizes from package constants, so they can only be laid out whole.
+- `make synth` passes on the final RTL, but its worst path as synthesized, from the BTB's sweep flag through the S3 override and the FTQ to `fetch_block_o`, has 289.7 ps (321.3 ps after the floorplan repair), close to the 300 ps that a path should keep before placement. It has not been restructured.
+- Layout covers part of the design. `make pnr-pipe` passes. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). `make pnr-ras` has not finished routing. `sbp_btb`, `sbp_tage`, `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and `sbp_pwr_filter` (116,148 cells) has no layout target. The reduced layout sizes are estimates from a generic Yosys synthesis.
+- The virtual core clock of the layout constraints has 118 ps of source latency, from the CTS run of `sbp_ittage` at BC. The second `sbp_ittage` run reached its flops 146.9 ps to 203.8 ps after the clock pin at WC.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist: Verilator's front end held 8.5 GB after 21 minutes and was stopped. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
-- CI on two cores has not been timed in full. A run under `taskset -c 0,1` on an earlier commit, on a machine loaded by other jobs, took 5,414 s for its test step alone and was stopped before its mutants.
-- `sbp_hist` reaches 82.8% of its line points. All five missed points are in constant functions that run only at elaboration, so no test can reach them, and they are not excluded.
-- The update engine's drain bound is checked by `make formal` only to 32 cycles from reset, which covers no drain that starts with full buffers, and `RowsNeedWork_A`, the argument for dropping the busy output's buffer-row term, is checked in simulation only.
-- Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`).
+- `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
+- The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is neither simulated nor proved.
+- Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`, 620 in `top_value_mark_burst`).
+- Only the first two loads of a block are predicted, so the next-pointer load of `bump_list`, the third load of its block, is almost never used (0.56% coverage). The pattern table index lets two loads of one window share an entry when their patterns differ in the bits of their offsets, and in `hot_chain` the bucket load never reaches confidence for this reason. Both are listed in `doc/units/vp.rst`.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
+- The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to +0.40% against the limit of 1%.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
+- The coverage exclusions of `sbp_hist` name line ranges, so they must follow any edit above them.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - The macro simulation models of the netlist test (`dv/netlist/models`) were written once by a shell loop and are kept as source; that loop is not part of the project.
 - The unit testbenches were written alongside their RTL, so their reference models are not independent of the design. The top-level harness and the reference model were written from the documents alone.
