@@ -447,7 +447,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` times ``sbp_vp`` as synthesized and after the floorplan step with 60.9 ps of setup slack at the slow corner and no failing endpoint, with the 600 ps port delays, which is below the 300 ps margin that a path needs before placement to be considered safe. The worst path runs from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop of ``sbp_vp_trainq``, in about 2,400 ps of queue logic. The worst path into ``sbp_vp_store`` has 347.8 ps of slack and runs from the registered queue head through the buffer set match, the row and pattern table reads and the training into a buffer row, and the pattern table has 462.7 ps. From the lookup's valid and enable the store adds 666 ps of logic to the macro pins (19 cells), and from any bit of the lookup 1,529 ps, which is taken through the S1 set. These two figures come from a query of the synthesized netlist with OpenSTA that is not part of the target. The unit has not been placed. The whole-design run of commit ``d59c67c`` has the same drop mark path as its worst path, 76.0 ps over 76 cells from ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]`` (classes ``without_reset_sync`` and ``unit_u_vp``), and the value macros' address and chip enable at 1,077.9 ps over 40 cells from ``u_pipe/s1_pc_q[10]`` (class ``s1_index_hash``). Since then the queue's offer valids are registered with the sweep's next state (see Training), and the S1 set and its compares are registered from the next-PC select (see Write-back buffer and landing), so neither path exists any more. In ``make synth`` on commit ``a3a5d62``, after the floorplan repair, ``unit_u_vp`` has 444.5 ps (within the training queue), ``s1_index_hash`` 1,204.8 ps and ``value_s3`` 659.6 ps. ``make synth-vp`` has not been run on the changed unit. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
+* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which holds both changes, gives the predictor (class ``unit_u_vp``) 444.5 ps, on a path of 64 cells from the queue's ``level_q`` through the accept chain to ``marks_q``, and ``s1_index_hash`` 1,204.8 ps. The S1 PC now reaches the value macros only through the micro-BTB's hint read and the lookup enable, which select the lookup case and with it the slot that is written back (36 cells to a macro's write data), and no longer through the set. ``value_s3`` has 622.3 ps. These figures are as synthesized (after the floorplan repair 444.5 ps, 1,204.8 ps and 659.6 ps). The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
