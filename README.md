@@ -67,7 +67,7 @@ The tests, proofs and mutants run one job per core, and `.ci/run` installs ccach
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit with the OpenROAD flow, from synthesis to the routed design, and one line per run (outside CI) |
 | `make netlist-test` | Simulates the netlist of `make synth` in the Verilator harness against the reference model, and from an unknown state through reset in Icarus Verilog (outside CI) |
 
-The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port and on every update record in every cycle (see `doc/reference_model.rst`). Assertions bound into the top (`rtl/core/sbp_top_sva.sv`) check the three invariants of the requirements on the design in every test. The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep. Every lockstep run finishes with no difference. Pass `+no_ref` to the simulator to run the design alone.
+The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port and on every update record in every cycle (see `doc/reference_model.rst`). Assertions bound into the top (`rtl/core/sbp_top_sva.sv`) check the three invariants of the requirements on the design in every test. The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep (`top_power_reads_ref` on the first 40,000 instructions of each workload trace). Every lockstep run finishes with no difference. Pass `+no_ref` to the simulator to run the design alone.
 
 Spike is not served by any package registry reachable here. The commit logs come from QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`) instead, as described in `doc/workloads.rst`.
 
