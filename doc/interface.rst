@@ -76,7 +76,7 @@ Fetch port
    * - ``cfi_off``, ``cfi_kind``
      - Offset and kind of that CFI, valid when ``taken`` is set.
 
-Blocks are transferred in FTQ order. When the prediction of a block already transferred changes inside the block (the S3 override), ``fetch_flush_valid_o`` names that block's index and the block is transferred again with its new range. Every redirect also raises the flush with the index of the block after the redirected one. The fetch unit must drop every transferred block at or after the flush index in FTQ order, including a transfer that completes in the same cycle as the flush. A block that is not predicted taken falls through to the next window (``start_pc`` of the next block is the window end, or the window end plus 2 when it straddles). A 4-byte instruction at offset 15 that is not a CFI belongs to the block in which it starts, and the block is not marked as straddling. The next block then starts at the window end, inside that instruction, and the fetch unit takes the instruction's second half from there.
+The fields of ``fetch_block_o`` are defined only while ``fetch_valid_o`` is set. Blocks are transferred in FTQ order. When the prediction of a block already transferred changes inside the block (the S3 override), ``fetch_flush_valid_o`` names that block's index and the block is transferred again with its new range. Every redirect also raises the flush with the index of the block after the redirected one. The fetch unit must drop every transferred block at or after the flush index in FTQ order, including a transfer that completes in the same cycle as the flush. A block that is not predicted taken falls through to the next window (``start_pc`` of the next block is the window end, or the window end plus 2 when it straddles). A 4-byte instruction at offset 15 that is not a CFI belongs to the block in which it starts, and the block is not marked as straddling. The next block then starts at the window end, inside that instruction, and the fetch unit takes the instruction's second half from there.
 
 After a backend redirect presented in cycle *t*, the first block of the corrected path is on the fetch port no later than cycle *t+2*. This also holds for a redirect to the youngest entry of a full FTQ. A second redirect to the youngest entry before any block retires waits for a retire: its corrected block is then on the fetch port no later than two cycles after the cycle in which the last instruction of the oldest block commits (retire in the next cycle, allocation and transfer in the cycle after), or two cycles after the redirect if that is later, unless a value flush request holds the oldest block.
 

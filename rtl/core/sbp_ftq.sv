@@ -263,9 +263,12 @@ module sbp_ftq
   assign fetch_valid_o = waiting || bypass;
   assign transfer = fetch_valid_o && fetch_ready_i;
 
+  // The block fields select on the queue state alone. An S3 override or a redirect only clears
+  // the valid, so the late override decision does not reach the wide field multiplexer; the
+  // fields are meaningful only while the valid is set.
   always_comb begin
     fetch_block_o.ftq_idx = issue_q;
-    if (bypass) begin
+    if (!waiting) begin
       fetch_block_o.start_pc = alloc_i.start_pc;
       fetch_block_o.end_off = alloc_i.pred.end_off;
       fetch_block_o.straddle = alloc_i.pred.straddle;
