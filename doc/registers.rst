@@ -15,7 +15,7 @@ A read returns the register as it was at the end of the capture cycle. A counter
 * any access to an address that is not in the register map,
 * a write to a read-only register (``ID``, ``VERSION``, ``STATUS``), whatever the strobes.
 
-``pstrb`` selects the bytes that a write changes. A write with ``pstrb`` all zero completes without error and changes nothing. A bit of ``CMD`` acts only when the strobe of its byte is set. ``prdata`` is zero during a write transfer.
+A read that fails returns zero. ``pstrb`` selects the bytes that a write changes. A write with ``pstrb`` all zero to a writable register completes without error and changes nothing. A bit of ``CMD`` acts only when the strobe of its byte is set. ``prdata`` is defined only in the cycle in which ``pready`` is high, and it is zero for a write.
 
 Register map
 ------------
@@ -38,7 +38,7 @@ Register map
      - ``VERSION``
      - RO
      - 0x0001_0000
-     - Major version in bits 31:16, minor version in bits 15:0.
+     - Major version in bits 31:16 (1), minor version in bits 15:0 (0).
    * - 0x010
      - ``CTRL``
      - RW
@@ -47,7 +47,7 @@ Register map
    * - 0x014
      - ``STATUS``
      - RO
-     - see fields
+     - see `STATUS`_
      - Sweep progress per table class, the idle state and the clock enables.
    * - 0x018
      - ``CMD``
@@ -60,7 +60,7 @@ Register map
      - 0
      - Performance counter *n* (0 to 29), low word at 0x100 + 8n, high word at 0x104 + 8n.
 
-Every other offset is unmapped and answers with ``pslverr``. Reserved bits of mapped registers read as zero and ignore writes.
+Every other offset is unmapped and answers with ``pslverr``. Reserved bits of mapped registers read as zero and ignore writes. Every field below is one bit wide. A register marked RO answers a write with ``pslverr``, a WO register acts on writes and reads as zero, and an RW register can be read back as written.
 
 CTRL
 ~~~~
@@ -84,7 +84,7 @@ CTRL
    * - 2
      - ``TAGE_EN``
      - 1
-     - The tagged tables are read and predict. The bimodal base is not covered by this bit: it is read whenever ``BTB_EN`` is set, and it predicts alone when ``TAGE_EN`` is clear.
+     - The tagged tables are read and predict. The bimodal base is not covered by this bit. It is read whenever ``BTB_EN`` is set, and it predicts alone when ``TAGE_EN`` is clear.
    * - 3
      - ``ITTAGE_EN``
      - 1
@@ -113,46 +113,60 @@ STATUS
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 68
+   :widths: 8 20 10 62
 
    * - Bit
      - Field
+     - Reset
      - Meaning
    * - 0
      - ``BTB_SWEEP``
+     - 1
      - The BTB and far-target tables are being cleared.
    * - 1
      - ``BIM_SWEEP``
+     - 1
      - The bimodal table is being cleared.
    * - 2
      - ``TAGE_SWEEP``
+     - 1
      - The tagged TAGE tables are being cleared.
    * - 3
      - ``ITTAGE_SWEEP``
+     - 1
      - The ITTAGE tables are being cleared.
    * - 4
      - ``VP_SWEEP``
+     - 1
      - The value tables are being cleared.
    * - 8
      - ``IDLE``
+     - 0
      - Fetch is stalled in this cycle (S1 holds because the FTQ is full).
    * - 16
      - ``CLK_PIPE``
+     - 1
      - The ``PIPE`` clock group is enabled in this cycle.
    * - 17
      - ``CLK_TABLE``
+     - 1
      - The ``TABLE`` clock group is enabled in this cycle.
    * - 18
      - ``CLK_UPD``
+     - 1
      - The ``UPD`` clock group is enabled in this cycle.
    * - 19
      - ``CLK_VP``
+     - 1
      - The ``VP`` clock group is enabled in this cycle.
    * - 20
      - ``CLK_VPV``
+     - work
      - The ``VPV`` clock group is enabled in this cycle.
 
-The sweep bits are high after reset until each table has been cleared, one row per bank per cycle. While a bit is high, lookups of that table miss and its updates are discarded and counted.
+``STATUS`` has no stored value. Each bit shows its condition in the capture cycle, and the Reset column gives the value in the first cycle after reset. In that cycle the sweeps keep ``TABLE``, ``UPD`` and ``VP`` enabled and the unstalled S1 keeps ``PIPE`` enabled. ``CLK_VPV`` ("work") is then set only when a rename request, a writeback or a commit lane is valid in that cycle.
+
+Each sweep clears one row of every macro of its tables per cycle and takes 256 cycles. The sweep bits are high for the first 256 cycles after reset, and again for 256 cycles from the cycle after a ``CMD.SWEEP`` pulse. ``VP_SWEEP`` also rises in the cycle after the first cycle with ``CTRL.VP_EN`` set that follows a training discarded because ``VP_EN`` was clear, because those entries would otherwise predict from a stale value (see the value predictor chapter). While a bit is high, lookups of that table miss, even for blocks that read it before the sweep started, and its updates are discarded and counted.
 
 CMD
 ~~~
@@ -166,7 +180,7 @@ CMD
      - Action on writing 1
    * - 0
      - ``SWEEP``
-     - ``sweep_req_o`` pulses for one cycle, the cycle after the write completes, and every table restarts its sweep from the first row.
+     - ``sweep_req_o`` pulses for one cycle, the cycle after the write completes. The value predictor's sweep starts in the pulse cycle, so a block that looks up then matches nothing. Every table restarts its sweep from the first row in the cycle after the pulse.
    * - 1
      - ``CLEAR``
      - Every counter is loaded with zero at the end of the write cycle.
@@ -197,35 +211,35 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 2
      - 0x110
      - ``REDIRECT_BACKEND``
-     - 1 for an accepted backend redirect.
+     - 1 for an applied backend redirect, in the cycle after it was presented.
    * - 3
      - 0x118
      - ``REDIRECT_PREDECODE``
-     - 1 for an accepted predecode correction.
+     - 1 for an applied predecode correction, in the cycle after it was presented.
    * - 4
      - 0x120
      - ``REDIRECT_IGNORED``
-     - 1 for a redirect or correction that is ignored because its index is not in flight.
+     - 1 for a backend redirect or predecode correction that is ignored (see :doc:`interface`), in the cycle after it was presented. A correction dropped because a backend redirect came in the same cycle is not counted.
    * - 5
      - 0x128
      - ``MISPREDICT_COND``
-     - 1 when a backend redirect corrects a conditional branch.
+     - 1 when an applied backend redirect of a ``CFI_COND`` is a misprediction (see :doc:`interface`).
    * - 6
      - 0x130
      - ``MISPREDICT_IND``
-     - 1 when a backend redirect corrects an indirect jump.
+     - 1 when an applied backend redirect of a ``CFI_IND`` or ``CFI_ICALL`` is a misprediction.
    * - 7
      - 0x138
      - ``MISPREDICT_RET``
-     - 1 when a backend redirect corrects a return.
+     - 1 when an applied backend redirect of a ``CFI_RET`` is a misprediction.
    * - 8
      - 0x140
      - ``SRAM_RD_BTB``
-     - Chip enables of BTB and far-target macros for lookups (0 to 3).
+     - Chip enables of BTB and far-target macros for lookups (0, 1 or 3).
    * - 9
      - 0x148
      - ``SRAM_RD_BIM``
-     - Chip enables of bimodal macros for lookups (0 to 3).
+     - Chip enables of bimodal macros for lookups (0 or 1).
    * - 10
      - 0x150
      - ``SRAM_RD_TAGE``
@@ -233,7 +247,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 11
      - 0x158
      - ``SRAM_RD_ITTAGE``
-     - Chip enables of ITTAGE macros for lookups (0 to 3).
+     - Chip enables of ITTAGE macros for lookups (0 or 3).
    * - 12
      - 0x160
      - ``SRAM_RD_VP``
@@ -249,11 +263,11 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 15
      - 0x178
      - ``UPDATE_DISCARD``
-     - 1 when a retire record is discarded for a table that is disabled or sweeping.
+     - 1 when the work of a retire record for some table is discarded because that table is disabled or sweeping, and the record is not dropped.
    * - 16
      - 0x180
      - ``TRAIN_DROP``
-     - 1 when a value training is dropped because the training queue is full.
+     - 1 in every cycle in which the value predictor has an uncounted loss. A loss is a training or confidence reset that the full training queue drops, or a committed load offered to the queue while the value tables sweep. Losses wait in a backlog of up to 255, so the count can trail them, and a loss that finds the backlog full is not counted.
    * - 17
      - 0x188
      - ``VP_USED``
@@ -261,7 +275,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 18
      - 0x190
      - ``VP_CORRECT``
-     - Writebacks that matched their predicted value (0 to 3). A writeback whose load is squashed by a redirect presented on the backend or predecode port in the same cycle is not counted, because the squash wins.
+     - Writebacks that matched their predicted value (0 to 3), one cycle after the writebacks. A writeback whose load is squashed by a redirect presented on the backend or predecode port in the same cycle is not counted, because the squash wins.
    * - 19
      - 0x198
      - ``VP_FLUSH``
@@ -273,7 +287,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 21
      - 0x1A8
      - ``IDLE``
-     - 1 while fetch stalls (``stall_i``).
+     - 1 in every cycle in which fetch stalls, as ``STATUS.IDLE`` shows it.
    * - 22
      - 0x1B0
      - ``CYCLE``
@@ -301,7 +315,7 @@ Each counter is 64 bits wide and adds the per-cycle increment of its event in ev
    * - 28
      - 0x1E0
      - ``SRAM_RD_UPDATE``
-     - Read enables of BTB, far-target, bimodal, TAGE and ITTAGE macros raised for the update engine (0 to 23).
+     - Read enables of BTB, bimodal, TAGE and ITTAGE macros granted to the update engine (0 to 23). The update engine only writes the far-target table.
    * - 29
      - 0x1E8
      - ``SRAM_RD_FTQ``
@@ -317,7 +331,7 @@ A read of a low word also copies the high word of the same counter, sampled at t
 Writing counters
 ~~~~~~~~~~~~~~~~
 
-A write loads the selected bytes of the addressed word and leaves the other word unchanged. The events of the write cycle are added to the loaded value, so an event is never lost. For example, a write of zero to both words in a cycle with two ``COMMITTED`` instructions leaves ``COMMITTED`` at 2. ``CMD.CLEAR`` behaves in the same way for every counter. You can preset a counter near a wrap to test the carry into the high word.
+A write loads the selected bytes of the addressed word and leaves the other word unchanged. The events of the write cycle are added to the loaded value, so an event is never lost. For example, writing zero to the low word of ``COMMITTED`` in a cycle in which two instructions commit leaves that word at 2. ``CMD.CLEAR`` behaves in the same way for every counter. You can preset a counter near a wrap to test the carry into the high word.
 
 Requests that meet
 ------------------
@@ -337,7 +351,15 @@ Requests that meet
    * - ``CMD.SWEEP`` while a sweep is in progress
      - Every table restarts its sweep from the first row. ``STATUS`` stays busy until the restarted sweep ends.
    * - ``CMD.SWEEP`` with lookups or updates in flight
-     - From the cycle of the pulse, lookups of each table miss and its updates are discarded and counted until its sweep ends.
+     - In the pulse cycle the branch tables still answer and take updates, and a value lookup matches nothing. From the cycle after the pulse until its sweep ends, every lookup of a table misses and its updates are discarded and counted.
+   * - Low-word read of a counter, then a write to any counter or ``CMD.CLEAR``, then the high-word read
+     - The write empties the latch, so the high-word read returns the live value.
+   * - Write with ``pstrb`` all zero to a writable register
+     - The transfer completes without error and changes nothing, not even the latch.
+   * - Write to ``CTRL`` that sets ``VP_EN`` after trainings were discarded while it was clear
+     - The value tables start a sweep (see `STATUS`_).
+   * - Access to an unmapped address, or a write to a read-only register
+     - ``pslverr`` is set, nothing changes and a read returns zero.
    * - Reset during a transfer
      - The transfer is lost. A write in its access phase has no effect. If the master holds the access phase through reset, it completes with one wait state after reset and then takes effect.
    * - Access in the first cycle after reset
