@@ -125,8 +125,6 @@ Where a chapter leaves a detail open, the model takes the reading below.
      - All zero in the model. The chapters leave them open, so the comparison of the update record skips them.
    * - "The set of the block in S1 (when it looks up), S2 or S3" that pins a value buffer slot
      - A block in S2 or S3 pins its set only when it looked up in S1, because a block that did not look up reads no row.
-   * - ``TRAIN_DROP``, which the register chapter defines as trainings dropped because the training queue is full
-     - Every pulse of ``perf_train_drop_o`` as the value predictor chapter defines it, which also counts commit stage lanes offered during a sweep.
    * - A hold ended by a landing in cycle *u* of a set that loses a mark in the same cycle *u*
      - The set is not held in cycle *u* + 1, while it is becoming held, and is held again from cycle *u* + 2, as the two rules state separately.
 

@@ -175,7 +175,7 @@ The sweep clears every row of every macro. It starts when reset is released and 
 Power
 -----
 
-When ``cfg_i.en_btb`` is clear, no macro of the unit is read for a lookup and every answer is a miss. ``perf_sram_rd_o`` counts the chip enables raised for lookups in the cycle: 1 for the BTB bank and 2 for the target table, so 0 to 3. Sweep and update accesses are not counted.
+When ``cfg_i.en_btb`` is clear, no macro of the unit is read for a lookup and every answer is a miss. ``perf_sram_rd_o`` counts the chip enables raised for lookups in the cycle: 1 for the BTB bank and 2 for the target table, so 0, 1 or 3. Sweep and update accesses are not counted.
 
 Ports
 -----

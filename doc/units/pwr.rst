@@ -277,7 +277,7 @@ The SRAM read counters count read enables, one for each macro that is read in a 
      - Read enables counted
      - Cycle
    * - ``SRAM_RD_BTB``
-     - The BTB bank and the two target-table banks read by a lookup (0 to 3, see the BTB chapter)
+     - The BTB bank and the two target-table banks read by a lookup (0, 1 or 3, see the BTB chapter)
      - The S1 cycle of the lookup
    * - ``SRAM_RD_BIM``
      - The bimodal bank read by a lookup (0 or 1, see the TAGE chapter)
