@@ -6,30 +6,30 @@ module sbp_pwr_filter
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
 #(
+    parameter int unsigned Tables  = TageTables,
     parameter int unsigned TagBits = 1
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
-    input  logic                                           rst_ready_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       rst_ready_i,
     // Only the PC is used, because the read enable is formed in S1
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lookup_req_t                                    lookup_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  tage_folds_t                                    folds_i,
+    input  lookup_req_t                                lookup_i,
+    // The folds of tables past Tables are left unused at reduced size
+    input  tage_folds_t                                folds_i,
     // Row, write flag and the valid and tag fields of each way are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  tage_bank_req_t [TageTables-1:0][TageBanks-1:0] bank_req_i,
+    input  tage_bank_req_t [Tables-1:0][TageBanks-1:0] bank_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [TageTables-1:0][TageBanks-1:0] bank_gnt_i,
+    input  logic           [Tables-1:0][TageBanks-1:0] bank_gnt_i,
     // Only the tagged-table rows of the write-back buffer are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  upd_fwd_t                                       fwd_i,
+    input  upd_fwd_t                                   fwd_i,
     // The tables of an allocation matter here, not its block
-    input  ubtb_mask_set_t                                 install_i,
+    input  ubtb_mask_set_t                             install_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                           sweep_req_i,
-    input  logic                                           test_en_i,
-    output logic           [TageTables-1:0]                present_o
+    input  logic                                       sweep_req_i,
+    input  logic                                       test_en_i,
+    output logic           [Tables-1:0]                present_o
 );
 
   typedef logic [TagBits-1:0] short_tag_t;
@@ -41,17 +41,17 @@ module sbp_pwr_filter
 
   typedef way_t [TageWays-1:0] set_t;
 
-  tage_entry_t [TageTables-1:0][TageBanks-1:0][TageWays-1:0] write_ways;
-  logic        [TageTables-1:0][TageBanks-1:0]               write_en;
-  logic        [TageTables-1:0]                              table_clk_en;
-  logic        [TageTables-1:0]                              table_clk;
-  tage_idx_t   [TageTables-1:0]                              lookup_idx;
-  tage_tag_t   [TageTables-1:0]                              lookup_tag;
-  logic        [TageTables-1:0]                              set_may_hit;
-  logic        [TageTables-1:0]                              buffer_may_hit;
+  tage_entry_t [Tables-1:0][TageBanks-1:0][TageWays-1:0] write_ways;
+  logic        [Tables-1:0][TageBanks-1:0]               write_en;
+  logic        [Tables-1:0]                              table_clk_en;
+  logic        [Tables-1:0]                              table_clk;
+  tage_idx_t   [Tables-1:0]                              lookup_idx;
+  tage_tag_t   [Tables-1:0]                              lookup_tag;
+  logic        [Tables-1:0]                              set_may_hit;
+  logic        [Tables-1:0]                              buffer_may_hit;
 
   // Decode the macro writes of the update engine
-  for (genvar t = 0; t < TageTables; t++) begin : g_write
+  for (genvar t = 0; t < Tables; t++) begin : g_write
     for (genvar b = 0; b < TageBanks; b++) begin : g_bank
       assign write_en[t][b] = bank_req_i[t][b].valid && bank_req_i[t][b].write && bank_gnt_i[t][b];
       assign write_ways[t][b] = bank_req_i[t][b].wdata;
@@ -60,7 +60,7 @@ module sbp_pwr_filter
   end
 
   // Keep a copy of the valid bit and low tag bits of every macro way
-  for (genvar t = 0; t < TageTables; t++) begin : g_table
+  for (genvar t = 0; t < Tables; t++) begin : g_table
     set_t [TageSets-1:0] set_q;
 
     // Clock the copy only in reset and in cycles that write it
@@ -123,10 +123,10 @@ module sbp_pwr_filter
 
   // An allocation reaches the buffer at the end of its cycle, after this
   // lookup's check, so its table is read in that cycle
-  assign present_o = set_may_hit | buffer_may_hit | (install_i.valid ? install_i.set_mask : '0);
+  assign present_o = set_may_hit | buffer_may_hit | (install_i.valid ? install_i.set_mask[Tables-1:0] : '0);
 
   // Only the update engine writes a macro outside a sweep
-  for (genvar t = 0; t < TageTables; t++) begin : g_assert
+  for (genvar t = 0; t < Tables; t++) begin : g_assert
     for (genvar b = 0; b < TageBanks; b++) begin : g_bank
       `SBP_ASSERT_KNOWN(WriteKnown_A, write_en[t][b])
     end
@@ -136,9 +136,9 @@ module sbp_pwr_filter
 `ifdef SBP_ASSERT_ON
   // A table skipped in S1 finds no buffered row with the tag in S2, where the
   // lookup would have taken that row over the macro row
-  logic      [TageTables-1:0] skipped_q;
-  tage_idx_t [TageTables-1:0] skipped_idx_q;
-  tage_tag_t [TageTables-1:0] skipped_tag_q;
+  logic      [Tables-1:0] skipped_q;
+  tage_idx_t [Tables-1:0] skipped_idx_q;
+  tage_tag_t [Tables-1:0] skipped_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +152,7 @@ module sbp_pwr_filter
     end
   end
 
-  for (genvar t = 0; t < TageTables; t++) begin : g_skip_check
+  for (genvar t = 0; t < Tables; t++) begin : g_skip_check
     for (genvar e = 0; e < UpdWbbEntries; e++) begin : g_entry
       tage_entry_t [TageWays-1:0] line;
       assign line = fwd_i.tage[t][e].line;
@@ -164,6 +164,11 @@ module sbp_pwr_filter
     end
   end
 `endif
+
+  // Take at most the tables of the predictor
+  if (Tables < 1 || Tables > TageTables) begin : g_bad_tables
+    $error("presence filter needs 1 to %0d tables", TageTables);
+  end
 
   // Every table must fit the flop array limit
   if (TageSets * TageWays * (TagBits + 1) > 4096) begin : g_too_large
