@@ -200,7 +200,7 @@ A layout run passes when all of these hold on the routed design.
 Unit by unit and at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from ``make synth`` on commit ``d59c67c`` (918,804 cells in all). The presence filter (``sbp_pwr_filter``, 116,148 cells) has no layout target yet. It takes no size parameter.
+A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be laid out in one piece on a 24 GB machine. Each unit is laid out as its own top instead, and the flow is kept to tops of up to about 40,000 cells. The cell counts below come from ``make synth`` on commit ``d59c67c`` (918,804 cells in all).
 
 .. csv-table::
    :header-rows: 1
@@ -208,14 +208,17 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
 
    Unit, Cells, Laid out as
    "``sbp_pipe``, ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``, ``sbp_pwr``, ``sbp_ras``", "4,279 to 31,799", The whole unit
-   ``sbp_vp``, "261,858", "Its four submodules, ``sbp_vp_pattern``, ``sbp_vp_store``, ``sbp_vp_record`` and ``sbp_vp_trainq`` (``PNR_TOPS_vp`` in ``syn/synth.mk``). The glue logic of ``sbp_vp`` itself is not laid out."
+   ``sbp_vp``, "261,858", "Its four submodules (``PNR_TOPS_vp`` in ``syn/synth.mk``), each with its own parameters: the value store with 2 banks and 2 buffer slots instead of 4 and 8 (``Banks 2 WbbSlots 2``), the training queue with 8 entries instead of 16 (``Depth 8``), the pattern table with 128 entries instead of 256 (``Entries 128``) and the record at full size. Each copy keeps every port, lane, landing and arbitration case with the logic of a full-size entry, and its selects and searches cover fewer entries (see the value predictor chapter, section Sizes of a layout copy). The glue logic of ``sbp_vp`` itself is not laid out."
+   ``sbp_pwr_filter``, "116,148", "Two tagged tables instead of eight (``Tables 2``). Each table keeps its 512 sets with the full write decode, sweep clear, set read and tag compare, and its index hash has the same form in every table, so the paths to the set flops and to ``present_o`` are the same logic. Only the fan-out of the lookup PC and the sweep request is a quarter of the full unit's. Three tables would come to about 43,300 cells."
    ``sbp_ftq``, "105,065", "The whole unit at a depth of 16 entries instead of 48 (``PNR_PARAMS_ftq``). The entries hold most of its cells, so this copy should come to about a third."
    ``sbp_ubtb``, "63,971", "All 64 entries with 256 hint windows instead of 1,024 (``PNR_PARAMS_ubtb``, ``HintWindows 256``). The 64-way compare, the one-hot select, the next-PC and the replacement are unchanged, and the hint read keeps its indexed select, tag compare and all-ones default, two select levels shorter."
    ``sbp_hist``, "61,273", "Seven folded tables over 512 history bits instead of eight over 1,024 (``Tables 7 GlobalBits 512``). Fourteen of the sixteen folds keep their update, leaving-bit reads and restore. The restore rotate and the buffer reads are one level shorter, and the longest history is 320 bits, one XOR level less."
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the mask port keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` below 8 is neither simulated nor proved, because the unit testbench's reference trains every table. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables is checked by lint and elaboration only, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` below 8 is neither simulated nor proved, because the unit testbench's reference trains every table. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+
+The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
 Netlist simulation
 ------------------
