@@ -15,7 +15,7 @@ You need the OpenROAD flow scripts with ``FLOW_HOME`` pointing at their ``flow``
    Target, Work
    ``make synth``, "Synthesizes ``sbp_top`` with one module kept per unit, and times it as synthesized and after the floorplan repair"
    ``make synth-<unit>``, "Synthesizes one unit as its own top with the same settings and constraints (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``, ``pwr_filter``)"
-   ``make pnr-<unit>``, "Lays out one unit from synthesis to the routed design and prints its summary line (the same units except ``pwr_filter``)"
+   ``make pnr-<unit>``, "Lays out one unit from synthesis to the routed design and prints its summary line (the same units)"
    ``make pnr``, "Lays out every unit, one after another, and then prints one line per run"
    ``make pnr-summary``, "Prints one line for every run in the layout work directory, without running the flow"
    ``make netlist-harness``, "Runs one top-level test on the netlist of ``make synth`` in the Verilator harness, in lockstep with the reference model"

@@ -58,7 +58,7 @@ A block whose ``has_cond`` is clear reads neither the bimodal table nor a tagged
 Presence filter
 ~~~~~~~~~~~~~~~
 
-The filter keeps, in flops, a copy of the valid bit and the lowest tag bit of every way of every tagged table. It has one array per table of 512 sets of two ways, each way ``{valid, tag[0]}``, which is 2,048 flops per table and 16,384 flops for the eight tables. The arrays are reset to 0. The number of tag bits is the parameter ``TagBits`` of ``sbp_pwr_filter`` (1).
+The filter keeps, in flops, a copy of the valid bit and the lowest tag bit of every way of every tagged table. It has one array per table of 512 sets of two ways, each way ``{valid, tag[0]}``, which is 2,048 flops per table and 16,384 flops for the eight tables. The arrays are reset to 0. The number of tag bits is the parameter ``TagBits`` of ``sbp_pwr_filter`` (1). Its ``Tables`` parameter (default 8) builds the arrays of the first tables only, for the layout at reduced size.
 
 In S1 the filter computes, for each table *t*, the index ``tage_idx(t, pc, folds.idx[t])`` and the tag ``tage_tag(pc, folds.tag[t])`` of the lookup with the functions of ``sbp_hash_pkg`` and the folded history of the same cycle, exactly as ``sbp_tage`` does. ``present[t]`` is set when any of these holds:
 
