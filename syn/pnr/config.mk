@@ -22,3 +22,6 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # A unit alone has far more ports per cell than the whole design, and at the
 # default two tracks its pins do not fit around a die sized for its cells.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Keep the other pins clear of the clock pin
+export PRE_IO_PLACEMENT_TCL = $(SBP_PNR_DIR)/clock_pin.tcl
