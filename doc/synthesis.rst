@@ -180,6 +180,7 @@ Layout flow
    "``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``", "20 ps each, because the repairs work on estimated wires and the final figures come from the routed ones"
    ``PLACE_DENSITY_LB_ADDON``, "0.10, to leave room for the repair buffers"
    ``PLACE_PINS_ARGS``, "``-min_distance 1 -min_distance_in_tracks``, because a unit alone has far more ports per cell than the whole design (the 1,888 pins of ``sbp_pipe`` did not fit its die at the default two tracks)"
+   ``PRE_IO_PLACEMENT_TCL``, "``syn/pnr/clock_pin.tcl``, which places ``clk_i`` in the middle of the bottom edge and keeps every other pin eight tracks away from it, because CTS routes the clock with wider wires and a pin one track away broke the M5 spacing rule in ``make pnr-ittage``"
 
 ``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 118 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_). The 118 ps is the clock latency at a table macro of ``sbp_ittage`` at BC in that run, the only insertion delay measured so far, and it serves every unit. It must be compared with the insertion delay of the next CTS report.
 
