@@ -154,7 +154,7 @@ Lookup and prediction
    * - S5
      - The chooser selects the component, and each pick that may be released appears on ``release_o`` with its set and tag.
 
-A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, its set is not held (see Holds) and no sweep runs. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
+A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is not uncounted, its set is not held (see Holds), no sweep runs and no training has been discarded since the last sweep started. A discarded commit lane still clears its record slot, so until the sweep that follows a discard, the in-flight count of its load can be one short. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
 
 In the formulas below *k* is the in-flight count of the pick.
 
@@ -268,7 +268,7 @@ A confidence reset clears ``conf`` of the way whose tag and offset match, narrow
 #. On a hit, the stride component is *correct* when the state is not init and ``value - last`` equals the sign-extended stride. The context component is *correct* when the table entry ``index(key, pattern)`` names a slot and that slot holds the value.
 #. The chosen component (by ``chooser`` before the training) decides the confidence. When it is correct, ``conf`` steps (see Confidence), else ``conf`` becomes 0.
 #. The chooser is trained only when exactly one component was correct. It counts up, saturating at 3, when the context component was correct, and down, saturating at 0, when the stride component was.
-#. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
+#. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511, and when the old ``run`` is at least ``run_limit`` it sets ``run_limit`` to 511, because a run that outlasts the previous one shows that the limit no longer holds. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
 #. The value takes the lowest slot that already holds it (it is *found*), else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one. The slot number is shifted into ``pattern`` from the bottom, ``pattern = {pattern[5:0], slot}``.
 #. The pattern table entry ``index(key, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
 
@@ -450,7 +450,7 @@ Known limitations
 * ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which holds both changes, gives the predictor (class ``unit_u_vp``) 444.5 ps, on a path of 64 cells from the queue's ``level_q`` through the accept chain to ``marks_q``, and ``s1_index_hash`` 1,204.8 ps. The S1 PC now reaches the value macros only through the micro-BTB's hint read and the lookup enable, which select the lookup case and with it the slot that is written back (36 cells to a macro's write data), and no longer through the set. ``value_s3`` has 622.3 ps. These figures are as synthesized (after the floorplan repair 444.5 ps, 1,204.8 ps and 659.6 ps). The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
 * Dropped confidence resets are counted but have no mark.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
-* The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow.
+* The run limit holds every stride release past the length of the previous run until the current run outlasts it. A load whose runs vary in length is therefore predicted less often than its confidence would allow. A dropped training looks like a break of the stride to the next one, so it sets the limit too.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
 * Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.
