@@ -41,6 +41,7 @@ The scripts ``syn/orfs/run.sh`` and ``syn/pnr/run.sh`` read the sources from the
    ``NETLIST``, see `Netlist simulation`_, "Netlist to simulate"
    ``NETLIST_TEST``, ``top_zero_bubble``, "Test that ``netlist-harness`` runs"
    ``NETLIST_INSTS``, 30000, "Instructions of each program that ``netlist-harness`` runs"
+   ``NETLIST_VFLAGS``, empty, "Extra Verilator options of the ``netlist-harness`` build (for example ``-fno-inline``)"
 
 Allow for long runs. The Yosys step of the whole design took 3,803 s on commit ``c53638f`` and 5,123 s on ``191c7ef``, and the floorplan repair of ``c53638f`` took 6,431 s, so the default limit of a step is three hours. ABC maps the kept modules one after another on one core, so the Yosys step takes the sum of their times. A unit layout of 30,000 cells takes about an hour to route, and one of 60,000 cells needs about 18 GB, so you should run one layout at a time.
 

@@ -62,6 +62,7 @@ NETLIST         ?= $(firstword $(wildcard $(SYNTH_RESULTS)/1_synth.v $(SYNTH_RES
 NETLIST_BUILD   := build/netlist
 NETLIST_TEST    ?= top_zero_bubble
 NETLIST_INSTS   ?= 30000
+NETLIST_VFLAGS  ?=
 CELL_DIR         = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 COMB_CELLS       = $(addprefix $(CELL_DIR)/asap7sc7p5t_,$(addsuffix _RVT_TT_201020.v,AO INVBUF OA SIMPLE))
 SEQ_CELLS        = $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
@@ -86,7 +87,7 @@ netlist-source:
 netlist-harness: netlist-source $(TRACE_DIR)/ubtb_loop.trace
 	@echo "netlist: building the harness on the netlist"
 	$(VERILATOR) --cc --exe --build -j 2 --top-module sbp_top --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD $(NETLIST_VFLAGS) \
 	  $(NETLIST_PKGS) dv/netlist/sbp_top_shell.sv $(NETLIST_BUILD)/sbp_top_gates.v \
 	  $(MACRO_MODELS) dv/netlist/models/asap7_seq_cells.v $(COMB_CELLS) \
 	  -Mdir $(NETLIST_BUILD)/obj -o Vsbp_top \
