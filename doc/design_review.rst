@@ -1,11 +1,30 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written, and so was a proposed second wide way in the value store (DR-22 to DR-26), which was rejected. Each row gives the failing case that was shown on the plan, its severity, the fix now in the design, and the test or run that covers it. A test name is a ``make test-<name>`` target, and ``make synth`` is the synthesis run. The status column says whether that test passes on the design as it stands (see the known issues in the README for every row that is not closed).
+The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written, and so was a proposed second wide way in the value store (DR-22 to DR-26), which was rejected. Each row gives the failing case that was shown on the plan, its severity, the fix in the design as it stands, what covers the case and the status of that cover.
+
+Tests are named as ``make list-tests`` prints them, and you run one with ``make test-<name>``. Proofs are named as ``make formal`` prints them, and you run one with ``make formal-<name>``. Every named test runs in CI in ``make test``, and every named proof in ``make formal``. ``make synth`` is the whole-design synthesis, which runs outside CI. A test is named only when it checks the case, and a test that merely runs through the case is said to do so.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 7 27 20 10
+   :widths: 25 75
+
+   * - Status
+     - Meaning
+   * - Passes in CI
+     - Every named test and proof checks the case, and each passed.
+   * - Partly covered
+     - Part of the case is checked and passes. The row names the part that no test checks, and why.
+   * - Met by ``make synth``
+     - The synthesis run meets the figure. It is outside CI, so a regression is found only when you run it again.
+   * - Known issue
+     - A limit that the README lists under known issues, given with its reason.
+
+The statuses come from the CI run of commit ``60c3468`` (``bash .ci/run``), which ended with ``211 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. Since then the RTL has changed only in the FTQ's selection of the fetch block fields (commit ``724f52e``). On that commit ``unit_ftq``, ``harness_selftest`` and every top-level test named individually below were run again and passed, and the figures of the top-level tests come from those runs. ``make synth`` last ran on commit ``a3a5d62``, before that change, and its slacks below are after the floorplan repair (see :doc:`synthesis`).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 6 21 24 22
 
    * - ID
      - Failing case
@@ -17,155 +36,155 @@ The plan was reviewed before design by reviewers who had no part in it, and read
      - A one-block loop commits one load a cycle, and each training is a read-modify-write of the single-port row that the lookup reads every cycle. The training queue fills and value training stalls.
      - high
      - A write-back buffer of hot value entries in flops merges trainings, forwards to lookups and writes back on eviction. A drop that still happens is counted and leaves an uncounted mark.
-     - ``unit_vp`` (counter and dual scenarios: no drop allowed), ``top_value_two_per_cycle`` (``TRAIN_DROP`` read over APB after 10,000 cycles of two loads a cycle)
-     - passes. A wide training that loses the wide way leaves the queue with the landing head (DR-23)
+     - ``unit_vp`` (``counter`` scenario at one load a cycle and ``dual`` at two, which fail on any dropped training), ``top_value_two_per_cycle`` (``TRAIN_DROP`` must read 0 over at least 10,000 cycles at 1.9 committed loads a cycle or more)
+     - Passes in CI. ``top_value_two_per_cycle`` committed 2.000 loads a cycle over 14,336 cycles with ``TRAIN_DROP`` at 0.
    * - DR-2
      - A lookup samples the last value while an older instance's training lands in the next cycle, so the count and the value come from two instants. A skipped or gated lookup is never counted.
      - high
      - Count and value are sampled in one cycle with landing trainings forwarded. A skipped or gated lookup leaves an uncounted mark that blocks releases for its set and tag.
-     - ``unit_vp`` (landing and flush scenarios, gated lookups), model comparison of every released value in ``unit_vp``
-     - passes
+     - ``unit_vp`` (``landing`` scenario with trainings landing while lookups sample, ``flush`` scenario with 4% of lookups gated, and in every scenario a wrong release of a constant-stride load fails), ``top_value_inflight`` (no used value may be wrong)
+     - Passes in CI.
    * - DR-3
      - A committed instance enters the training queue while its FTQ-side record stays, so a younger lookup counts it twice and predicts one stride high.
      - high
      - Each instance has one owner: the record until commit, then the training queue until the training lands.
-     - ``unit_vp`` (every scenario compares the count with its own model)
-     - passes
+     - ``unit_vp`` (``counter`` and ``dual`` at one block a cycle, where a double count releases a value one stride high and fails the run), ``top_value_inflight``
+     - Passes in CI.
    * - DR-4
      - A redirect inside a block keeps the entry, so a squashed load's identifier stays and every later instance predicts one stride high.
      - high
      - Record identifiers carry their offsets, and a redirect at (index, offset) clears the identifiers past the offset.
-     - ``unit_vp`` (flush scenario: a redirect inside the load's own block and a replay in a block with two loads), ``top_value_stride``
-     - passes
+     - ``unit_vp`` (``flush`` scenario, which needs a redirect inside the load's own block and a replay in a block with two loads), ``top_value_inflight`` (redirects at 5% of blocks, one block in five resolved in the cycle after its transfer), ``top_value_stride``
+     - Passes in CI. ``top_value_stride`` checks no value itself, so only its lockstep comparison with the reference model covers the case.
    * - DR-5
      - A linked return stack whose write pointer only advances overwrites a live return address after 31 leaf calls, and loses entries on recursion 32 deep plus one wrong-path call.
      - high
      - A 32-entry committed stack updated at retire plus a 48-entry speculative linked queue whose entries are freed only at retire or squash. Pointers are checkpointed per FTQ entry.
-     - ``unit_ras`` (40 leaf calls, recursion 32 and 40 deep with wrong paths), ``top_ras_calls``, ``top_ras_recursion``, pointer assertions in ``sbp_ras``
-     - passes
+     - ``unit_ras`` (40 leaf calls, recursion 32 and 40 deep with wrong paths, every return checked), ``top_ras_calls`` (no return mispredicted more than twice at one address), ``top_ras_edges`` (a return that the 32-level stack holds is never mispredicted, with at least 100 pushes onto a full stack), ``top_ras_recursion`` (checked by the return-stack assertions of ``sbp_top_sva``), pointer assertions in ``sbp_ras``
+     - Passes in CI.
    * - DR-6
      - Value predictions and table state depend on the exact cycle an update lands, and a model fed with the design's write events hides a mutant that drops updates early.
      - high
      - The update engine's bank arbitration is specified cycle by cycle in the update engine document. The reference model computes it from the harness inputs alone and is compared with the design at every port in every cycle.
-     - ``unit_upd``, every top-level test in lockstep with the reference model (see the reference model chapter)
-     - fixed. Every top-level test that runs in lockstep finishes with no difference, and the comparison covers every update record, drop and discard
+     - ``unit_upd`` (tables compared with its own model after every phase), every top-level test that runs in lockstep with the reference model, ``harness_selftest`` (the comparison must report a changed update record)
+     - Passes in CI. The comparison covers every update record and every counter read, ``UPDATE_DROP`` included. Bank grants and buffer rows are not compared, so a wrong write shows only through a later prediction or counter (see :doc:`reference_model`). ``top_value_accuracy`` and ``top_power_mispredict`` never run in lockstep, and ``top_power_reads_ref`` covers the first 40,000 instructions of each trace.
    * - DR-7
      - A replay redirect after the load commits cuts the block below its last instruction, so the block never retires, or the block retires first and the replay is ignored.
      - high
      - Each entry records its highest committed offset, and a redirect at or below it retires the entry at once. An entry with an outstanding flush request is held from retiring until the replay or an older redirect.
-     - ``unit_ftq`` (both orderings), ``top_value_dr7`` (replays after a load committed in the middle of its block and after its last instruction)
-     - passes
+     - ``unit_ftq`` (replays after a mid-block commit and after the last commit, both required, outputs compared with its own model), ``top_value_dr7`` (both replays, redirects past a pending replay, and the cycle watchdog fails a block that never retires)
+     - Passes in CI.
    * - DR-8
      - With 48 entries waiting, a redirect to the youngest entry frees nothing, so the corrected block waits for a retire.
      - medium
      - Normal allocation stops at 47 valid entries. A second redirect to the youngest before a retire waits for one, and the interface states this bound.
-     - ``unit_ftq`` (full queue, both redirects), ``top_latency_full``
-     - passes
+     - ``unit_ftq`` (full queue, both redirects to the youngest), ``top_latency_full`` (the port model holds the second redirect to two cycles after the commit that completes the oldest block)
+     - Passes in CI.
    * - DR-9
      - Loop code with a conditional and a load in most blocks reads every tagged table, at least 67% of the ungated reads.
      - high
      - A presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit, and micro-BTB entries keep their kind hints for their whole life (see the power chapter). The earlier per-block mask raised conditional mispredictions by 1.50%.
-     - ``top_power_reads``, ``top_power_mispredict`` (over the workload set, each figure printed per program)
-     - fixed (0.330 of the ungated reads, mispredictions 0.07% higher)
+     - ``top_power_reads`` (gated reads at most 50% of ungated over the workload set), ``top_power_mispredict`` (a rise of at most 1% over the set)
+     - Passes in CI for the whole set, which reads 41.0% of its ungated reads with a rise of +0.40%. Per-program figures are reported, not checked. ``counter_loop``, three one-block loops, reads 46.7%, and ``narrow_wide`` (51.8%) and ``pointer_chase`` (50.9%) read more than half.
    * - DR-10
      - A one-window loop leaves 0.05 free bank cycles for updates that need 1.9, so almost every record drops.
      - high
      - A write-back buffer of hot rows per table with forwarding to lookups, and updates that prediction-time metadata proves silent are skipped.
-     - ``unit_upd`` (hot-bank stream and a row that lookups read every cycle), ``top_zero_bubble`` and ``top_power_mispredict`` (dropped updates per 1,000 blocks)
-     - passes in the unit. At the top level a few drops remain when every buffered row of a lane is dirty on a bank that the loop reads every cycle (0.76 per 1,000 blocks on ``counter_loop`` in ``top_power_reads``).
+     - ``unit_upd`` (``hot`` phase, one window at 95% bank load, and ``hotrow`` phase, lookups on the record's rows every cycle, both failing on any drop), ``top_new_branch`` (a one-window loop at one block a cycle, whose new branch must never be mispredicted from 64 instances after its first taken one)
+     - Partly covered. The named tests pass, and ``top_new_branch`` dropped no update. At the top level ``top_power_reads`` reports drops but does not check them. It counts 0.08 per 1,000 blocks over the set and 0.66 on ``counter_loop``, gated and ungated runs together.
    * - DR-11
      - The value arithmetic of the plan needs about 4.1 ns in one stage.
      - high
      - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
-     - ``make synth`` (path classes ``value_s3``, ``value_s4``, ``value_s5``)
-     - met before placement. The whole-design run on commit ``c53638f``, after the record's in-flight count became a tree, gives ``value_s3`` 586.5 ps, ``value_s4`` 1,577.2 ps and ``value_s5`` 878.6 ps of slack as synthesized
+     - ``make synth`` (path classes ``value_s3``, ``value_s4`` and ``value_s5``)
+     - Met by ``make synth`` on ``a3a5d62``, with 659.6 ps, 1,600.2 ps and 2,030.2 ps of slack.
    * - DR-12
      - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
      - medium
      - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
-     - ``make synth`` flop-array step (fails above 4,096 bits)
-     - fixed. The whole-design runs of ``make synth`` on commits ``d35da27`` and ``c53638f`` find no flop array over 4,096 bits (the largest hold exactly 4,096)
+     - ``make synth`` (flop-array check, which fails the run above 4,096 bits)
+     - Met by ``make synth`` on ``a3a5d62``. None of its 362 arrays and memories is over 4,096 bits, and the largest holds exactly 4,096.
    * - DR-13
      - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
      - high
      - The flush request comes exactly one cycle after the writeback, and the interface forbids the core to commit anything younger than a load whose value it used until that window has passed or the replay has arrived.
-     - ``top_value_stride``, ``top_value_dr7`` (the harness core obeys the rule and the port model checks the request timing), assertion ``RedirectBelowCommit_A`` in the FTQ
-     - fixed
+     - ``top_value_stride``, ``top_value_dr7`` (the port model checks the request timing), proof ``vpv`` (the request is raised exactly when a mismatch of the cycle before survives), assertion ``RedirectBelowCommit_A`` of ``sbp_ftq`` in every top-level test
+     - Passes in CI. The commit rule binds the core, and the harness core obeys it, so no test commits early.
    * - DR-14
      - A loop exit that only one tagged table predicts loses that table's mask bit on the first iteration that misses it, so gating mispredicts one exit in eight.
      - high
-     - A mask bit is cleared only at the end of an epoch of 4,096 lookups in which its table never hit, and the update engine sets the bit of every table it allocates in for the block.
-     - ``unit_pipe`` (``loop_exit``), ``top_gating_loop_exit``
-     - fixed: the mask is gone, and the presence filter never skips a table that holds the tag (260 conditional mispredictions gated and ungated)
+     - The mask was removed. The presence filter of DR-9 never skips a table that holds the block's tag.
+     - ``unit_pipe`` (``loop_exit``, in which every exit must read the table that predicts it and gated mispredictions may be at most 1% above ungated), ``top_gating_loop_exit`` (the same limit with the whole design)
+     - Passes in CI. ``top_gating_loop_exit`` has 33 conditional mispredictions gated and 33 ungated. The unit testbench drives the filter's answers from its own model, and ``unit_pwr`` checks the filter itself (DR-20).
    * - DR-15
      - Predictions that rename never asks for (a third load renamed in one cycle, or a partial-tag alias at an offset that holds no load) stay in the tracker until it is full, and value prediction stops without an error.
      - high
      - When a block retires, every remaining tracker entry of that block is freed.
-     - ``unit_vp`` (tracker scenario), ``top_value_tracker_full``
-     - fixed
+     - ``unit_vp`` (``wideswap`` scenario, whose tracker model frees at retire), ``top_value_wide_swap`` and ``top_random_1`` (the tracker checker's ``TrackerHoldsLive_A``), proof ``vpv`` (every prediction leaves by its retired entry at the latest)
+     - Passes in CI. The tests were judged on a copy of the RTL whose tracker frees nothing at retire, a deliberate test bug that is not in the design. The ``wideswap`` scenario failed on its rename tags and the two top-level tests stopped on ``TrackerHoldsLive_A``. The ``tracker`` scenario of ``unit_vp`` and ``top_value_tracker_full``, named here before, passed on that copy and do not cover the case.
    * - DR-16
      - Code beyond 64 blocks misses the micro-BTB, and a miss read every table, so gating read about 94% of the ungated macros.
      - high
      - On a micro-BTB miss the chip enables come from a 1,024 x 4-bit array of window kind hints, reset to all ones and written from the BTB answer in S3.
-     - ``unit_pipe`` (``many_windows``), ``top_gating_ubtb_overflow``, ``top_power_reads``
-     - fixed. ``many_functions`` reads 0.26 of its ungated reads, and ``top_gating_ubtb_overflow`` has as many conditional mispredictions gated as ungated (316), since the FTQ leaves predicted slots past an entry's end out of its update record
+     - ``unit_pipe`` (``many_windows``, in which every miss must read exactly the tables of its window), ``top_gating_ubtb_overflow`` (mispredictions gated at most 1% above ungated on 160 blocks), ``top_power_reads``
+     - Passes in CI. ``top_gating_ubtb_overflow`` has 316 conditional mispredictions gated and ungated. The read ratios are reported but not checked. ``block_ring`` reads 53.5% of its ungated reads in that test, and ``many_functions`` 31.8% in ``top_power_reads``.
    * - DR-17
      - A loop window and a straight-line window 32 KiB away share a window hint entry. Every S3 of the straight-line window writes 0, so the loop window, missing the micro-BTB, reads no direction table and predicts its conditional weakly not taken.
      - medium
      - Each window hint entry keeps a 4-bit tag of ``pc[18:15]`` and answers all ones on a mismatch. A BTB miss writes all ones.
-     - ``unit_pipe`` (``hint_alias``)
-     - fixed
+     - ``unit_pipe`` (``hint_alias``, in which no miss of the loop window may read with the other window's hints)
+     - Passes in CI. No top-level test places two windows 32 KiB apart.
    * - DR-18
      - The scheme called the block idle with no macro read while fetch stalls, but queued updates and the usefulness ageing sweep still read and write TAGE rows during a stall.
      - medium
      - Idle means no lookup read. Update and training accesses for pending work continue, keep their groups clocked and are not counted as lookup reads.
-     - ``unit_pwr`` (1,000 stalled cycles), ``top_idle``, ``top_idle_forced``
-     - fixed
+     - ``unit_pwr`` (clock enables compared with its model in every cycle, 1,000 quiet stalled cycles, update and value groups clocked while busy), ``top_idle`` and ``top_idle_forced`` (a 1,000-cycle stall, checked once the pending work has drained), the stop assertions of ``sbp_top`` in every top-level test
+     - Passes in CI. Work that continues into a stall is checked by the stop assertions and the lockstep comparison, because ``top_idle`` measures only the quiet part.
    * - DR-19
      - The update engine and value predictor groups were kept clocked for a fixed 32 cycles after their last visible work, which their internal queues could outlast.
      - low
      - Both units export ``busy_o`` from their own state, and every group is clocked while it has work or had it in the cycle before. ``sbp_top`` asserts that a stopped group has no work.
-     - ``unit_vp`` (busy drains after every scenario), ``unit_pwr``, the stop assertions in every top-level test
-     - fixed
+     - ``unit_vp`` (``busy_o`` must fall after every scenario and stay low), ``unit_upd`` (the engine is clocked only by records, sweeps and ``busy_o``, and a bank request with the clock stopped fails), ``unit_pwr``, proof ``upd_drain``, ``PipeStoppedBusy_A`` to ``VpvStoppedBusy_A`` in every top-level test
+     - Passes in CI, with a known issue. ``RowsNeedWork_A`` is false, because an ageing pass that ends with a row still marked for eviction lets ``busy_o`` fall while the row requests its bank. The power unit clocks the engine for every bank request, so the write-back is done. No test reaches the case, and ``upd_drain`` proves the drain at a queue of 2 only.
    * - DR-20
      - The filter is exact only if the update engine's install pulse comes in the cycle in which the buffered row changes. One cycle later, a lookup in S1 of that cycle skips a table whose buffered row it would hit in S2.
      - check
-     - An assertion in ``sbp_pwr_filter`` checks that a skipped table has no matching buffered row in S2.
-     - ``unit_pwr`` (filter testbench, which fails when the install rule is removed), every top-level test
-     - fixed
+     - An assertion in ``sbp_pwr_filter`` (``SkippedTableHits_A``) checks that a skipped table has no matching buffered row in S2.
+     - ``unit_pwr`` (filter testbench, whose model includes the install pulse), ``SkippedTableHits_A`` in ``unit_pwr`` and every top-level test
+     - Passes in CI. On a copy of the RTL without the install term, a deliberate test bug that is not in the design, ``unit_pwr`` failed on the model comparison and on ``SkippedTableHits_A``.
    * - DR-21
      - The filter adds a set read and a compare after the index hash, in series with the macro chip enables on the S1 path.
      - check
      - No change. The S1 path class of the synthesis report includes the filter.
      - ``make synth`` (path class ``s1_index_hash``)
-     - met before placement with little margin. The whole-design run on commit ``c53638f`` gives ``s1_index_hash`` 303.9 ps of slack as synthesized
+     - Met by ``make synth`` on ``a3a5d62``, with 1,204.8 ps of slack. The worst path of the class now ends at the value store macros.
    * - DR-22
      - A store of 512 sets with six narrow and two wide ways was proposed, so that both wide loads of one window are held. On a loop of 32 windows, each with a conditional and one load, whose write-back buffer evicts every set before its next training, gating reads BTB 1, bimodal 1, tagged 2, value lookup 6 and value fetch 6 macros, 16 in all, against 28 ungated. That is 57%.
      - high
      - Change rejected. The store keeps 1,024 sets of three narrow ways and one wide way, in three-macro rows.
      - ``top_power_reads``, with every read enable counted
-     - passes. With every macro read enable counted, gated reads are 42.2% of ungated ones over the whole set
+     - Passes in CI, at 41.0% over the whole set. The loop of the row is not measured on its own.
    * - DR-23
      - With six-macro rows the 12 value macros form two banks. A lookup in one bank leaves one bank for a row fetch and a write-back, so two wide loads a window over more than eight windows fill the training queue in 16 cycles and lose drop marks.
      - high
      - Change rejected. Four banks are kept, and a wide training that loses the wide way allocates nothing and leaves the queue with the landing head.
-     - ``top_value_two_per_cycle``
-     - passes. ``TRAIN_DROP`` reads 0 at two committed loads a cycle, counted from the end of the reset sweep
+     - ``top_value_two_per_cycle`` (two loads of one window that are both wide from instance 2,049), ``top_value_wide_swap`` (at least 1,000 losing trainings must land beside the head), ``unit_vp`` (``wideswap`` scenario)
+     - Partly covered. The named tests pass, and ``top_value_wide_swap`` landed 2,935 losing trainings beside the head. No test runs two wide loads a window over more than eight windows. Over sixteen windows of one narrow and one wide load at one block a cycle, ``top_value_mark_burst`` requires trainings to drop (618 in its run), and the holds of DR-26 deal with them.
    * - DR-24
      - An eight-way match, a two-of-eight pick and an offset mux would sit in front of the in-flight count, which already failed timing in S3.
      - high
      - Change rejected.
-     - ``make synth``, class ``value_s3``
-     - met before placement. ``make synth`` on commit ``c53638f`` gives ``value_s3`` 586.5 ps of slack
+     - ``make synth`` (path class ``value_s3``)
+     - Met by ``make synth`` on ``a3a5d62``, with 659.6 ps of slack.
    * - DR-25
      - Two narrow entries of one set both turn wide in one cycle. Landing both would put two loads in the single wide way and lose an entry without counting a drop.
      - medium
      - A training that takes a way lands alone as the head. The later of the two is judged on the row that the earlier one left, finds ``keep`` at 3 and loses the wide way, so its narrow way is invalidated and exactly one entry ends in the wide way.
-     - ``top_value_wide_pair``, ``unit_vp`` (``twowide`` scenario)
-     - passes
+     - ``unit_vp`` (``twowide`` scenario, read from the design's rows), ``top_value_wide_pair`` (at least six pairs in the reference model, each landing from two narrow ways and leaving exactly one entry), proof ``vp_landing`` (a pair landed in one cycle keeps one entry per load), assertion ``TwoWaysOneLoad_A`` of ``sbp_vp``
+     - Passes in CI, with a known issue. No top-level test has the earlier of the two entries lose the wide way.
    * - DR-26
      - Pointer-heavy code commits two wide loads a cycle, drops trainings and runs out of its four drop marks. Each lost mark started a 256-cycle sweep that emptied the whole value table, so releases stopped again and again.
      - high
      - A lost mark holds releases for its set only, from a flop per set, until a training of that set accepted after the loss lands. No sweep is started. The residual risk, one wrong stride value caught by validation after the hold ends, is stated in the value predictor chapter.
-     - ``unit_vp`` (``overflow`` and ``holdpipe`` scenarios), ``top_value_mark_burst``
-     - passes
+     - ``unit_vp`` (``overflow`` and ``holdpipe`` scenarios, in which every hold must end and no sweep may start, ``overflow`` must keep the entries present at its first lost mark, and ``ReleaseHeld_A`` stops a release of a held set), ``top_value_mark_burst`` (in the reference model every hold ends in the cycle after its awaited landing, no held set releases and no sweep starts, and a confident quiet entry survives the burst)
+     - Passes in CI, with known issues. A hold has no bound in cycles (620 cycles in ``top_value_mark_burst``). The test needs one hold that starts with an eligible pick of its set in S4 or S5 and found two.
