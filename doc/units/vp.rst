@@ -250,6 +250,8 @@ The buffer holds eight sets in flops with valid, dirty and recently-used bits. A
 
    An entry keeps its table when it is narrow and the trained value is narrow, or when it is wide and one of its four values after the training is wide. A training that takes a way, moves between tables or loses the wide way as the head lands alone. The row, the pattern table and the LFSR end as if the head had landed first and the second had landed on its result, so the second reads the pattern table entry as the head left it and uses the LFSR after one advance. When the head trained the wide way, it has set ``keep`` to 3, so a second that wants the wide way always loses it and ages ``keep`` to 2.
 #. A set *can be fetched* when it is neither buffered nor being installed and either the S1 lookup does not read its bank or the S1 lookup reads that same set, in which case the read is shared. A fetch is started for the head's set when it can be fetched, else for the set of the second entry when that set differs from the head's and can be fetched. It needs a reusable slot (an invalid one first, then one not recently used, then any, lowest number first), which is invalidated when the fetch starts. A clean slot that the head lands on in the same cycle is never taken, because the fetch would invalidate it and the training would be lost. The fetch then waits for a slot. Letting the second entry go first keeps a loop whose lookups read the head's bank in every cycle from stalling the queue.
+
+   The head's wait is bounded as well. A wait count rises by one, up to 8, in every cycle in which no sweep runs or starts, ``en_vp`` was set in the previous cycle, the head's set is neither buffered nor being fetched or installed, and no fetch starts for the head's set. It is cleared in every other cycle and by reset. In a cycle that starts with the count at 8, a block in S1 whose set is not buffered and lies in the bank of the head's set does not look up: it goes on exactly as a block whose ``en.vp`` is clear, and the bank is left to the head's fetch. Without this bound, a one-block loop whose lookups read the head's bank in every cycle keeps the head from fetching for as long as it runs, and when the second entry belongs to the head's set, the whole queue waits with it and the loop's own trainings are dropped.
 #. When fewer than two slots are reusable, one dirty slot that is not pinned, not being installed, not written in this cycle and whose bank is free of the lookup and of the fetch is written back and becomes clean (not recently used first, lowest number first).
 
 The S1 lookup's valid settles late in the cycle, because an S3 override squashes the S1 block in the same cycle. The store therefore works out steps 5 and 6 and the macro controls in parallel for every case of the lookup (none, one that the buffer serves, and a read of each of the four banks) from registered state and the S1 set, and the valid only selects one of the six answers in front of the macro pins.
