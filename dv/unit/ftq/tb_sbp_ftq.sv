@@ -980,6 +980,7 @@ module tb_sbp_ftq
 
   task automatic tick(logic force_s1 = 1'b0);
     logic want;
+    if (errors != 0) stop(1'b0);
     @(negedge clk);
     drive_inputs();
     drive_redirects();
@@ -992,18 +993,7 @@ module tb_sbp_ftq
     alloc_valid = want && alloc_ready && !redirect_valid && !(s3_override && s3_valid);
     #1;
     model_eval();
-    if (trace) begin
-      $display(
-          "c%0d: alloc %b@%0d s3 %b@%0d ovr %b redir %b@%0d retire %b@%0d fetch %b@%0d rdy %b flush %b@%0d count %0d",
-          cycle, e_alloc, m_tail, s3_valid, s3_write.ftq_idx, s3_override, e_redirect, m_req.idx,
-          e_retire, m_head, e_fetch_valid, e_offer, fetch_ready, e_flush_valid, e_flush_idx,
-          m_count);
-      $display(
-          "    be %b@%0d off %0d replay %b pd %b vfp %b@%0d wait %0d commit %b hold %b head done %b next %0d last %0d issued %b",
-          be_valid, be_redirect.ftq_idx, be_redirect.offset, be_redirect.replay, pd_valid, vfp_q,
-          vfp_idx_q, vfp_wait_q, commit[0].valid, hold_commit, m_entry[m_head].done,
-          next_off[m_head], last_off(m_head), m_entry[m_head].issued);
-    end
+    if (trace) show_cycle();
     compare();
     if (cycle == expect_fetch_cycle) begin
       if (!(fetch_valid && fetch_block.ftq_idx == ftq_idx_t'(expect_fetch_idx))) begin
@@ -1016,10 +1006,13 @@ module tb_sbp_ftq
         $display("full queue: corrected block %0d on the fetch port at t+2", expect_fetch_idx);
       end
     end
+    if (errors != 0) stop(!trace);
+
     step_alloc_idx = m_tail;
     step_redirect_idx = m_req.idx;
     model_step();
     env_step();
+    if (errors != 0) stop(1'b0);
     @(posedge clk);
     cycle++;
   endtask
@@ -1040,6 +1033,7 @@ module tb_sbp_ftq
       if (fetch_valid !== 1'b0 || redirect_valid !== 1'b0 || retire_valid !== 1'b0 ||
           upd_valid !== 1'b0 || fetch_flush_valid !== 1'b0) begin
         fail("outputs active in reset");
+        stop(1'b0);
       end
       @(posedge clk);
       cycle++;
@@ -1110,8 +1104,51 @@ module tb_sbp_ftq
     $display("full queue: allocation resumed after the first retire");
   endtask
 
+  // Print the cycle's inputs and expected outputs
+  task automatic show_cycle();
+    $display(
+        "c%0d: alloc %b@%0d s3 %b@%0d ovr %b redir %b@%0d retire %b@%0d fetch %b@%0d rdy %b flush %b@%0d count %0d",
+        cycle, e_alloc, m_tail, s3_valid, s3_write.ftq_idx, s3_override, e_redirect, m_req.idx,
+        e_retire, m_head, e_fetch_valid, e_offer, fetch_ready, e_flush_valid, e_flush_idx, m_count);
+    $display(
+        "    be %b@%0d off %0d replay %b pd %b vfp %b@%0d wait %0d commit %b hold %b head done %b next %0d last %0d issued %b",
+        be_valid, be_redirect.ftq_idx, be_redirect.offset, be_redirect.replay, pd_valid, vfp_q,
+        vfp_idx_q, vfp_wait_q, commit[0].valid, hold_commit, m_entry[m_head].done,
+        next_off[m_head], last_off(m_head), m_entry[m_head].issued);
+  endtask
+
+  // Print the traffic counters
+  task automatic report();
+    $display("unit_ftq: %0d cycles, %0d allocated, %0d retired, %0d squashed", cycle, allocated,
+             retired, squashed);
+    $display("unit_ftq: %0d redirects, %0d ignored, %0d overrides, %0d early retires, %0d bypasses",
+             redirects, ignored, overrides, early_retires, bypasses);
+    $display("unit_ftq: replays after the last commit %0d, mid-block %0d, before commit %0d",
+             replay_after_last, replay_mid_block, replay_before_commit);
+    $display(
+        "unit_ftq: redirect meets retire %0d, meets commit %0d, entry in S3 %0d, both ports %0d",
+        retire_collisions, commit_collisions, s3_bypasses, both_ports);
+    $display("unit_ftq: requests for blocks not yet on the fetch port %0d", unseen_requests);
+    $display(
+        "unit_ftq: predecode meets override of its block %0d, 4-byte redirects at offset 15 %0d",
+        predecode_overrides, offset15_redirects);
+    $display("unit_ftq: redirected blocks still on the fetch port %0d", redirected_offers);
+  endtask
+
+  // Stop at the first failing cycle
+  task automatic stop(logic show);
+    $display("unit_ftq: first failure at cycle %0d, seed %0d, depth %0d, phase %0d", cycle, seed,
+             Depth, phase);
+    if (show) show_cycle();
+    $display("unit_ftq: add +trace to this run for a log of every cycle");
+    report();
+    $display("unit_ftq: FAILED with %0d errors", errors);
+    $fatal(1);
+  endtask
+
   int unsigned seed;
   int unsigned resets;
+  int          phase;
   int unsigned step_alloc_idx;
   int unsigned step_redirect_idx;
   logic        trace;
@@ -1156,7 +1193,7 @@ module tb_sbp_ftq
     set_traffic(90, 70, 70, 3, 3, 1, 10);
     do_reset(3);
 
-    for (int phase = 0; phase < 8; phase++) begin
+    for (phase = 0; phase < 8; phase++) begin
       case (phase % 4)
         0: set_traffic(90, 70, 70, 3, 3, 1, 10);
         1: set_traffic(100, 30, 90, 1, 1, 0, 5);
@@ -1176,20 +1213,7 @@ module tb_sbp_ftq
       end
     end
 
-    $display("unit_ftq: %0d cycles, %0d allocated, %0d retired, %0d squashed", cycle, allocated,
-             retired, squashed);
-    $display("unit_ftq: %0d redirects, %0d ignored, %0d overrides, %0d early retires, %0d bypasses",
-             redirects, ignored, overrides, early_retires, bypasses);
-    $display("unit_ftq: replays after the last commit %0d, mid-block %0d, before commit %0d",
-             replay_after_last, replay_mid_block, replay_before_commit);
-    $display(
-        "unit_ftq: redirect meets retire %0d, meets commit %0d, entry in S3 %0d, both ports %0d",
-        retire_collisions, commit_collisions, s3_bypasses, both_ports);
-    $display("unit_ftq: requests for blocks not yet on the fetch port %0d", unseen_requests);
-    $display(
-        "unit_ftq: predecode meets override of its block %0d, 4-byte redirects at offset 15 %0d",
-        predecode_overrides, offset15_redirects);
-    $display("unit_ftq: redirected blocks still on the fetch port %0d", redirected_offers);
+    report();
     if (allocated != retired + squashed + m_count) begin
       fail($sformatf(
            "%0d allocated but %0d retired, %0d squashed and %0d live",
