@@ -370,7 +370,7 @@ module tb_sbp_ftq
     model_entry_t next     [Depth];
     int unsigned  cut_idx;
     logic         transfer;
-    for (int e = 0; e < Depth; e++) next[e] = m_entry[e];
+    next = m_entry;
     transfer = e_fetch_valid && fetch_ready;
 
     // Retire outputs follow one cycle later
@@ -554,7 +554,7 @@ module tb_sbp_ftq
       // counted when it is dropped next cycle
     end
 
-    for (int e = 0; e < Depth; e++) m_entry[e] = next[e];
+    m_entry = next;
   endtask
 
   //--------------------------------------------------------------------------
