@@ -971,14 +971,35 @@ module tb_sbp_ftq
     force_be = 1'b0;
   endtask
 
-  // One clock cycle: inputs, decision on allocation, check, edge
   int unsigned  full_checks;
   int unsigned  expect_fetch_cycle;
   int unsigned  expect_fetch_idx;
   logic         force_be;
   be_redirect_t forced_be;
 
+  // Hand one cycle to the cycle process and wait for it
+  logic cycle_request;
+  logic cycle_force_s1;
+
   task automatic tick(logic force_s1 = 1'b0);
+    cycle_force_s1 = force_s1;
+    cycle_request  = 1'b1;
+    wait (!cycle_request);
+  endtask
+
+  // Run every cycle from one call site. Verilator inlines a task at each of its
+  // calls, and a copy of the model at every tick() would triple the C++ compile time.
+  initial begin
+    cycle_request = 1'b0;
+    forever begin
+      wait (cycle_request);
+      run_cycle(cycle_force_s1);
+      cycle_request = 1'b0;
+    end
+  end
+
+  // One clock cycle: inputs, decision on allocation, check, edge
+  task automatic run_cycle(logic force_s1);
     logic want;
     if (errors != 0) stop(1'b0);
     @(negedge clk);
