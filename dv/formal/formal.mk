@@ -7,9 +7,10 @@ FORMAL_WALL   ?= 3600
 FORMAL_JOBS   ?= $(shell nproc)
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
-# The longest proofs start first, so that none of them is left running alone
-# at the end; the others follow in name order
-FORMAL_FIRST  := upd_drain upd_once vpv
+# Start the proofs longest first, in the order of their measured times, so
+# that none of them is left running alone at the end. A proof not listed
+# follows in name order.
+FORMAL_FIRST  := upd_drain_cover upd_wait vpv upd_rows_cover upd_once upd_drain vp_landing ftq bank_port
 FORMAL_ORDER  := $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 FORMAL_RESULTS = $(FORMAL_PROOFS:%=$(FORMAL_DIR)/%.result)
 
