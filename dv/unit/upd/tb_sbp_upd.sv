@@ -5,10 +5,15 @@ module tb_sbp_upd #(
     // reduced layout use, may drop records in the hot and hotrow phases,
     // which then only compare the tables
     parameter int unsigned QueueDepth = 16,
-    parameter int unsigned BufferRows = 4
+    parameter int unsigned BufferRows = 4,
+    parameter int unsigned TageLanes  = sbp_pkg::TageTables
 );
   import sbp_pkg::*;
   import sbp_hash_pkg::*;
+
+  // Tables with a lane, and the one the ageing phase fills
+  localparam logic [TageTables-1:0] TageBuilt = TageTables'((1 << TageLanes) - 1);
+  localparam int unsigned AgeingTable = (TageLanes > 3) ? 3 : TageLanes - 1;
 
   localparam int unsigned AgeThreshold = 256;
   localparam int unsigned DrainCycles = 3000;
@@ -94,7 +99,8 @@ module tb_sbp_upd #(
 
   sbp_upd #(
       .QueueDepth(QueueDepth),
-      .BufferRows(BufferRows)
+      .BufferRows(BufferRows),
+      .TageLanes (TageLanes)
   ) u_dut (
       .clk_i            (upd_clk),
       .rst_ni           (rst_n),
@@ -689,7 +695,7 @@ module tb_sbp_upd #(
   endfunction
 
   function automatic void ref_age_all();
-    for (int t = 0; t < TageTables; t++)
+    for (int t = 0; t < TageLanes; t++)
     for (int b = 0; b < TageBanks; b++)
     for (int row = 0; row < TageRows; row++) begin
       tage_entry_t ways[TageWays];
@@ -774,6 +780,10 @@ module tb_sbp_upd #(
       tage_on = cfg.en_tage && !sweep_busy.tage;
       itt_on = cfg.en_ittage && !sweep_busy.ittage;
       discard = (w.btb && !btb_on) || (w.bim && !bim_on) || (|w.tage && !tage_on) || (|w.itt && !itt_on);
+
+      // Tables without a lane discard their work
+      discard |= (w.tage & ~TageBuilt) != '0;
+      w.tage &= TageBuilt;
       w.btb &= btb_on;
       w.bim &= bim_on;
       if (!tage_on) w.tage = '0;
@@ -1347,7 +1357,7 @@ module tb_sbp_upd #(
     compare_tables("capacity");
 
     // Failed allocations start the usefulness sweep
-    ageing_phase(3);
+    ageing_phase(AgeingTable);
     expect_quiet("ageing");
     compare_tables("ageing");
 

@@ -7,10 +7,14 @@ UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_ga
                 rtl/core/sbp_upd.sv rtl/sva/sbp_upd_props.sv rtl/sva/sbp_upd_queue_props.sv \
                 rtl/sva/sbp_upd_drain_props.sv dv/unit/upd/tb_sbp_upd.sv
 
-# Small queue depths, as the proofs use them, on fewer seeds
-UPD_TB_SMALL_DEPTHS ?= 4 2
-UPD_TB_SMALL_SEEDS  ?= 1 2
-UPD_TB_SMALL_DIR    := build/upd/unit_upd_depths$(COV_SUFFIX)
+# Small sizes on fewer seeds. A size is the queue depth, the buffer rows and
+# the TAGE lanes, joined by x: queues of 4 and 2, the proofs' size and the
+# layout size. Coverage counts the sizes with four rows and every lane alone,
+# because the reduced engines build generate branches that the shipped design
+# does not have.
+UPD_TB_SMALL_SIZES ?= 4x4x8 2x4x8 2x2x8 4x2x4
+UPD_TB_SMALL_SEEDS ?= 1 2
+UPD_TB_SMALL_DIR   := build/upd/unit_upd_depths$(COV_SUFFIX)
 
 TESTS += unit_upd unit_upd_depths
 
@@ -29,17 +33,23 @@ test-unit_upd:
 	done
 
 test-unit_upd_depths:
-	@for depth in $(UPD_TB_SMALL_DEPTHS); do \
-	  echo "unit_upd_depths: building with a queue of $$depth in $(UPD_TB_SMALL_DIR)/depth$$depth"; \
-	  mkdir -p $(UPD_TB_SMALL_DIR)/depth$$depth; \
-	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal -GQueueDepth=$$depth \
+	@for size in $(UPD_TB_SMALL_SIZES); do \
+	  IFS=x read -r depth rows lanes <<< "$$size"; \
+	  dir=$(UPD_TB_SMALL_DIR)/size$$size; \
+	  params="-GQueueDepth=$$depth -GBufferRows=$$rows -GTageLanes=$$lanes"; \
+	  counted=no; \
+	  if [ $$rows -eq 4 ] && [ $$lanes -eq 8 ]; then params="$$params $(COV_FLAGS)"; counted=yes; fi; \
+	  echo "unit_upd_depths: building with a queue of $$depth, $$rows buffer rows and $$lanes TAGE lanes in $$dir"; \
+	  mkdir -p $$dir; \
+	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal $$params \
 	    -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
-	    --Mdir $(UPD_TB_SMALL_DIR)/depth$$depth -o Vtb_sbp_upd > $(UPD_TB_SMALL_DIR)/depth$$depth/build.log 2>&1 \
-	    || { tail -n 40 $(UPD_TB_SMALL_DIR)/depth$$depth/build.log; exit 1; }; \
+	    --Mdir $$dir -o Vtb_sbp_upd > $$dir/build.log 2>&1 \
+	    || { tail -n 40 $$dir/build.log; exit 1; }; \
 	  for seed in $(UPD_TB_SMALL_SEEDS); do \
-	    echo "unit_upd_depths: queue of $$depth, seed $$seed"; \
-	    $(UPD_TB_SMALL_DIR)/depth$$depth/Vtb_sbp_upd +verilator+rand+reset+2 \
-	      $(call cov_file,unit_upd_depths.depth$${depth}.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	    echo "unit_upd_depths: size $$size, seed $$seed"; \
+	    coverage=; \
+	    if [ $$counted = yes ]; then coverage="$(call cov_file,unit_upd_depths.size$${size}.seed$${seed})"; fi; \
+	    $$dir/Vtb_sbp_upd +verilator+rand+reset+2 $$coverage +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	  done; \
 	done
