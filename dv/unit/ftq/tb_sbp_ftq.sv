@@ -988,7 +988,7 @@ module tb_sbp_ftq
   endtask
 
   // Run every cycle from one call site. Verilator inlines a task at each of its
-  // calls, and a copy of the model at every tick() would triple the C++ compile time.
+  // calls, so calling the model from every tick() compiled it once per call.
   initial begin
     cycle_request = 1'b0;
     forever begin
