@@ -106,8 +106,8 @@ elab:
 # Run the unit and top-level tests, one per core. The longest start first, in
 # the order below, so that none of them is left running alone at the end; the
 # others follow in the order they registered.
-TEST_FIRST := top_power_mispredict unit_ftq top_power_reads unit_upd_depths unit_upd unit_pipe unit_vp \
-              top_value_accuracy unit_tage unit_btb harness_selftest top_power_reads_ref unit_pwr
+TEST_FIRST := top_power_mispredict top_power_reads unit_upd_depths unit_upd unit_pipe unit_vp \
+              top_value_accuracy unit_tage unit_btb harness_selftest top_power_reads_ref unit_pwr unit_ftq
 TEST_ORDER  = $(foreach name,$(TEST_FIRST),$(filter $(name),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test: $(TEST_PREREQS)

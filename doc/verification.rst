@@ -233,7 +233,7 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
      - The unit's ``RequestLiveFromStatus_A`` at cycle 463 of seed 1, which stops the run. On a copy of the RTL before that assertion was added, the testbench's output comparison failed at cycle 462 (a predecode request applied instead of ignored).
    * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
      - ``unit_ftq``
-     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault, and 6,196 comparison errors over the run
+     - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault (the testbench then ran on and counted 6,196 comparison errors; it now stops at the first failing cycle)
    * - ``sbp_upd``: ``busy_o`` without its buffer-row term (before the term was removed)
      - ``unit_upd``, seeds 1 to 6
      - None. The test passes, and every seed stops the engine clock in exactly as many cycles as with the term, which is why the term was removed (see the update engine chapter)
@@ -608,9 +608,9 @@ The proofs leave these cases out:
 * What is written to the rows and the macros, because of the abstraction.
 * The time after the queue empties. Far-target writes still queued, usefulness ageing and dirty rows are not bounded.
 * ``RowsNeedWork_A``, which also counts a row marked for eviction as busy. It is false. A run of the ``upd_drain`` harness, with its abstraction, by ``abc bmc3`` on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (deliberate changes to the copy, never to the design) stopped on it at step 13. A mark made for the ageing operation of table 5 stayed after a queued operation applied to the marked row itself and the ageing operation took the other row, and the pass then ended with the mark set and its bank never granted. The update engine chapter describes the case (Busy output). ``RowsNeedWork_A`` stays compiled into simulation, where no test has reached the case, and ``RowsFillForWork_A`` proves the rule for reading and waiting rows.
-* ``TageLanes`` below 8, which is neither proved nor simulated.
+* ``TageLanes`` below 8, which is simulated at 4 by ``make test-unit_upd_depths`` but not proved.
 
-The checkers of these proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check every property at queue depths 16, 4 and 2 on their random phases. The drain check fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.
+The checkers of these proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check every property on their random phases at queue depths 16, 4 and 2, at two buffer rows with depths 2 and 4, and with four tagged lanes. The drain check fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.
 
 Results
 -------

@@ -384,7 +384,7 @@ In every cycle the testbench compares the number of flags set in ``perf_sram_rd_
 
 ``make formal`` proves the drain bound for *D* = 2 with two buffer rows per lane, for runs of any length (``upd_wait`` and ``upd_drain``), together with the rule for reading and waiting rows (``RowsFillForWork_A``), and reaches a drain that starts with a full queue and every row valid (``upd_rows_cover`` and ``upd_drain_cover``). The formal section of the verification chapter describes these proofs and what they leave out. ``RowsNeedWork_A`` is false in the case described under `Busy output`_. A bounded run of the drain harness on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (changes to the copy, not to the design) stopped on it at step 13. The property stays in the simulation checks, where no test has reached the case. A test that reaches it also fails the unit testbench, whose clock follows ``busy_o`` alone, because the marked row requests its bank while the clock is stopped.
 
-``make test-unit_upd_depths`` builds the testbench with ``QueueDepth`` 4 and 2 and runs seeds 1 and 2 on each. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
+``make test-unit_upd_depths`` builds the testbench at four sizes and runs seeds 1 and 2 on each: ``QueueDepth`` 4 and 2 with four buffer rows, ``QueueDepth`` 2 with two rows (the size of the proofs) and ``QueueDepth`` 4 with two rows and ``TageLanes`` 4 (the layout size). The testbench's reference discards and counts the work of a tagged table without a lane, and its ageing phase uses a table that has one. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
 After each phase the banks are left idle for 3,000 cycles and every row that a lookup would see (the memory, overlaid with the rows offered on ``fwd_o``) is compared with the reference. ``perf_discard_o`` is compared with the reference for every record. The concurrent assertions of the unit and its buffers are on.
 
@@ -404,5 +404,5 @@ Known limitations
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
 * The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 49 cycles, far below the bound of 210.
 * ``busy_o`` does not cover a row whose eviction mark outlives the last ageing pass of its table (see `Busy output`_). The power unit's clock enable for bank requests covers it.
-* ``TageLanes`` below 8 is neither simulated nor proved. The testbench's reference trains every tagged table.
+* ``TageLanes`` below 8 is simulated at 4 by ``make test-unit_upd_depths`` and not proved.
 * Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.

@@ -13,10 +13,10 @@ $(error no mutants read from $(MUTANT_TABLE))
 endif
 
 # Start the mutants of the longest tests first, in the order of MUTANT_SLOW_TESTS,
-# so that none of them is left running alone at the end: the FTQ testbench runs
-# every seed to its end before it fails, and the pipeline testbench takes the
-# longest to build. The proofs and the other mutants follow in table order.
-MUTANT_SLOW_TESTS := unit_ftq unit_pipe unit_vp unit_upd
+# so that none of them is left running alone at the end. The pipeline testbench
+# takes the longest to build. The proofs and the other mutants follow in table
+# order.
+MUTANT_SLOW_TESTS := unit_pipe unit_vp unit_upd
 MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(shell awk -F'\t' '/^[0-9]/ {print $$1}' dv/mutants/equivalent.tsv))
 MUTANT_SLOW   := $(filter-out $(MUTANT_PROOFS),$(foreach test,$(MUTANT_SLOW_TESTS),\
                    $(shell awk -F'\t' '/^[0-9]/ && $$9 == "$(test)" {print $$1}' $(MUTANT_TABLE))))

@@ -122,7 +122,7 @@ The two classes of `d59c67c` under 300 ps before placement, the training queue's
 - The virtual core clock of the layout constraints has 118 ps of source latency, from the CTS run of `sbp_ittage` at BC. The second `sbp_ittage` run reached its flops 146.9 ps to 203.8 ps after the clock pin at WC.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist: Verilator's front end held 8.5 GB after 21 minutes and was stopped. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
-- The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is neither simulated nor proved.
+- The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is simulated by `make test-unit_upd_depths` but not proved.
 - Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`, 620 in `top_value_mark_burst`).
 - Only the first two loads of a block are predicted, so the next-pointer load of `bump_list`, the third load of its block, is almost never used (0.56% coverage). The pattern table index lets two loads of one window share an entry when their patterns differ in the bits of their offsets, and in `hot_chain` the bucket load never reaches confidence for this reason. Both are listed in `doc/units/vp.rst`.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
