@@ -415,6 +415,8 @@ Verification
      - Twelve windows in a loop, more sets than the buffer holds. No drops, at least 50% released.
    * - hammer
      - One visit to a window, then 40 blocks of a loop on another window in the same bank, so that the queue head's bank is read by every lookup. No drops, at least 50% released.
+   * - hammerpair
+     - As hammer with two loads in the first window, so that the head and the second queue entry belong to one set that the loop's lookups keep from its bank. At least one lookup yields to the head's fetch, the queue never fills, no drops, at least 90% released.
    * - tracker
      - Two loads per block and a 120-cycle backend stall that fills the tracker, branch redirects, and writebacks of squashed tags one cycle after the squash. The tracker must overflow, a late writeback must be sent and at least 30% must be released. Drops are allowed, because after the stall the backend commits two loads a cycle.
    * - context
