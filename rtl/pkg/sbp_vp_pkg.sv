@@ -459,10 +459,14 @@ package sbp_vp_pkg;
     end
 
     // A break of a steady stride ends the run, and its length limits the next run's releases
+    // until a run outlasts it. A dropped training also looks like a break, so the limit must lift.
     if (stride_correct) begin
       next.meta.state = STRIDE_STEADY;
       if (entry.meta.run != '1) begin
         next.meta.run = entry.meta.run + 1'b1;
+      end
+      if (entry.meta.run >= entry.meta.run_limit) begin
+        next.meta.run_limit = '1;
       end
     end else begin
       next.meta.run = '0;
