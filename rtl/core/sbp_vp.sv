@@ -451,7 +451,7 @@ module sbp_vp
       way = s3_way[pick_way[l]];
       s4_lane_d[l].valid = pick_valid[l];
       s4_lane_d[l].eligible = way.meta.conf == VpConfMax && !record_uncounted[pick_way[l]] &&
-          !queue_blocked[pick_way[l]] && !s3_held && !sweep_busy;
+          !queue_blocked[pick_way[l]] && !s3_held && !sweep_busy && !stale_q;
       s4_lane_d[l].use_context = way.meta.chooser[VpChooserWidth-1];
       s4_lane_d[l].steady = way.meta.state == STRIDE_STEADY;
       s4_lane_d[l].offset = s3_way_off[pick_way[l]];
