@@ -26,6 +26,7 @@ module tb_sbp_vp;
   int    burst_to;
   int    burst_every;
   int    max_wrong;
+  int    pause_at;
 
   // Program: windows with loads, visited in order
   typedef struct {
@@ -322,6 +323,15 @@ module tb_sbp_vp;
   int        n_cut_s4_releasable;
   int        n_release_past_cut;
   int        n_phase_changes;
+  int        n_pause_sweeps;
+  bit        pause_discards;
+
+  // Gaps left by dropped trainings, and the releases of each load
+  int        last_landed_inst       [int];
+  int        last_gap_inst          [int];
+  int        last_gap_limit         [int];
+  int        n_gaps;
+  bit        run_released           [longint];
 
   function automatic int age(int idx, int head);
     return (idx - head + FtqDepth) % FtqDepth;
@@ -337,6 +347,17 @@ module tb_sbp_vp;
 
   function automatic bit strict_pc(int pc);
     return pcs[pc].strict;
+  endfunction
+
+  function automatic int load_pc_at(int win, int off);
+    for (int l = 0; l < windows[win].nloads; l++) begin
+      if (windows[win].load_off[l] == off) return windows[win].load_pc[l];
+    end
+    return -1;
+  endfunction
+
+  function automatic longint run_key(int pc, int inst);
+    return longint'(pc) * 64'h1_0000_0000 + longint'(inst);
   endfunction
 
   // Blocks fetched at one a cycle, once or in every period of burst_every blocks
@@ -454,6 +475,7 @@ module tb_sbp_vp;
     burst_to = -1;
     burst_every = 0;
     max_wrong = -1;
+    pause_at = -1;
     case (scenario)
       "counter": begin
         a = add_pc(64'h1000, 8, 0, 0);
@@ -644,6 +666,33 @@ module tb_sbp_vp;
         max_wrong = 2;
         min_coverage_pct = 40;
       end
+      "runlimit": begin
+        // Two windows of three stride loads in different sets with a burst at one block a cycle
+        // before the runs reach 511. Pairs land only within a set, so the burst drops trainings
+        // of the picked loads too. A long steady stride follows.
+        for (int i = 0; i < 2; i++) begin
+          a = add_pc(64'h100 * (i + 1), 4 + i, 0, 0);
+          b = add_pc(-64'h100 * (i + 1), -3 - i, 0, 0);
+          c = add_pc(64'h7000 + 64'h100 * i, 2, 0, 0);
+          add_window(48'h0000_4005_3000 + 48'h20 * i, 2, a, 9, b, 15, c);
+        end
+        blocks_to_run = 1700;
+        fetch_every = 2;
+        burst_from = 200;
+        burst_to = 260;
+        allow_drops = 1'b1;
+        min_coverage_pct = 50;
+      end
+      "pause": begin
+        // The counter loop with en_vp clear for one cycle, which discards a registered lane
+        a = add_pc(64'h1000, 8, 0, 0);
+        add_window(48'h0000_4000_0000, 6, a, -1, 0);
+        blocks_to_run = 3000;
+        pause_at = 1000;
+        // Lanes offered during the sweep that follows are dropped and counted
+        allow_drops = 1'b1;
+        min_coverage_pct = 80;
+      end
       default: begin
         $display("tb_sbp_vp: unknown scenario %s", scenario);
         $fatal(1);
@@ -674,6 +723,7 @@ module tb_sbp_vp;
     load_wb = '0;
     sweep_req = 1'b0;
     ftq_head = ftq_idx_t'(head);
+    cfg.en_vp = cycle != pause_at;
 
     // Pick the oldest redirect due this cycle: a branch resolves the cycle after it
     // executes, a replay answers the flush request of its load
@@ -764,6 +814,11 @@ module tb_sbp_vp;
       if (ln.is_load) begin
         commit[lanes].value = b.value[ln.offset];
         n_committed_loads++;
+        if (cycle + 1 == pause_at) pause_discards = 1'b1;
+        if (scenario == "runlimit") begin
+          run_released[run_key(load_pc_at(b.win, ln.offset), b.inst[ln.offset])] =
+              b.released[ln.offset] && b.rel_value[ln.offset] == b.value[ln.offset];
+        end
         if (b.used[ln.offset] && b.rel_value[ln.offset] != b.value[ln.offset] &&
             b.replay_off != ln.offset) begin
           errors++;
@@ -1072,6 +1127,15 @@ module tb_sbp_vp;
       end
     end
     if (train_drop) n_drop++;
+
+    // A discard in the paused cycle starts a sweep in the next cycle, and nothing else does
+    if (pause_at >= 0 && u_vp.sweep_start) begin
+      n_pause_sweeps++;
+      if (cycle != pause_at + 1) begin
+        errors++;
+        $display("ERROR: cycle %0d sweep started, expected only in cycle %0d", cycle, pause_at + 1);
+      end
+    end
     if (vflush_pending !== exp_pend_valid ||
         (exp_pend_valid && int'(vflush_pending_idx) != exp_pend_idx)) begin
       errors++;
@@ -1790,6 +1854,37 @@ module tb_sbp_vp;
     end
   endfunction
 
+  // Note each gap in the landed instances of a stride load, which only a dropped training
+  // leaves, and the run limit that the training after it writes
+  function automatic void watch_run(vp_row_t row_after, vp_train_t op);
+    vp_find_t  found;
+    vp_entry_t entry;
+    int        pc;
+    int        inst;
+    if (op.op != OP_TRAIN) return;
+
+    // Follow only the loads that a block picks, its first two
+    pc = -1;
+    foreach (windows[w]) begin
+      if (vp_set_of(va_t'(windows[w].base)) == op.set) begin
+        for (int l = 0; l < VpLoadsPerBlock && l < windows[w].nloads; l++) begin
+          if (windows[w].load_off[l] == int'(op.offset)) pc = windows[w].load_pc[l];
+        end
+      end
+    end
+    if (pc < 0) return;
+
+    inst = int'((longint'(op.value) - pcs[pc].base) / pcs[pc].stride);
+    if (last_landed_inst.exists(pc) && inst != last_landed_inst[pc] + 1) begin
+      found = vp_find(row_after, op.tag, op.offset);
+      entry = vp_way_entry(row_after, found.way);
+      n_gaps++;
+      last_gap_inst[pc]  = inst;
+      last_gap_limit[pc] = found.hit ? int'(entry.meta.run_limit) : -1;
+    end
+    last_landed_inst[pc] = inst;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && u_vp.u_store.landing && !u_vp.u_store.head_discard_o && windows.size() > 0) begin
       vp_row_t middle;
@@ -1798,6 +1893,12 @@ module tb_sbp_vp;
       watch_training(u_vp.u_store.land_row, middle, u_vp.u_store.head_i);
       if (u_vp.u_store.head_pop_o == 2'd2) begin
         watch_training(middle, u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
+      end
+      if (scenario == "runlimit") begin
+        watch_run(middle, u_vp.u_store.head_i);
+        if (u_vp.u_store.head_pop_o == 2'd2) begin
+          watch_run(u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
+        end
       end
     end
   end
@@ -1818,6 +1919,40 @@ module tb_sbp_vp;
       end
     end
   end
+
+  // A load whose last dropped training left a run limit below 511 must be released again once
+  // its steady run outlasts the limit. Half of its instances from 512 after the gap on must be.
+  task automatic check_run_limit();
+    int limited;
+    limited = 0;
+    $display("tb_sbp_vp: %s: gaps in the landed instances %0d", scenario, n_gaps);
+    foreach (last_gap_inst[pc]) begin
+      int checked = 0;
+      int released = 0;
+      foreach (run_released[key]) begin
+        int inst = int'(key % 64'h1_0000_0000);
+        if (key / 64'h1_0000_0000 == longint'(pc) && inst >= last_gap_inst[pc] + 512) begin
+          checked++;
+          if (run_released[key]) released++;
+        end
+      end
+      $display(
+          "tb_sbp_vp: %s: load %0d last gap at instance %0d with run limit %0d, released %0d of %0d instances from 512 later",
+          scenario, pc, last_gap_inst[pc], last_gap_limit[pc], released, checked);
+      if (last_gap_limit[pc] >= 0 && last_gap_limit[pc] < 511) begin
+        limited++;
+        if (checked < 100 || 2 * released < checked) begin
+          errors++;
+          $display("ERROR: load %0d released %0d of %0d instances after its run limit", pc,
+                   released, checked);
+        end
+      end
+    end
+    if (limited == 0) begin
+      errors++;
+      $display("ERROR: no dropped training left a run limit below 511");
+    end
+  endtask
 
   initial begin
     int coverage;
@@ -1978,10 +2113,20 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: %0d of %0d holds did not end", n_holds - n_holds_ended, n_holds);
     end
-    if (n_sweep_starts != 0) begin
+    if (n_sweep_starts != (pause_at >= 0 ? 1 : 0)) begin
       errors++;
-      $display("ERROR: %0d sweeps started after reset", n_sweep_starts);
+      $display("ERROR: %0d sweeps started after reset, expected %0d", n_sweep_starts,
+               pause_at >= 0 ? 1 : 0);
     end
+    if (pause_at >= 0) begin
+      $display("tb_sbp_vp: %s: en_vp clear in cycle %0d, load lanes discarded %0b, sweeps %0d",
+               scenario, pause_at, pause_discards, n_pause_sweeps);
+      if (!pause_discards || n_pause_sweeps != 1) begin
+        errors++;
+        $display("ERROR: no load lane was discarded, or the sweep after the pause did not start");
+      end
+    end
+    if (scenario == "runlimit") check_run_limit();
     if (scenario == "overflow" && (n_snapshot_confident == 0 ||
                                    n_snapshot_kept != snapshot.size())) begin
       errors++;
