@@ -69,10 +69,11 @@ module sbp_vp
 
   // S1: decide whether the block reads the tables
   logic        s1_look;
+  logic        s1_yield;
   vp_set_idx_t s1_set;
   vp_tag_t     s1_tag;
 
-  assign s1_look = lookup_i.valid && lookup_i.en.vp && cfg_i.en_vp && !sweep_busy;
+  assign s1_look = lookup_i.valid && lookup_i.en.vp && cfg_i.en_vp && !sweep_busy && !s1_yield;
   assign s1_set  = vp_set_of(lookup_i.pc);
   assign s1_tag  = vp_tag_of(lookup_i.pc);
 
@@ -163,6 +164,7 @@ module sbp_vp
       .s1_look_i       (s1_look),
       .s1_set_i        (s1_set_q),
       .next_set_i      (next_set),
+      .s1_yield_o      (s1_yield),
       .s2_look_i       (s2_look_q),
       .s2_set_i        (s2_set_q),
       .s3_look_i       (s3_look_q),

@@ -20,6 +20,7 @@ module sbp_vp_store
     input  logic                          s1_look_i,
     input  vp_set_idx_t                   s1_set_i,
     input  vp_set_idx_t                   next_set_i,
+    output logic                          s1_yield_o,
     input  logic                          s2_look_i,
     input  vp_set_idx_t                   s2_set_i,
     input  logic                          s3_look_i,
@@ -58,6 +59,10 @@ module sbp_vp_store
   localparam int unsigned ArbBuffered = 1;
   localparam int unsigned ArbRead = 2;
   localparam int unsigned ArbCases = ArbRead + Banks;
+
+  // Cycles the head waits for its fetch before the S1 lookup leaves it the bank
+  localparam int unsigned FetchWaitLimit = 8;
+  localparam int unsigned FetchWaitWidth = $clog2(FetchWaitLimit + 1);
 
   typedef struct packed {
     logic                             fetch;
@@ -352,6 +357,24 @@ module sbp_vp_store
   assign clean_slot = arb.clean_slot;
   assign fetch_set = arb.head_first ? head_i.set : second_i.set;
 
+  // Count the cycles in which the head waits for its fetch
+  logic [FetchWaitWidth-1:0] fetch_wait_q;
+  logic [FetchWaitWidth-1:0] fetch_wait_d;
+  logic                      fetch_wait_full;
+
+  assign fetch_wait_full = fetch_wait_q == FetchWaitWidth'(FetchWaitLimit);
+
+  always_comb begin
+    fetch_wait_d = '0;
+    if (arb_active && head_needs && !(arb.fetch && arb.head_first)) begin
+      fetch_wait_d = fetch_wait_full ? fetch_wait_q : fetch_wait_q + 1'b1;
+    end
+  end
+
+  // Take the head's bank away from an S1 block that the buffer does not serve
+  // The lookup valid depends on this flag, so it is formed from registers alone.
+  assign s1_yield_o = fetch_wait_full && !s1_hit && bank_of(s1_set_i) == bank_of(head_i.set);
+
   // Land the head, and the second with it when both stay in their own ways of one set, or when
   // the second loses the wide way behind a head that keeps its own
   vp_row_t      land_row;
@@ -555,6 +578,7 @@ module sbp_vp_store
       fill_wait_q <= 1'b0;
       fill_slot_q <= '0;
       fill_set_q <= '0;
+      fetch_wait_q <= '0;
       perf_sram_rd_q <= '0;
       sweep_busy_q <= 1'b1;
       sweep_row_q <= '0;
@@ -568,6 +592,7 @@ module sbp_vp_store
       fill_wait_q <= fill_wait_d && !sweep_start_i;
       fill_slot_q <= fill_slot_d;
       fill_set_q <= fill_set_d;
+      fetch_wait_q <= fetch_wait_d;
       perf_sram_rd_q <= perf_sram_rd_d;
       sweep_busy_q <= sweep_busy_d;
       sweep_row_q <= sweep_row_d;
@@ -631,6 +656,11 @@ module sbp_vp_store
   end
 
   `SBP_ASSERT_NEVER(FillHitsBuffer_A, fill_wait_q && !sweep_busy_q && |fill_match)
+
+  // A head at the wait limit still needs its fetch, and its bank is never read for a lookup
+  `SBP_ASSERT(FetchWaitBound_A, fetch_wait_q <= FetchWaitWidth'(FetchWaitLimit))
+  `SBP_ASSERT(FetchWaitHead_A, fetch_wait_full |-> head_valid_i && !head_hit && !head_fetching)
+  `SBP_ASSERT_NEVER(YieldedRead_A, s1_yield_o && s1_read)
 
   // Every row written into the buffer holds at most one entry per load
   logic write_twice;

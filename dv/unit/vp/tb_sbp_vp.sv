@@ -191,6 +191,7 @@ module tb_sbp_vp;
   logic                          reuse_s1_look;
   vp_set_idx_t                   reuse_s1_set;
   vp_set_idx_t                   reuse_next_set;
+  logic                          reuse_yield;
   logic                          reuse_head_same;
   logic                          reuse_second_same;
   logic                          reuse_s2_look;
@@ -219,6 +220,7 @@ module tb_sbp_vp;
       .s1_look_i       (reuse_s1_look),
       .s1_set_i        (reuse_s1_set),
       .next_set_i      (reuse_next_set),
+      .s1_yield_o      (reuse_yield),
       .s2_look_i       (reuse_s2_look),
       .s2_set_i        (reuse_s2_set),
       .s3_look_i       (reuse_s3_look),
@@ -505,6 +507,22 @@ module tb_sbp_vp;
         end
         blocks_to_run = 4000;
         min_coverage_pct = 50;
+      end
+      "hammerpair": begin
+        // As hammer, but the first window has two loads of one set, so that the head and the
+        // entry behind it wait for the same bank as the loop's lookups
+        a = add_pc(64'h500, 5, 0, 0);
+        b = add_pc(64'h900, 9, 0, 0);
+        c = add_pc(64'h700, 3, 0, 0);
+        add_window(48'h0000_4002_0000, 2, a, 9, c);
+        for (int i = 0; i < 400; i++) begin
+          add_window(48'h0000_4002_0080, 7, b, -1, 0);
+        end
+        // The queue gains at most one training a cycle while the head waits at most eight cycles
+        // and a fetch, so it never fills. Of the 1,604 loads, the stride warm-up (under 100, as in
+        // counter), the first window's eight and the one bounded wait leave above 90% released.
+        blocks_to_run = 1600;
+        min_coverage_pct = 90;
       end
       "multiset": begin
         for (int i = 0; i < 12; i++) begin
@@ -1275,6 +1293,9 @@ module tb_sbp_vp;
     reuse_head_same = reuse_head.set == reuse_s1_set;
     reuse_second_same = reuse_second.set == reuse_s1_set;
     #1;
+    // Drop the lookup when the store leaves its bank to the head's fetch
+    if (reuse_yield) reuse_s1_look = 1'b0;
+    #1;
     pops = int'(reuse_pop);
     repeat (pops) void'(reuse_queue.pop_front());
   endtask
@@ -1819,6 +1840,23 @@ module tb_sbp_vp;
     end
   end
 
+  // Measure the longest run of cycles with a full training queue, and count the S1 blocks that
+  // leave their bank to the head's fetch
+  int n_full_run;
+  int max_full_run;
+  int n_yields;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n_full_run = 0;
+    end else begin
+      if (int'(u_vp.u_trainq.level_q) == VpTrainDepth) n_full_run++;
+      else n_full_run = 0;
+      if (n_full_run > max_full_run) max_full_run = n_full_run;
+      if (lookup.valid && lookup.en.vp && cfg.en_vp && !sweep_busy && u_vp.s1_yield) n_yields++;
+    end
+  end
+
   initial begin
     int coverage;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "counter";
@@ -1932,6 +1970,13 @@ module tb_sbp_vp;
         "tb_sbp_vp: %s: wide-way losses %0d, takeovers %0d (checked against the bound %0d), loads turned wide together %0d",
         scenario, n_wide_losses, n_wide_takeovers, n_takeover_checked, n_turned_together);
 
+    $display("tb_sbp_vp: %s: longest run of full queue cycles %0d, lookups yielded to a fetch %0d",
+             scenario, max_full_run, n_yields);
+    if (scenario == "hammerpair" && (max_full_run > 0 || n_yields == 0)) begin
+      errors++;
+      $display("ERROR: the training queue was full for %0d cycles, %0d lookups yielded",
+               max_full_run, n_yields);
+    end
     if (max_wrong >= 0 && n_release_wrong > max_wrong) begin
       errors++;
       $display("ERROR: %0d wrong releases, at most %0d allowed", n_release_wrong, max_wrong);
