@@ -20,6 +20,7 @@ void RefVp::reset() {
   macro_ = {};
   buffer_ = {};
   fetch_ = {};
+  head_wait_ = 0;
   queue_.clear();
   marks_ = {};
   pattern_ = {};
@@ -145,7 +146,7 @@ void RefVp::clock(const VpIn &in) {
   Lookup s2_next;
   if (in.lookup.valid) {
     s2_next.valid = true;
-    s2_next.looked_up = lookup_active(in) && !sweep_start;
+    s2_next.looked_up = plan.looks_up && !sweep_start;
     s2_next.ftq_idx = in.lookup.ftq_idx;
     s2_next.set = vp_set_of(in.lookup.pc);
     s2_next.tag = vp_tag_of(in.lookup.pc);
@@ -220,7 +221,12 @@ bool RefVp::busy(bool en_vp) const {
 // Check lookup and redirect conditions
 
 bool RefVp::lookup_active(const VpIn &in) const {
-  return in.lookup.valid && in.lookup.en.vp && in.cfg.en_vp && !sweep_.busy;
+  if (!in.lookup.valid || !in.lookup.en.vp || !in.cfg.en_vp || sweep_.busy) return false;
+
+  // Leave the head's bank to its fetch once the head has waited its limit
+  const VpSetIdx set = vp_set_of(in.lookup.pc);
+  const bool head_bank = !queue_.empty() && (set & (VpBanks - 1)) == (queue_[0].set & (VpBanks - 1));
+  return head_wait_ < kHeadWaitMax || !head_bank || buffer_slot_of(set) >= 0;
 }
 
 bool RefVp::redirect_cuts(const VpIn &in, FtqIdx idx, Offset offset) const {

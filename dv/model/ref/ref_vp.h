@@ -188,7 +188,9 @@ class RefVp {
     VpSetIdx fetch_set = 0;
     bool write_back = false;
     unsigned write_back_slot = 0;
+    bool looks_up = false;
     bool lookup_reads = false;
+    bool head_waits = false;
   };
 
   // Outcome of one training on a row
@@ -247,6 +249,8 @@ class RefVp {
   std::array<VpRow, VpSets> macro_{};
   std::array<BufferSlot, VpWbbSlots> buffer_{};
   Fetch fetch_;
+  static constexpr unsigned kHeadWaitMax = 8;
+  unsigned head_wait_ = 0;
   std::vector<VpTrain> queue_;
   std::array<DropMark, VpDropMarks> marks_{};
   std::array<PatternEntry, VpPatternEntries> pattern_{};

@@ -345,7 +345,8 @@ unsigned RefVp::offer(std::vector<VpTrain> &accepted, std::vector<VpSetIdx> &los
 RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
   BufferPlan plan;
   const VpSetIdx lookup_set = vp_set_of(in.lookup.pc);
-  plan.lookup_reads = lookup_active(in) && buffer_slot_of(lookup_set) < 0;
+  plan.looks_up = lookup_active(in);
+  plan.lookup_reads = plan.looks_up && buffer_slot_of(lookup_set) < 0;
   if (sweep_.busy || sweep_start) {
     plan.discard_head = !queue_.empty();
     return plan;
@@ -418,6 +419,11 @@ RefVp::BufferPlan RefVp::plan_buffer(const VpIn &in, bool sweep_start) const {
       plan.fetch = true;
       plan.fetch_slot = static_cast<unsigned>(choice);
     }
+
+    // Count a cycle in which the head waits for its bank
+    const VpSetIdx head_set = queue_[0].set;
+    plan.head_waits = buffer_slot_of(head_set) < 0 && !(plan.install && fetch_.set == head_set) &&
+                      !(plan.fetch && plan.fetch_set == head_set);
   }
 
   // Write back when fewer than two slots are reusable
@@ -479,6 +485,7 @@ void RefVp::land(unsigned slot, const VpTrain &op, bool second) {
 }
 
 void RefVp::step_buffer(const BufferPlan &plan) {
+  head_wait_ = plan.head_waits ? std::min(head_wait_ + 1, kHeadWaitMax) : 0;
   if (plan.discard_head) queue_.erase(queue_.begin());
   if (plan.install) {
     BufferSlot &entry = buffer_[fetch_.slot];
