@@ -439,14 +439,18 @@ Verification
      - The program of ``top_value_two_per_cycle``: one-block loop at one block a cycle with a wide stride load and a narrow one that turns wide after 2,048 instances and then loses the wide way, for 16,000 blocks. No training may be dropped, and at least 50% must be released.
    * - twowide
      - One window with two narrow stride loads in different narrow ways whose values turn wide at the same instance (the 700th). The earlier training must take the wide way and the later one must lose it, leaving ``keep`` at 2 and no entry of its own, and the second load must never take the way afterwards. No training may be dropped, at most two wrong releases are allowed at the switch, and at least 40% must be released.
+   * - runlimit
+     - Two windows in different sets with three stride loads each, and a burst of one block a cycle that drops trainings of predicted loads while their runs are short. For every load whose dropped training left a run limit below 511, at least 100 instances from 512 after the gap must be checked and at least half of them released.
+   * - pause
+     - The counter loop with ``en_vp`` clear in cycle 1000, which discards a commit lane. The sweep must start in cycle 1001, and no wrong value may be released. Drops are allowed, because lanes offered during the sweep are dropped.
    * - reuse
      - A directed case on a second ``sbp_vp_store`` driven without the pipeline. Eight sets fill the buffer, and the cleaner leaves two of them clean. In one cycle a lookup pins one clean slot, the head lands on the other and the second queue entry needs a fetch. The fetch must not take the landed slot, and every training must be found in its row afterwards.
 
-In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set, when a sweep starts after reset (no scenario requests one or disables the predictor), and when the training that ends a hold waited more than 16 landings in the queue.
+In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set, when a sweep starts after reset other than the one that the pause scenario must start in its cycle 1001, and when the training that ends a hold waited more than 16 landings in the queue.
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82%, cross 73%, twowide 65%, pairs 55%, wideswap 54%, flush 49%, overflow 41%, twin 32% and holdpipe 28%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82%, cross 73%, twowide 65%, flush 59%, overflow 57%, pairs 55%, wideswap 54%, twin 53% and holdpipe 40%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 
 Known limitations
 -----------------
