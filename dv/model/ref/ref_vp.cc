@@ -266,7 +266,7 @@ RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
     pick.offset = pick.entry.meta.offset;
     pick.count = inflight_count(s3_.set, s3_.tag, pick.offset);
     pick.eligible = pick.entry.meta.conf == VpConfMax && !uncounted(s3_.set, s3_.tag, pick.offset) &&
-                    !held_[s3_.set] && !sweep_.busy;
+                    !held_[s3_.set] && !sweep_.busy && !sweep_.discarded_while_off;
   }
   stage.valid = !in.ctrl.kill_s3;
   return stage;
