@@ -376,7 +376,7 @@ Netlist
 
 Both netlist targets were run on the Yosys netlist (``1_2_yosys.v``, 118 MB) of ``make synth`` on commit ``c53638f``. The netlist contains 51,940 ``DFFHQx4``, 37,403 ``DFFASRHQNx1`` and 41 ``ICGx1`` cells and 46 macros, all of which have models. ``make netlist-reset-x`` passed, with every one of the seven control outputs known at the end of reset and in all 1,000 cycles after it. Its Icarus Verilog compile took about 18 minutes and 9.9 GB, and the simulation about 8 minutes, on a machine shared with seven other jobs.
 
-``make netlist-harness`` has no result. On the netlist of ``c53638f``, Verilator's front end had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped to free memory for the Icarus Verilog run. On the netlist of ``a3a5d62`` (122.6 MB) it ran alone on its own core: the front end reached 8.76 GB within five minutes, stayed there at full use of one core, and had written no C++ and no log line when it was stopped after 62 minutes (3,739 s). Verilator's memory therefore did not reach the 20 GB limit, and the front end did not finish in the time given to it. No gate-level lockstep result exists, so ``make netlist-test`` as a whole has none either. The harness shell was checked only with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``. The reset testbench and ``ports.py`` were also checked on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test.
+``make netlist-harness`` has no result. On the netlist of ``c53638f``, Verilator's front end had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped to free memory for the Icarus Verilog run. On the netlist of ``a3a5d62`` (122.6 MB), with no other synthesis, layout or netlist job running, the front end reached 8.76 GB within five minutes, stayed there at full use of one core, and had written no C++ and no log line when it was stopped after 62 minutes (3,739 s). Verilator's memory therefore did not reach the 20 GB limit, and the front end did not finish in the time given to it. No gate-level lockstep result exists, so ``make netlist-test`` as a whole has none either. The harness shell was checked only with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``. The reset testbench and ``ports.py`` were also checked on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test.
 
 Runs
 ----
