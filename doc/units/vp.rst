@@ -270,7 +270,7 @@ A confidence reset clears ``conf`` of the way whose tag and offset match, narrow
 #. On a hit, the stride component is *correct* when the state is not init and ``value - last`` equals the sign-extended stride. The context component is *correct* when the table entry ``index(key, pattern)`` names a slot and that slot holds the value.
 #. The chosen component (by ``chooser`` before the training) decides the confidence. When it is correct, ``conf`` steps (see Confidence), else ``conf`` becomes 0.
 #. The chooser is trained only when exactly one component was correct. It counts up, saturating at 3, when the context component was correct, and down, saturating at 0, when the stride component was.
-#. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511, and when the old ``run`` is at least ``run_limit`` it sets ``run_limit`` to 511, because a run that outlasts the previous one shows that the limit no longer holds. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady, and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
+#. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady and the training carries neither a drop mark nor the unhold flag (after a dropped training of the load, the break can be the missing instance alone), and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
 #. The value takes the lowest slot that already holds it (it is *found*), else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one. The slot number is shifted into ``pattern`` from the bottom, ``pattern = {pattern[5:0], slot}``.
 #. The pattern table entry ``index(key, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
 
@@ -440,7 +440,7 @@ Verification
    * - twowide
      - One window with two narrow stride loads in different narrow ways whose values turn wide at the same instance (the 700th). The earlier training must take the wide way and the later one must lose it, leaving ``keep`` at 2 and no entry of its own, and the second load must never take the way afterwards. No training may be dropped, at most two wrong releases are allowed at the switch, and at least 40% must be released.
    * - runlimit
-     - Two windows in different sets with three stride loads each, and a burst of one block a cycle that drops trainings of predicted loads while their runs are short. For every load whose dropped training left a run limit below 511, at least 100 instances from 512 after the gap must be checked and at least half of them released.
+     - Two windows in different sets with three stride loads each, and a burst of one block a cycle that drops trainings of predicted loads while their runs are short. For every load whose last dropped training was followed by a training that carries the drop mark or the unhold flag, at least 100 instances from 512 after the gap must be checked and at least half of them released. At least one such load must occur.
    * - pause
      - The counter loop with ``en_vp`` clear in cycle 1000, which discards a commit lane. The sweep must start in cycle 1001, and no wrong value may be released. Drops are allowed, because lanes offered during the sweep are dropped.
    * - reuse
@@ -450,15 +450,16 @@ In every cycle of every scenario the testbench also checks three rules of the wr
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, multiset 89%, widen 82%, cross 73%, twowide 65%, flush 59%, overflow 57%, pairs 55%, wideswap 54%, twin 53% and holdpipe 40%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 86%, widen 82%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 44%, twin 32% and holdpipe 29%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 
 Known limitations
 -----------------
 
 * ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which holds both changes, gives the predictor (class ``unit_u_vp``) 444.5 ps, on a path of 64 cells from the queue's ``level_q`` through the accept chain to ``marks_q``, and ``s1_index_hash`` 1,204.8 ps. The S1 PC now reaches the value macros only through the micro-BTB's hint read and the lookup enable, which select the lookup case and with it the slot that is written back (36 cells to a macro's write data), and no longer through the set. ``value_s3`` has 622.3 ps. These figures are as synthesized (after the floorplan repair 444.5 ps, 1,204.8 ps and 659.6 ps). The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
 * Dropped confidence resets are counted but have no mark.
+* A drop mark is freed only by the next accepted training of its load or by a sweep. A mark of a load that stops running stays, so four such loads use up the marks, and every later drop then loses its mark and holds its set.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
-* The run limit holds every stride release past the length of the previous run until the current run outlasts it. A load whose runs vary in length is therefore predicted less often than its confidence would allow. A dropped training looks like a break of the stride to the next one, so it sets the limit too.
+* The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow. A training that follows a drop leaves the limit alone only when it carries the drop mark or the unhold flag, so after a lost mark whose hold was ended by another load, the load's next training sets the limit from a break that was only the missing instance, and the load is not released past that run length until its stride really breaks.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
 * Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.

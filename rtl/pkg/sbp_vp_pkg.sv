@@ -402,7 +402,7 @@ package sbp_vp_pkg;
 
   // Train one way with the stride and context components
   function automatic vp_entry_t vp_train_entry(vp_entry_t entry, logic hit, vp_tag_t tag,
-                                               offset_t offset, value_t value,
+                                               offset_t offset, value_t value, logic after_drop,
                                                logic [VpLfsrWidth-1:0] lfsr, vp_pt_entry_t pt);
     vp_entry_t                 next;
     value_t                    last;
@@ -458,19 +458,17 @@ package sbp_vp_pkg;
       next.meta.chooser = entry.meta.chooser - 1'b1;
     end
 
-    // A break of a steady stride ends the run, and its length limits the next run's releases
-    // until a run outlasts it. A dropped training also looks like a break, so the limit must lift.
+    // A break of a steady stride ends the run, and its length limits the next run's releases.
+    // After a dropped training of the load the break may be the missing instance alone, so a
+    // training that follows a drop leaves the limit as it is.
     if (stride_correct) begin
       next.meta.state = STRIDE_STEADY;
       if (entry.meta.run != '1) begin
         next.meta.run = entry.meta.run + 1'b1;
       end
-      if (entry.meta.run >= entry.meta.run_limit) begin
-        next.meta.run_limit = '1;
-      end
     end else begin
       next.meta.run = '0;
-      if (entry.meta.state == STRIDE_STEADY) begin
+      if (entry.meta.state == STRIDE_STEADY && !after_drop) begin
         next.meta.run_limit = entry.meta.run;
       end
       if (delta_fits) begin
@@ -625,7 +623,8 @@ package sbp_vp_pkg;
 
     result.train = 1'b1;
     entry = vp_way_entry(row, find.way);
-    trained = vp_train_entry(entry, find.hit, op.tag, op.offset, op.value, lfsr, pt);
+    trained = vp_train_entry(entry, find.hit, op.tag, op.offset, op.value, op.mark || op.unhold,
+                             lfsr, pt);
     narrow = vp_all_narrow(trained);
     result.keeps = find.hit && (find.wide != narrow);
     result.wants = !narrow && !(find.hit && find.wide);

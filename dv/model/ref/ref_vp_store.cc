@@ -145,10 +145,9 @@ RefVp::Landing RefVp::train(const VpRow &row, const VpTrain &op, uint16_t lfsr) 
     if (stride_correct) {
       entry.meta.state = StrideState::Steady;
       if (old.run != kRunMax) entry.meta.run = static_cast<uint16_t>(old.run + 1);
-      if (old.run >= old.run_limit) entry.meta.run_limit = kRunMax;
     } else {
       entry.meta.run = 0;
-      if (old.state == StrideState::Steady) entry.meta.run_limit = old.run;
+      if (old.state == StrideState::Steady && !op.mark && !op.unhold) entry.meta.run_limit = old.run;
       const Value top = delta >> (VpStrideWidth - 1);
       if (top == 0 || top == (~Value{0} >> (VpStrideWidth - 1))) {
         entry.meta.stride = static_cast<uint16_t>(delta);

@@ -332,6 +332,7 @@ module tb_sbp_vp;
   int        last_landed_inst       [int];
   int        last_gap_inst          [int];
   int        last_gap_limit         [int];
+  bit        last_gap_flagged       [int];
   int        n_gaps;
   bit        run_released           [longint];
 
@@ -1902,6 +1903,7 @@ module tb_sbp_vp;
       n_gaps++;
       last_gap_inst[pc]  = inst;
       last_gap_limit[pc] = found.hit ? int'(entry.meta.run_limit) : -1;
+      last_gap_flagged[pc] = op.mark || op.unhold;
     end
     last_landed_inst[pc] = inst;
   endfunction
@@ -1941,11 +1943,12 @@ module tb_sbp_vp;
     end
   end
 
-  // A load whose last dropped training left a run limit below 511 must be released again once
-  // its steady run outlasts the limit. Half of its instances from 512 after the gap on must be.
+  // A training that follows a drop with the drop mark or the unhold flag must leave the run limit
+  // alone, so the load is released again. Half of its instances from 512 after the gap on must be.
+  // A gap followed by an unflagged training (a lost mark whose hold another load ended) is reported.
   task automatic check_run_limit();
-    int limited;
-    limited = 0;
+    int flagged;
+    flagged = 0;
     $display("tb_sbp_vp: %s: gaps in the landed instances %0d", scenario, n_gaps);
     foreach (last_gap_inst[pc]) begin
       int checked = 0;
@@ -1958,20 +1961,21 @@ module tb_sbp_vp;
         end
       end
       $display(
-          "tb_sbp_vp: %s: load %0d last gap at instance %0d with run limit %0d, released %0d of %0d instances from 512 later",
-          scenario, pc, last_gap_inst[pc], last_gap_limit[pc], released, checked);
-      if (last_gap_limit[pc] >= 0 && last_gap_limit[pc] < 511) begin
-        limited++;
+          "tb_sbp_vp: %s: load %0d last gap at instance %0d (%s) with run limit %0d, released %0d of %0d instances from 512 later",
+          scenario, pc, last_gap_inst[pc], last_gap_flagged[pc] ? string'("flagged") : string'("not flagged"),
+          last_gap_limit[pc], released, checked);
+      if (last_gap_flagged[pc]) begin
+        flagged++;
         if (checked < 100 || 2 * released < checked) begin
           errors++;
-          $display("ERROR: load %0d released %0d of %0d instances after its run limit", pc,
-                   released, checked);
+          $display("ERROR: load %0d released %0d of %0d instances after its drop", pc, released,
+                   checked);
         end
       end
     end
-    if (limited == 0) begin
+    if (flagged == 0) begin
       errors++;
-      $display("ERROR: no dropped training left a run limit below 511");
+      $display("ERROR: no dropped training was followed by a flagged training of its load");
     end
   endtask
 
