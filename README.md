@@ -41,7 +41,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - Speculative global and path history in circular buffers with 16 folded registers that advance by up to two bits a cycle and are recomputed in one cycle on a redirect.
 - 48-entry FTQ with in-order retire, exactly once per entry.
 - Commit-time update engine with a 16-entry queue, per-table write-back buffers and counted drops.
-- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, and two trainings can land in one cycle. A wide training of another load does not evict a confident or recently trained wide entry, so two wide loads of one window do not replace each other. A drop that finds no free drop mark holds releases for its own set only. A 64-entry tracker validates the released values.
+- Load value predictor with 3,072 narrow and 1,024 wide entries, 6-bit partial tags and exclusive allocation. A stride component with in-flight counts and a context component (last four values, a value-history pattern and a shared 256-entry pattern table) are chosen per entry by a 2-bit chooser, behind a 3-bit probabilistic confidence. Entries move between the narrow and wide ways in both directions, and two trainings can land in one cycle. A wide training of another load does not evict a confident or recently trained wide entry, so two wide loads of one window do not replace each other. A drop that finds no free drop mark holds releases for its own set only, and the training queue head waits at most eight cycles for a macro bank that the lookups keep busy. A 64-entry tracker validates the released values.
 - APB4 registers with per-component enables, a gating enable, a clock-force bit, a table re-sweep command and 64-bit performance counters, which count every SRAM read enable of the design by class (lookups, the update engine's read-modify-write reads, the value training's row fetches and the FTQ's metadata reads).
 - Read gating: SRAM chip enables follow the kind hints of the micro-BTB entry or of a tagged window hint array, and a presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit.
 - Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before, and every gate is open during reset.
@@ -82,8 +82,8 @@ Each figure names the make target that measured it. The figures come from one ru
 | SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 41.0% over the whole set (3,421.6 against 8,337.1), with the update engine's and the FTQ's reads; 29.6% to 51.8% per program | `make test-top_power_reads` |
 | Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.40% over the whole set (20,209 against 20,128) | `make test-top_power_mispredict` |
 | Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.859% of 59,059 validated predictions | `make test-top_value_accuracy` |
-| Dropped updates per 1,000 blocks, gating on, whole set | reported | 0.08 | `make test-top_power_reads` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.868% of 59,077 validated predictions | `make test-top_value_accuracy` |
+| Dropped updates per 1,000 blocks, whole set, runs with gating on and off together | reported | 0.08 | `make test-top_power_reads` |
 
 Value coverage (used predictions per committed load) per program, from `make test-top_value_accuracy` with gating on:
 
@@ -96,7 +96,7 @@ Value coverage (used predictions per committed load) per program, from `make tes
 | hot_chain | 31.2% | 100% |
 | jump_table | 9.5% | 99.85% |
 | bump_list | 0.56% | 100% |
-| hash_probe, many_functions, recursion | under 0.6% | 87.2% to 100% |
+| hash_probe, many_functions, recursion | under 0.6% | 88.0% to 100% |
 | pointer_chase, ubtb_loop | 0% | no prediction used |
 
 `pointer_chase` walks a 512-node ring and `ubtb_loop` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. `bump_list` walks a list whose next pointers step by 56 bytes, but its pointer load is the third load of its block and only two loads a block are predicted. In `hot_chain` the chained pointer loads of three hot keys share the single wide way, and the bucket load shares a pattern table entry with the key load of its window (see Known issues). Its coverage comes from the two narrow loads of its request loop. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (`top_value_cycle3`, `top_value_ring`, `top_value_stride_cycle`, `top_value_cycle_cross`, with the reference model off).
@@ -125,6 +125,9 @@ The two classes of `d59c67c` under 300 ps before placement, the training queue's
 - The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is simulated by `make test-unit_upd_depths` but not proved.
 - Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`, 620 in `top_value_mark_burst`).
 - Only the first two loads of a block are predicted, so the next-pointer load of `bump_list`, the third load of its block, is almost never used (0.56% coverage). The pattern table index lets two loads of one window share an entry when their patterns differ in the bits of their offsets, and in `hot_chain` the bucket load never reaches confidence for this reason. Both are listed in `doc/units/vp.rst`.
+- A drop mark is freed only by the next accepted training of its load or by a sweep, so marks of loads that stop running stay, and once four are left every later drop loses its mark and holds its set. After a lost mark whose hold another load ended, the load's next training takes the missing instance for a break of its stride and sets the run limit, and the load is then not released past that run length until its stride really breaks (a training that carries the drop mark or the unhold flag leaves the limit alone).
+- The bound on the training queue head's wait for its bank is reached in the unit scenario `hammerpair` and, at the top level, only in `top_random_1` (3 lookups given up) and `top_sweep` (9). No top-level test clears `CTRL.VP_EN` while confident loads are in flight, so the rule that holds releases until the sweep after a discarded training is checked by the unit scenario `pause` alone. No mutant lies on these rules, because the mutant table is drawn at random and not edited.
+- The port model of the harness fails a run when a second rename request for the same load answers differently from the first, which the interface allows when the first came before the release. The harness renames late enough that this has not been hit.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
 - The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to +0.40% against the limit of 1%.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
