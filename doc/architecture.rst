@@ -86,11 +86,11 @@ A fetch block starts at any halfword inside a 32-byte window and ends at the win
 Update and training
 -------------------
 
-At retire the FTQ sends one record per block to ``sbp_upd``. The update engine applies read-modify-write to the single-port branch tables in cycles that lookups leave free, and keeps a small write-back buffer of hot rows per table in flops so that a hot loop does not starve its own updates. Value training runs inside ``sbp_vp`` from the commit port through its own queue and write-back buffer. Both engines drop and count a record only when their queue is full.
+At retire the FTQ sends one record per block to ``sbp_upd``. The update engine applies read-modify-write to the single-port branch tables in cycles that lookups leave free, and keeps a small write-back buffer of hot rows per table in flops so that a hot loop does not starve its own updates. Value training runs inside ``sbp_vp`` from the commit port through its own queue and write-back buffer. The update engine drops and counts a record only when its queue is full. The value predictor also counts as dropped the committed loads that reach it while its tables sweep.
 
 Reset and initialisation
 ------------------------
 
-No control state relies on an initial value. After reset every macro is cleared by a sweep of one row per bank per cycle. Until a table's sweep ends its lookups miss and its updates are discarded and counted. Prediction starts at the boot address in the first cycle after reset, served by the micro-BTB and next line. A register command reruns the sweep.
+No control state relies on an initial value. After reset every macro is cleared by a sweep of one row per bank per cycle. Until a table's sweep ends its lookups miss and its updates are discarded and counted. Prediction starts at the boot address in the first cycle after reset, served by the micro-BTB and next line. A register command reruns the sweep, and the value predictor also sweeps its tables when it is enabled again after discarding trainings.
 
 The unit documents under ``doc/units/`` give each unit's observable behaviour.

@@ -10,7 +10,7 @@ You run every mutant with::
 
    make mutants
 
-CI runs this target after ``lint``, ``elab`` and ``test``, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. Only ``make mutants`` reads that list.
+CI runs this target last, after the tests, the coverage check and the proofs, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. Only ``make mutants`` reads that list.
 
 ``make test-mutant_<id>`` runs one mutant through ``dv/mutants/run.py``. The script copies the files that git tracks or does not ignore into ``build/infra/mutants/<id>/`` (under ``BUILD_DIR``), replaces the line that matches the row's old text, and runs ``make test-<test>`` inside the copy, so the test builds from the copy's ``rtl/``. It stops with an error when the old text is found other than once in its file.
 
@@ -243,7 +243,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 18
      - upd
-     - ``sbp_upd.sv:101``
+     - ``sbp_upd.sv:338``
      - data
      - drop_term
      - ``lane_need[LaneBim] = bim_need && bim_on;``
@@ -252,7 +252,7 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - killed
    * - 20
      - upd
-     - ``sbp_upd.sv:387``
+     - ``sbp_upd.sv:780``
      - control
      - flip_constant_bit
      - ``mask_owner_valid = 1'b0;``
@@ -404,7 +404,7 @@ Mutant 17 (``sbp_ubtb.sv:226``, ``swap_d_q``, ``train_match[i] = valid_d[i] && .
 
 Mutant 29 (``sbp_vpv.sv:149``, ``!(redirect_valid_i &&``) was killed by ``unit_vp`` in the first run. Its line is gone since the replay hold was changed to treat the redirect of the request's own cycle apart, so the row was removed, and mutant 32 was drawn with seed ``starboard-mutants-3`` as one data line.
 
-Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``) had survived and was waived, because the dropped term is low only for a load that commits without a valid record, which the interface does not allow. Its line is no longer in ``sbp_vp.sv``, so the row was removed, and mutant 33 was drawn with seed ``starboard-mutants-4`` as one data line.
+Mutant 23 (``sbp_vp.sv``, ``drop_term``, ``commit_load[l] = commit_i[l].valid && commit_i[l].is_load && commit_known[l];``) had survived and was waived, because the dropped term is low only for a load that commits without a valid record, which the interface does not allow. Its line is no longer in ``sbp_vp.sv``, so the row was removed, and a row 33 was drawn with seed ``starboard-mutants-4``. That row left the table when the FTQ entry stopped storing the unread push and size fields, and the present mutant 33 was drawn with seed ``starboard-mutants-5``.
 
 Mutant 25 (``sbp_vp_record.sv``, ``flip_constant_bit``, ``query_count_o[w] = '0;``) was killed by ``unit_vp``. Its line is gone since the record adds its in-flight counts in a tree of pairs, so the row was removed, and mutant 34 was drawn with seed ``starboard-mutants-6`` as one control line.
 
@@ -412,7 +412,7 @@ Mutant 19 (``sbp_upd.sv``, ``reset_value``, ``lane_take_next[l] = lane_valid_q[l
 
 Mutant 13 (``sbp_pwr.sv``, ``reset_value``, ``increment[CNT_MISPREDICT_RET] = increment_t'(perf_i.mispredict_ret);``) was killed by ``unit_pwr``. Its line is gone since the counters add their registered events one cycle late, so the row was removed. Mutant 27 (``sbp_vp_store.sv``, ``reset_value``, ``fetch_want = head_can || second_can;``) was killed by ``unit_vp``. Its line is gone since the store computes its fetch choice for every case of the S1 lookup. Mutants 36 and 37 were drawn with seed ``starboard-mutants-8`` as two data lines.
 
-The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (to lines 101 and 387). Both are found by their text, as before. The proof of mutant 20 now reads ``sbp_upd_decode.sv`` and ``sbp_upd_queue.sv`` as well, and leaves ``mask_owner_pc`` unmatched in place of ``mask_owner``, the slot that the start PC was read from before the split.
+The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (now lines 112 and 457). Both are found by their text, as before.
 
 Known limitations
 -----------------
@@ -420,4 +420,4 @@ Known limitations
 * Every result above comes from one run of each mutant. The run took 752 s within CI on a shared machine. Most of each run is the Verilator build of the unit testbench.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 7 kills come from design assertions that the tests enable (06, 09, 10, 12, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
+* 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 20, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).

@@ -37,7 +37,7 @@ The scripts ``syn/orfs/run.sh`` and ``syn/pnr/run.sh`` read the sources from the
    ``PNR_TIME_LIMIT``, 7200, "Limit of each layout step in seconds"
    ``PNR_WORK``, ``build/pnr``, "Work directory, with one subdirectory per top"
    ``PNR_CORES``, 4, "Cores the flow may use, at most 4"
-   ``PNR_PARAMS_<unit>``, "``Depth 16`` for ``ftq``, else empty", "Parameters of the top as names and values, for a layout at reduced size. ``make pnr-<unit>`` passes them to ``syn/pnr/run.sh`` as ``PNR_PARAMS``, so a ``PNR_PARAMS`` of your own is used only when you call the script directly."
+   ``PNR_PARAMS_<unit>``, "As set in ``syn/synth.mk`` for ``ftq``, ``ubtb``, ``hist``, ``vpv``, ``upd`` and ``pwr_filter``, else empty", "Parameters of the top as names and values, for a layout at reduced size. ``PNR_PARAMS_<module>`` of a top module, where set (the value predictor's submodules), is used instead of the unit's list. ``make pnr-<unit>`` passes them to ``syn/pnr/run.sh`` as ``PNR_PARAMS``, so a ``PNR_PARAMS`` of your own is used only when you call the script directly."
    ``NETLIST``, see `Netlist simulation`_, "Netlist to simulate"
    ``NETLIST_TEST``, ``top_zero_bubble``, "Test that ``netlist-harness`` runs"
    ``NETLIST_INSTS``, 30000, "Instructions of each program that ``netlist-harness`` runs"
@@ -183,7 +183,7 @@ Layout flow
    ``PLACE_PINS_ARGS``, "``-min_distance 1 -min_distance_in_tracks``, because a unit alone has far more ports per cell than the whole design (the 1,888 pins of ``sbp_pipe`` did not fit its die at the default two tracks)"
    ``PRE_IO_PLACEMENT_TCL``, "``syn/pnr/clock_pin.tcl``, which places ``clk_i`` in the middle of the bottom edge and keeps every other pin eight tracks away from it, because CTS routes the clock with wider wires and a pin one track away broke the M5 spacing rule in ``make pnr-ittage``"
 
-``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 118 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_). The 118 ps is the clock latency at a table macro of ``sbp_ittage`` at BC in that run, the only insertion delay measured so far, and it serves every unit. It must be compared with the insertion delay of the next CTS report.
+``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 118 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_). The 118 ps is the clock latency at a table macro of ``sbp_ittage`` at BC in the run that stopped in CTS, and it serves every unit. The later run of the unit reached a table macro 169.0 ps and its flops 146.9 ps to 203.8 ps after the clock pin at WC (see `Layout figures`_), so the figure must be chosen again from the next CTS reports.
 
 Until CTS, every path of ``clk_core`` is false and the ports are timed against ``clk_i`` as in synthesis. Placement buffers the reset nets, so the reset false path is needed only up to placement as well. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the reset exception, the ``clk_i`` port delays and the ``clk_core`` exceptions, so that CTS repairs hold, recovery and removal against the real trees, and the hook after CTS propagates the clocks. The changes are kept in the constraints that CTS writes, and every later step, the final report included, times the ports against ``clk_core`` and times recovery and removal with propagated clocks. The global router warns that it skips ``updated_clks.sdc`` because there are two clocks, and STA warns that the virtual clock cannot be propagated. Both warnings are expected.
 
@@ -218,7 +218,7 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the mask port keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables is checked by lint and elaboration only, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. No make target builds it and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
@@ -322,7 +322,7 @@ On ``a3a5d62`` the worst path as synthesized, 289.7 ps over 56 cells, runs from 
 Units alone
 ~~~~~~~~~~~
 
-Each unit was synthesized alone by ``make synth-<unit>`` with 600 ps on every port, so the worst path is often port to port and spends 1,200 ps on the port delays. A commit written as "from X" was not recorded with the run. It is the last commit that changed the unit before the figure was written down. Up to commit ``d59c67c``, no commit after the run changed the module files of ``sbp_pipe``, ``sbp_hist``, ``sbp_ftq``, ``sbp_upd``, ``sbp_vpv`` or ``sbp_pwr`` (the shared packages aside), and those of every other unit have changed since its run. The runs marked speed used the flow's speed script and were not repeated.
+Each unit was synthesized alone by ``make synth-<unit>`` with 600 ps on every port, so the worst path is often port to port and spends 1,200 ps on the port delays. A commit written as "from X" was not recorded with the run. It is the last commit that changed the unit before the figure was written down. Every unit has changed since its run alone, so these figures are of older RTL. The full-size timing of the current RTL comes from ``make synth``. The runs marked speed used the flow's speed script and were not repeated.
 
 .. csv-table::
    :header-rows: 1

@@ -8,7 +8,7 @@ By default the design also runs in lockstep with the reference model of :doc:`re
 Running the tests
 -----------------
 
-Every test is a make target that builds the simulator once into ``build/harness/`` (``HARNESS_BUILD`` moves it) and runs it with a fixed seed, random initial state (``+verilator+rand+reset+2``, ``--x-initial unique``) and assertions on (``--assert +define+SBP_ASSERT_ON``). The random initial state is drawn with seed 7, and the random tests use a seed of their own (``HARNESS_STATE_SEED`` in ``dv/harness/tests.mk``).
+Every test is a make target that builds the simulator once into ``build/harness/`` (``HARNESS_BUILD`` moves it) and runs it with a fixed seed, random initial state (``+verilator+rand+reset+2``, ``--x-initial unique``) and assertions on (``--assert +define+SBP_ASSERT_ON``). The random initial state is drawn with seed 7, except in ``top_random_2`` to ``top_random_4``, which use 12 to 14 (``HARNESS_STATE_SEED`` in ``dv/harness/tests.mk``).
 
 .. code-block:: sh
 
@@ -620,7 +620,7 @@ One run of ``make test`` on the design of this commit (the lockstep comparison o
 Coverage
 --------
 
-``make coverage`` runs every test of ``make test`` on simulators built with Verilator's ``--coverage-line``, merges the data of every run with ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. Each coverage simulator is built into its own folder, named as the normal one with a ``_cov`` suffix, and each run writes ``build/infra/coverage/data/<test>.<run>.dat``. You can also run ``make test COVERAGE=1``, which prints the usual ``N passed, N failed`` line, and then ``make coverage-report``, which checks the data of that run without running the tests again.
+``make coverage`` runs every test of ``make test`` on simulators built with Verilator's ``--coverage-line``, merges the data of every run with ``verilator_coverage`` and checks it with ``dv/coverage/report.py``. Each coverage simulator is built into its own folder, named as the normal one with a ``_cov`` suffix, and each run writes ``build/infra/coverage/data/<test>.dat``, or ``<test>.<run>.dat`` for a test of several runs. You can also run ``make test COVERAGE=1``, which prints the usual ``N passed, N failed`` line, and then ``make coverage-report``, which checks the data of that run without running the tests again.
 
 Only the files of ``rtl/sbp.f`` are counted. Verilator's ``--coverage-line`` produces two kinds of point, and the report gives one figure for each:
 
@@ -635,9 +635,9 @@ Only the files of ``rtl/sbp.f`` are counted. Verilator's ``--coverage-line`` pro
    * - Branch
      - Points of type ``branch``: the two arms of every ``if`` (the ``if`` arm and the ``else`` arm, which is counted even when the source has no ``else``) and the two arms of every ``?:`` conditional (``cond_then`` and ``cond_else``), including those in continuous assignments.
 
-A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan reads zero or cannot be found in its test's log. A unit below 90% is marked in the report but does not fail the check on its own. The report ends with ``N passed, N failed`` over these checks, one for each cover point.
+A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan reads zero or cannot be found in its test's log. A unit below 90% is marked in the report and fails the check. The report ends with ``N passed, N failed`` over these checks: data from every test, the two whole-design figures, the figures of every unit and one check for each cover point.
 
-Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The only row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. No unit is left out.
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The other three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. No unit is left out whole.
 
 The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached.
 
@@ -768,7 +768,7 @@ Continuous integration
      - ``make mutants``
      - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
 
-The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row (or the test added for it), and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
+The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
 One run of ``bash .ci/run`` on a clean clone of commit ``60c3468`` with an empty HOME, on two cores (``taskset -c 2,3``) of a machine that ran a synthesis on four others, took 3,151 s (52.5 minutes, 3,147 s of them in the steps) and ended with ``211 passed, 0 failed``. The steps took 21 s (lint), 37 s (elab), 1,674 s (test, 65 passed), 1 s (coverage, 106 passed), 556 s (formal, 9 passed) and 858 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
