@@ -17,6 +17,8 @@ class RefTop;
 
 namespace sbp {
 
+class ApbMaster;
+
 // Register map from the software header
 struct RegMap {
   uint32_t id = 0;
@@ -94,6 +96,8 @@ struct TestSpec {
   std::vector<Check> checks;
   // The reference model in every cycle, before the clock edge
   std::function<void(const Trace &, const ref::RefTop &, uint64_t)> watch;
+  // Register accesses of the test's own, started in every cycle of the run before its inputs are driven
+  std::function<void(uint64_t, ApbMaster &, const CoreStats &)> apb_step;
 
   double min_throughput = 0;
   bool check_latency = false;
