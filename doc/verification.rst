@@ -385,6 +385,9 @@ Tests
    * - ``test-top_value_mark_burst``
      - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance, and at least one hold must start with an eligible pick of its set in S4 or S5. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
      - 1 lost mark, 1 hold ended, 1 eligible pick in S4 or S5 at a hold start
+   * - ``test-top_value_pause``
+     - Program ``stride_one`` at full fetch. ``CTRL.VP_EN`` is cleared over APB eight times, about 1,300 loads apart, and set again after 2 or 3 cycles (2 cycles is the shortest pause that two back-to-back writes give). Each pause starts when an eligible pick at full confidence is in S4 or S5. ``STATUS.VP_SWEEP`` must read clear before every pause. After every pause in which a committed load read its record while ``VP_EN`` was clear, it must read set within four reads after the write that sets ``VP_EN`` and clear again within 272 cycles of that write, and in the reference model nothing may be released from the third cycle after the discard until the sweep ends. No used value may be wrong. The load must be used for at least half of its instances before the first pause and after every sweep, each time counted from 500 instances after the sweep ended.
+     - 3 pauses with a discarded training, 3 of them with a confident pick held in S4 or S5
    * - ``test-top_value_dr7``
      - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Replays are delayed by up to 150 cycles, redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending.
      - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay

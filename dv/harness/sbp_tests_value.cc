@@ -3,11 +3,14 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <iterator>
 #include <map>
 #include <memory>
 
 #include "ref_top.h"
+#include "sbp_apb.h"
 #include "sbp_bench.h"
+#include "sbp_regs.h"
 
 namespace sbp {
 
@@ -24,6 +27,12 @@ constexpr uint32_t kSettle = 64;
 // other loads that want it, one below full confidence to the fourth
 constexpr uint64_t kTakeAtFull = 5;
 constexpr uint64_t kTakeBelowFull = 4;
+
+// A sweep clears 256 rows; STATUS must show it ended by 272 cycles after the write
+constexpr uint64_t kSweepLimit = 272;
+
+// VP_SWEEP must read set within this many STATUS reads after the write that sets VP_EN
+constexpr int kSweepPolls = 4;
 
 // Ahead of the first training accepted after a lost mark, at most 15
 // operations land; the hold ends in the cycle after that training lands
@@ -98,9 +107,9 @@ double coverage_of(const Trace &trace, const CoreStats &core, const std::string 
 // Run one generated program at full fetch under light commit stalls and
 // redirects, with a watch that follows the reference model in every cycle
 template <typename Watch>
-void add_watched(TestSpec &spec, const std::string &program, uint64_t seed,
-                 void (*follow)(Watch &, const Trace &, const ref::RefTop &, uint64_t),
-                 std::function<void(const Watch &, const Trace &, const PhaseResult &, const Fail &)> judge) {
+std::shared_ptr<Watch> add_watched(TestSpec &spec, const std::string &program, uint64_t seed,
+                                   void (*follow)(Watch &, const Trace &, const ref::RefTop &, uint64_t),
+                                   std::function<void(const Watch &, const Trace &, const PhaseResult &, const Fail &)> judge) {
   spec.programs = {program};
   spec.seed = seed;
   spec.core.fetch_ready = 1.0;
@@ -115,6 +124,7 @@ void add_watched(TestSpec &spec, const std::string &program, uint64_t seed,
   spec.checks.push_back([watch, judge](const Trace &trace, const std::vector<PhaseResult> &runs, const Fail &fail) {
     judge(*watch, trace, runs[0], fail);
   });
+  return watch;
 }
 
 // Roles swap on the wide way
@@ -567,6 +577,235 @@ void add_mark_burst(TestSpec &spec) {
   spec.core.rename_min = spec.core.rename_max = 2;
   spec.core.wb_max = 1;
 }
+
+// Short pauses of the value predictor while loads commit
+
+struct PauseStep {
+  uint64_t at_load = 0;  // committed loads before the pause starts
+  uint64_t gap = 0;      // cycles with VP_EN clear
+};
+
+const PauseStep kPauses[] = {{1400, 2}, {2700, 3}, {4000, 2}, {5300, 3}, {6600, 2}, {7900, 3}, {9200, 2}, {10500, 3}};
+
+struct Pause {
+  uint64_t gap = 0;
+  size_t start_pos = 0;        // committed instructions when the clearing write was queued
+  bool status_before = false;  // STATUS read just before the pause
+  bool sweep_before = false;   // VP_SWEEP set in it
+  uint64_t clear_done = 0;     // cycles in which the two CTRL writes completed
+  uint64_t set_done = 0;
+  uint64_t off_cycles = 0;     // cycles with VP_EN clear in the model
+  uint64_t discard_cycles = 0; // cycles in which load lanes read their record with VP_EN clear
+  uint64_t first_discard = 0;
+  uint64_t barred = 0;         // confident picks in S4 or S5 kept from release after the discard
+  uint64_t late_releases = 0;  // releases from the third cycle after the discard to the sweep's end
+  bool model_sweep = false;
+  bool model_sweep_done = false;
+  int polls = 0;
+  uint64_t rise = 0;           // first STATUS capture with VP_SWEEP set
+  uint64_t fall = 0;           // first capture with it clear again
+  size_t resume_pos = 0;       // committed instructions when the fall was read
+};
+
+struct PauseWatch {
+  bool model = false;
+  uint64_t cycle = 0;          // the last cycle watched
+  bool load_committed = false; // a load lane committed in that cycle
+  bool confident = false;      // an eligible pick at full confidence in S4 or S5 then
+  enum class Step { Wait, Clearing, Setting, Polling, Resume } step = Step::Wait;
+  bool poll_out = false;
+  std::vector<Pause> pauses;
+  std::vector<std::string> problems;
+};
+
+void pause_watch(PauseWatch &watch, const Trace &, const ref::RefTop &top, uint64_t cycle) {
+  watch.model = true;
+  watch.cycle = cycle;
+  const ref::VpIn &in = top.wires().vp_in;
+  const ref::RefVp &vp = top.vp();
+  std::vector<ref::VpStagePick> picks = vp.late_picks();
+
+  // Follow the open pause until the model's sweep after it ends
+  bool open = watch.step != PauseWatch::Step::Wait && !watch.pauses.empty() && !watch.pauses.back().model_sweep_done;
+  if (open) {
+    Pause &pause = watch.pauses.back();
+    if (!in.cfg.en_vp) pause.off_cycles++;
+    if (!in.cfg.en_vp && watch.load_committed) {
+      if (pause.discard_cycles++ == 0) pause.first_discard = cycle;
+    }
+    // A pick judged in S3 after the discard is in S4 two cycles after it and
+    // would release a cycle later; older picks may still release before that
+    bool discarded = pause.discard_cycles > 0;
+    if (discarded && cycle >= pause.first_discard + 2 && cycle <= pause.first_discard + 4) {
+      for (const ref::VpStagePick &pick : picks) {
+        if (pick.valid && pick.conf == ref::VpConfMax && !pick.eligible) pause.barred++;
+      }
+    }
+    if (discarded && cycle >= pause.first_discard + 3) {
+      for (const ref::VpRelease &release : top.wires().vp.release) {
+        if (release.valid) pause.late_releases++;
+      }
+    }
+    if (vp.sweep_busy()) pause.model_sweep = true;
+    if (pause.model_sweep && !vp.sweep_busy()) pause.model_sweep_done = true;
+  }
+
+  watch.load_committed = false;
+  for (const ref::CommitLane &lane : in.commit) watch.load_committed = watch.load_committed || (lane.valid && lane.is_load);
+  watch.confident = false;
+  for (const ref::VpStagePick &pick : picks) {
+    watch.confident = watch.confident || (pick.valid && pick.conf == ref::VpConfMax && pick.eligible);
+  }
+}
+
+// Clear VP_EN for the planned cycles, then poll STATUS through the sweep
+void pause_step(PauseWatch &watch, ApbMaster &apb, const CoreStats &core) {
+  const uint64_t next = watch.cycle + 1;
+  auto status_read = [&watch](std::function<void(uint32_t)> seen) {
+    watch.poll_out = true;
+    return [&watch, seen](uint32_t data, bool error) {
+      watch.poll_out = false;
+      if (error) watch.problems.push_back("STATUS read answered with PSLVERR at cycle " + std::to_string(watch.cycle));
+      seen(data);
+    };
+  };
+  switch (watch.step) {
+    case PauseWatch::Step::Wait: {
+      size_t index = watch.pauses.size();
+      if (index >= std::size(kPauses) || core.committed_loads < kPauses[index].at_load) break;
+      if (!watch.model || !watch.confident || !apb.idle()) break;
+      Pause pause;
+      pause.gap = kPauses[index].gap;
+      pause.start_pos = core.committed;
+      watch.pauses.push_back(pause);
+      apb.read(SBP_STATUS, status_read([&watch](uint32_t data) {
+        watch.pauses.back().status_before = true;
+        watch.pauses.back().sweep_before = (data & SBP_STATUS_VP_SWEEP) != 0;
+      }));
+      apb.write(SBP_CTRL, SBP_CTRL_RESET & ~SBP_CTRL_VP_EN, [&watch](uint32_t, bool error) {
+        if (error) watch.problems.push_back("CTRL write answered with PSLVERR");
+        watch.pauses.back().clear_done = watch.cycle;
+        watch.step = PauseWatch::Step::Setting;
+      });
+      watch.step = PauseWatch::Step::Clearing;
+      printf("  pause %zu: clearing VP_EN for %" PRIu64 " cycles from cycle %" PRIu64 ", after %" PRIu64
+             " loads\n",
+             index + 1, pause.gap, next + 4, core.committed_loads);
+      break;
+    }
+    case PauseWatch::Step::Setting: {
+      // A write queued now completes in the cycle after next
+      Pause &pause = watch.pauses.back();
+      if (next + 1 < pause.clear_done + pause.gap || !apb.idle()) break;
+      apb.write(SBP_CTRL, SBP_CTRL_RESET, [&watch](uint32_t, bool error) {
+        if (error) watch.problems.push_back("CTRL write answered with PSLVERR");
+        watch.pauses.back().set_done = watch.cycle;
+      });
+      watch.step = PauseWatch::Step::Polling;
+      break;
+    }
+    case PauseWatch::Step::Polling: {
+      Pause &pause = watch.pauses.back();
+      if (!apb.idle() || watch.poll_out) break;
+      if (pause.set_done && next > pause.set_done + kSweepLimit) {
+        watch.problems.push_back("pause " + std::to_string(watch.pauses.size()) + ": VP_SWEEP still set " +
+                                 std::to_string(kSweepLimit) + " cycles after the write that set VP_EN");
+        watch.step = PauseWatch::Step::Resume;
+        break;
+      }
+      if (pause.rise && next < pause.rise + 8) break;
+      apb.read(SBP_STATUS, status_read([&watch](uint32_t data) {
+        Pause &pause = watch.pauses.back();
+        uint64_t captured = watch.cycle - 1;
+        bool sweep = (data & SBP_STATUS_VP_SWEEP) != 0;
+        pause.polls++;
+        if (sweep && !pause.rise) pause.rise = captured;
+        if (!sweep && pause.rise) {
+          pause.fall = captured;
+          watch.step = PauseWatch::Step::Resume;
+        } else if (!sweep && pause.polls >= kSweepPolls) {
+          watch.step = PauseWatch::Step::Resume;
+        }
+      }));
+      break;
+    }
+    case PauseWatch::Step::Resume:
+      watch.pauses.back().resume_pos = core.committed;
+      watch.step = PauseWatch::Step::Wait;
+      break;
+    default:
+      break;
+  }
+}
+
+// Load instance at or after a commit position
+uint32_t instance_at(const Trace &trace, uint64_t pc, size_t pos) {
+  for (; pos < trace.insts.size(); pos++) {
+    if (trace.insts[pos].pc == pc) return trace.instance[pos];
+  }
+  return ~0u;
+}
+
+void add_vp_pause(TestSpec &spec) {
+  auto watch = add_watched<PauseWatch>(spec, "stride_one", 74, pause_watch, [](const PauseWatch &watch,
+                                                                             const Trace &trace,
+                                                                             const PhaseResult &run,
+                                                                             const Fail &fail) {
+    const CoreStats &core = run.core;
+    uint64_t load = 0;
+    if (!marked(trace, "load", load)) {
+      fail("the program marks no load");
+      return;
+    }
+    check_wrong_values(trace, core, fail);
+    if (!watch.model) {
+      fail("the reference model did not run (+no_ref), so the pauses were not followed");
+      return;
+    }
+    for (const std::string &problem : watch.problems) fail(problem);
+    if (watch.pauses.size() != std::size(kPauses)) {
+      fail(std::to_string(watch.pauses.size()) + " pauses started, expected " + std::to_string(std::size(kPauses)));
+    }
+
+    // Used before the first pause, and again after every sweep
+    uint32_t from = kWarmup;
+    uint64_t discarded_pauses = 0;
+    uint64_t held_pauses = 0;
+    for (size_t index = 0; index <= watch.pauses.size(); index++) {
+      uint32_t to = index < watch.pauses.size() ? instance_at(trace, load, watch.pauses[index].start_pos) : ~0u;
+      std::string what = index == 0 ? "load before pause 1" : "load after pause " + std::to_string(index);
+      if (from >= to) {
+        fail(what + ": no instance left after the warm-up");
+      } else if (coverage_of(trace, core, what, load, from, to) < 0.5) {
+        fail(what + ": used for less than half of its instances after the warm-up");
+      }
+      if (index == watch.pauses.size()) break;
+
+      const Pause &pause = watch.pauses[index];
+      std::string name = "pause " + std::to_string(index + 1);
+      printf("  %s: CTRL writes completed in cycles %" PRIu64 " and %" PRIu64 ", VP_EN clear for %" PRIu64
+             " cycles (planned %" PRIu64 "), load lanes discarded in %" PRIu64 " cycles, %" PRIu64
+             " confident picks held in S4 or S5, %" PRIu64 " late releases; VP_SWEEP %s before, rose at %" PRIu64
+             ", fell at %" PRIu64 "\n",
+             name.c_str(), pause.clear_done, pause.set_done, pause.off_cycles, pause.gap, pause.discard_cycles,
+             pause.barred, pause.late_releases, pause.sweep_before ? "set" : "clear", pause.rise, pause.fall);
+      if (pause.off_cycles != pause.gap) fail(name + ": VP_EN was not clear for the planned cycles");
+      if (!pause.status_before || pause.sweep_before) fail(name + ": VP_SWEEP was not read clear before the pause");
+      from = instance_at(trace, load, pause.resume_pos) + kWarmup;
+      if (pause.discard_cycles == 0) continue;
+      discarded_pauses++;
+      if (pause.barred > 0) held_pauses++;
+      if (!pause.rise) fail(name + ": VP_SWEEP did not rise after a training was discarded");
+      if (pause.rise && !pause.fall) fail(name + ": the sweep was not seen to end");
+      if (pause.late_releases > 0) fail(name + ": values were released after the discard and before the sweep ended");
+    }
+    printf("  %" PRIu64 " pauses discarded a training, %" PRIu64 " of them held a confident pick (at least 3 each)\n",
+           discarded_pauses, held_pauses);
+    if (discarded_pauses < 3) fail("fewer than three pauses discarded a training");
+    if (held_pauses < 3) fail("fewer than three pauses held a confident pick from release");
+  });
+  spec.apb_step = [watch](uint64_t, ApbMaster &apb, const CoreStats &core) { pause_step(*watch, apb, core); };
+}
 }  // namespace
 
 bool find_value_test(const std::string &name, TestSpec &spec) {
@@ -582,11 +821,15 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
     add_mark_burst(spec);
     return true;
   }
+  if (name == "top_value_pause") {
+    add_vp_pause(spec);
+    return true;
+  }
   return false;
 }
 
 std::vector<std::string> value_test_names() {
-  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst"};
+  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause"};
 }
 
 }  // namespace sbp
