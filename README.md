@@ -126,7 +126,7 @@ The two classes of `d59c67c` under 300 ps before placement, the training queue's
 - Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`, 620 in `top_value_mark_burst`).
 - Only the first two loads of a block are predicted, so the next-pointer load of `bump_list`, the third load of its block, is almost never used (0.56% coverage). The pattern table index lets two loads of one window share an entry when their patterns differ in the bits of their offsets, and in `hot_chain` the bucket load never reaches confidence for this reason. Both are listed in `doc/units/vp.rst`.
 - A drop mark is freed only by the next accepted training of its load or by a sweep, so marks of loads that stop running stay, and once four are left every later drop loses its mark and holds its set. After a lost mark whose hold another load ended, the load's next training takes the missing instance for a break of its stride and sets the run limit, and the load is then not released past that run length until its stride really breaks (a training that carries the drop mark or the unhold flag leaves the limit alone).
-- The bound on the training queue head's wait for its bank is reached in the unit scenario `hammerpair` and, at the top level, only in `top_random_1` (3 lookups given up) and `top_sweep` (9). No top-level test clears `CTRL.VP_EN` while confident loads are in flight, so the rule that holds releases until the sweep after a discarded training is checked by the unit scenario `pause` alone. No mutant lies on these rules, because the mutant table is drawn at random and not edited.
+- The bound on the training queue head's wait for its bank is reached in the unit scenario `hammerpair` and, at the top level, only in `top_random_1` (3 lookups given up) and `top_sweep` (9). The rule that holds releases until the sweep after a discarded training is checked by the unit scenario `pause` and by `top_value_pause`, which sees only discards of commit lanes, not of queued trainings. No mutant lies on these rules, because the mutant table is drawn at random and not edited.
 - The port model of the harness fails a run when a second rename request for the same load answers differently from the first, which the interface allows when the first came before the release. The harness renames late enough that this has not been hit.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
 - The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to +0.40% against the limit of 1%.
