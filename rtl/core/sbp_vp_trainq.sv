@@ -119,67 +119,126 @@ module sbp_vp_trainq
   assign stage_valid_o = stage_valid_q;
 
   // Accept in port order while space lasts
+  localparam int unsigned RankWidth = $clog2(VpEnqueuePorts + 1);
+  localparam int unsigned MarkCountWidth = $clog2(Marks + 1);
+
   logic      [VpEnqueuePorts-1:0] accept;
+  logic      [VpEnqueuePorts-1:0] dropped;
   vp_train_t [VpEnqueuePorts-1:0] entry;
   logic      [        PtrWidth:0] free;
+  logic      [        PtrWidth:0] offered;
   logic      [        PtrWidth:0] taken;
   logic      [               2:0] drops;
   logic      [   CommitLanes-1:0] lost;
-  logic                           known;
-  logic                           placed;
+
+  // An offer is accepted when every valid offer before it fits, so each compares its own count
+  always_comb begin
+    free    = (PtrWidth + 1)'(Depth) - level_q;
+    offered = '0;
+    taken   = '0;
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      accept[k]  = offer_valid[k] && offered < free;
+      dropped[k] = offer_valid[k] && !accept[k];
+      offered    = offered + (PtrWidth + 1)'(offer_valid[k]);
+      taken      = taken + (PtrWidth + 1)'(accept[k]);
+    end
+  end
+
+  // Mark the trainings that ended a hold, and hand each dropped load's mark to its next training
+  logic [Marks-1:0] kept;
 
   always_comb begin
-    free = (PtrWidth + 1)'(Depth) - level_q;
-    taken = '0;
-    drops = '0;
-    lost = '0;
-    known = 1'b0;
-    placed = 1'b0;
-    marks_d = marks_q;
-
-    // A training accepted while its set is held, or becoming held, can end the hold
+    kept = '0;
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       entry[k] = offer[k];
       entry[k].unhold = k < CommitLanes && offer[k].op == OP_TRAIN &&
           (hold_i[offer[k].set] || vp_set_listed(offer[k].set, becoming_valid_i, becoming_set_i));
-      accept[k] = offer_valid[k] && taken < free;
-      if (accept[k]) begin
-        taken = taken + 1'b1;
-      end
     end
-
-    // A later training of a dropped load takes over its mark
-    for (int k = 0; k < VpEnqueuePorts; k++) begin
-      for (int m = 0; m < Marks; m++) begin
+    for (int m = 0; m < Marks; m++) begin
+      kept[m] = marks_q[m].valid;
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
         if (accept[k] && same_load(offer[k], marks_q[m])) begin
           entry[k].mark = 1'b1;
-          marks_d[m].valid = 1'b0;
+          kept[m] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Give each dropped load without a mark the next free mark, in port order
+  // The ranks and the free marks are counted side by side rather than placed one drop after
+  // another, so the drop marks stay off a chain through all seven offers.
+  logic [VpEnqueuePorts-1:0]                     needs;
+  logic [VpEnqueuePorts-1:0]                     first;
+  logic [VpEnqueuePorts-1:0]                     placed;
+  logic [VpEnqueuePorts-1:0][     RankWidth-1:0] rank;
+  logic [         Marks-1:0][MarkCountWidth-1:0] free_rank;
+  logic [MarkCountWidth-1:0]                     free_marks;
+
+  always_comb begin
+    drops = '0;
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      drops = drops + 3'(dropped[k]);
+      needs[k] = dropped[k] && offer[k].op == OP_TRAIN;
+      for (int m = 0; m < Marks; m++) begin
+        if (kept[m] && same_load(offer[k], marks_q[m])) begin
+          needs[k] = 1'b0;
         end
       end
     end
 
-    // Record every drop, and leave a mark for a dropped training
+    // Only the first drop of a load in the cycle takes a mark
     for (int k = 0; k < VpEnqueuePorts; k++) begin
-      if (offer_valid[k] && !accept[k]) begin
-        drops  = drops + 1'b1;
-        known  = offer[k].op != OP_TRAIN;
-        placed = 1'b0;
-        for (int m = 0; m < Marks; m++) begin
-          if (same_load(offer[k], marks_d[m])) begin
-            known = 1'b1;
-          end
+      first[k] = needs[k];
+      for (int j = 0; j < k; j++) begin
+        if (needs[j] && same_load(
+                offer[k],
+                '{valid: 1'b1, set: offer[j].set, tag: offer[j].tag, offset: offer[j].offset}
+            )) begin
+          first[k] = 1'b0;
         end
-        for (int m = 0; m < Marks; m++) begin
-          if (!known && !placed && !marks_d[m].valid) begin
-            marks_d[m].valid = 1'b1;
-            marks_d[m].set = offer[k].set;
-            marks_d[m].tag = offer[k].tag;
-            marks_d[m].offset = offer[k].offset;
-            placed = 1'b1;
-          end
+      end
+    end
+
+    free_marks = '0;
+    for (int m = 0; m < Marks; m++) begin
+      free_rank[m] = free_marks;
+      free_marks   = free_marks + MarkCountWidth'(!kept[m]);
+    end
+
+    for (int k = 0; k < VpEnqueuePorts; k++) begin
+      rank[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        rank[k] = rank[k] + RankWidth'(first[j]);
+      end
+      placed[k] = first[k] && rank[k] < RankWidth'(free_marks);
+    end
+
+    // A later drop of the same load shares the first one's mark, or its loss
+    lost = '0;
+    for (int k = 0; k < CommitLanes; k++) begin
+      lost[k] = needs[k] && !placed[k];
+      for (int j = 0; j < k; j++) begin
+        if (placed[j] && same_load(
+                offer[k],
+                '{valid: 1'b1, set: offer[j].set, tag: offer[j].tag, offset: offer[j].offset}
+            )) begin
+          lost[k] = 1'b0;
         end
-        if (!known && !placed && k < CommitLanes) begin
-          lost[k] = 1'b1;
+      end
+    end
+
+    for (int m = 0; m < Marks; m++) begin
+      marks_d[m] = marks_q[m];
+      marks_d[m].valid = kept[m];
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        if (!kept[m] && placed[k] && RankWidth'(free_rank[m]) == rank[k]) begin
+          marks_d[m] = '{
+              valid: 1'b1,
+              set: offer[k].set,
+              tag: offer[k].tag,
+              offset: offer[k].offset
+          };
         end
       end
     end
