@@ -121,7 +121,7 @@ The cause analysis below shows that the tagged-table mask accounted for 37 of th
 
 The number of filter tag bits was chosen by measurement over the workload set (seed 26) on an earlier state of the other units, with the workload test that ``top_power_reads`` and ``top_power_mispredict`` later replaced. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
 
-The figures below are from one run of ``make test-top_power_mispredict`` (seed 26), which runs the same gated and ungated phases as ``make test-top_power_reads``, with the reference model not run.
+The figures below are from the run of ``make test-top_power_mispredict`` (seed 26) within the CI run of commit ``578edf2``, which runs the same gated and ungated phases as ``make test-top_power_reads``, with the reference model not run.
 
 .. list-table::
    :header-rows: 1
@@ -134,83 +134,97 @@ The figures below are from one run of ``make test-top_power_mispredict`` (seed 2
      - Conditional mispredictions gated
      - Conditional mispredictions ungated
      - Rise
+   * - ``bump_list``
+     - 2,790.4
+     - 7,495.5
+     - 0.372
+     - 341
+     - 344
+     - −0.87%
    * - ``counter_loop``
-     - 1,470.4
-     - 4,427.3
-     - 0.332
-     - 87
-     - 93
-     - −6.45%
+     - 2,660.1
+     - 5,702.3
+     - 0.467
+     - 92
+     - 95
+     - −3.16%
    * - ``hash_probe``
-     - 3,027.3
-     - 9,507.4
-     - 0.318
-     - 4,916
-     - 4,953
-     - −0.75%
+     - 4,484.6
+     - 10,944.1
+     - 0.410
+     - 4,985
+     - 4,892
+     - 1.90%
+   * - ``hot_chain``
+     - 2,074.3
+     - 6,676.0
+     - 0.311
+     - 1,497
+     - 1,497
+     - 0.00%
    * - ``jump_table``
-     - 608.5
-     - 3,069.0
-     - 0.198
+     - 1,271.8
+     - 3,714.3
+     - 0.342
      - 30
      - 30
      - 0.00%
    * - ``many_functions``
-     - 5,416.9
-     - 20,915.5
-     - 0.259
-     - 381
-     - 374
-     - 1.87%
+     - 7,198.9
+     - 22,614.8
+     - 0.318
+     - 379
+     - 377
+     - 0.53%
    * - ``narrow_wide``
-     - 2,542.9
-     - 6,224.0
-     - 0.409
-     - 169
-     - 169
-     - 0.00%
+     - 4,021.5
+     - 7,759.1
+     - 0.518
+     - 166
+     - 167
+     - −0.60%
    * - ``pointer_chase``
-     - 8,461.7
-     - 17,585.6
-     - 0.481
+     - 9,519.4
+     - 18,713.6
+     - 0.509
+     - 12,496
      - 12,502
-     - 12,502
-     - 0.00%
+     - −0.05%
    * - ``recursion``
-     - 686.2
-     - 4,181.4
-     - 0.164
+     - 1,495.6
+     - 5,040.2
+     - 0.297
      - 93
      - 93
      - 0.00%
    * - ``strided_sum``
-     - 1,610.2
-     - 6,934.7
-     - 0.232
+     - 3,317.1
+     - 8,674.0
+     - 0.382
      - 66
      - 66
      - 0.00%
    * - ``ubtb_loop``
-     - 1,158.8
-     - 4,202.7
-     - 0.276
-     - 49
-     - 49
+     - 2,295.4
+     - 5,344.5
+     - 0.429
+     - 46
+     - 46
      - 0.00%
    * - ``window_straddle``
-     - 724.6
-     - 3,098.9
-     - 0.234
-     - 19
-     - 19
+     - 1,445.6
+     - 3,825.8
+     - 0.378
+     - 20
+     - 20
      - 0.00%
    * - Whole set
-     - 2,465.4
-     - 7,411.7
-     - 0.333
-     - 18,312
-     - 18,348
-     - −0.20%
+     - 3,421.9
+     - 8,337.1
+     - 0.410
+     - 20,211
+     - 20,129
+     - 0.41%
 
 The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%.
 
