@@ -20,7 +20,7 @@ Tests are named as ``make list-tests`` prints them, and you run one with ``make 
    * - Known issue
      - A limit that the README lists under known issues, given with its reason.
 
-The statuses come from the CI run of commit ``60c3468`` (``bash .ci/run``), which ended with ``211 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. Since then the RTL has changed only in the FTQ's selection of the fetch block fields (commit ``724f52e``). On that commit ``unit_ftq``, ``harness_selftest`` and every top-level test named individually below were run again and passed, and the figures of the top-level tests come from those runs. ``make synth`` last ran on commit ``a3a5d62``, before that change, and its slacks below are after the floorplan repair (see :doc:`synthesis`).
+The statuses come from the CI run of commit ``578edf2`` (``bash .ci/run``), which ended with ``212 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the top-level tests named below come from the earlier runs that the rows give, on the RTL before the value predictor's changes of ``578edf2``, unless a row says otherwise. ``make synth`` ran on ``578edf2``, and its slacks below are after the floorplan repair (see :doc:`synthesis`).
 
 .. list-table::
    :header-rows: 1
@@ -97,13 +97,13 @@ The statuses come from the CI run of commit ``60c3468`` (``bash .ci/run``), whic
      - high
      - Counts for all four ways in S3, the fused multiply-add in S4, confidence and tracker insert in S5.
      - ``make synth`` (path classes ``value_s3``, ``value_s4`` and ``value_s5``)
-     - Met by ``make synth`` on ``a3a5d62``, with 659.6 ps, 1,600.2 ps and 2,030.2 ps of slack.
+     - Met by ``make synth`` on ``578edf2``, with 734.5 ps, 1,617.5 ps and 2,052.3 ps of slack.
    * - DR-12
      - FTQ hot fields of about 7,100 bits and a tracker of 5,568 bits as flop arrays.
      - medium
      - Every flop array at or under 4,096 bits, split by field and access pattern. Read-once metadata goes to register-file macros.
      - ``make synth`` (flop-array check, which fails the run above 4,096 bits)
-     - Met by ``make synth`` on ``a3a5d62``. None of its 362 arrays and memories is over 4,096 bits, and the largest holds exactly 4,096.
+     - Met by ``make synth`` on ``578edf2``. None of its 363 arrays and memories is over 4,096 bits, and the largest holds exactly 4,096.
    * - DR-13
      - A predicted load writes back a wrong value and the core commits a consumer of it in the next cycle, before the flush request, so a wrong result commits and the replay cuts below a committed offset.
      - high
@@ -157,7 +157,7 @@ The statuses come from the CI run of commit ``60c3468`` (``bash .ci/run``), whic
      - check
      - No change. The S1 path class of the synthesis report includes the filter.
      - ``make synth`` (path class ``s1_index_hash``)
-     - Met by ``make synth`` on ``a3a5d62``, with 1,204.8 ps of slack. The worst path of the class now ends at the value store macros.
+     - Met by ``make synth`` on ``578edf2``, with 1,156.4 ps of slack. The worst path of the class ends at the value store macros.
    * - DR-22
      - A store of 512 sets with six narrow and two wide ways was proposed, so that both wide loads of one window are held. On a loop of 32 windows, each with a conditional and one load, whose write-back buffer evicts every set before its next training, gating reads BTB 1, bimodal 1, tagged 2, value lookup 6 and value fetch 6 macros, 16 in all, against 28 ungated. That is 57%.
      - high
@@ -175,7 +175,7 @@ The statuses come from the CI run of commit ``60c3468`` (``bash .ci/run``), whic
      - high
      - Change rejected.
      - ``make synth`` (path class ``value_s3``)
-     - Met by ``make synth`` on ``a3a5d62``, with 659.6 ps of slack.
+     - Met by ``make synth`` on ``578edf2``, with 734.5 ps of slack.
    * - DR-25
      - Two narrow entries of one set both turn wide in one cycle. Landing both would put two loads in the single wide way and lose an entry without counting a drop.
      - medium

@@ -250,45 +250,45 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``a3a5d62``, whose RTL is that of the latest commit, passed. The Yosys step took 2,094 s with a peak of 3.0 GB, the timing as synthesized 180 s and the floorplan repair 1,293 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 913,818 cells, 93,257 registers and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits). The worst setup slack is 289.7 ps as synthesized and 321.3 ps after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. After the repair every class has more than 300 ps.
+``make synth`` on commit ``578edf2`` passed. Later commits change only documents. The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
 
-.. csv-table:: Worst path of each class, ``make synth`` on ``a3a5d62``, after the floorplan repair
+.. csv-table:: Worst path of each class, ``make synth`` on ``578edf2``, after the floorplan repair
    :header-rows: 1
    :widths: 24 10 7 29 30
 
    Class, Slack, Cells, Start, End
-   ``without_reset_sync``, 321.3, 55, ``u_btb/sweep_busy_o``, ``fetch_block_o[4]``
-   ``unit_u_vp``, 444.5, 64, ``u_vp/u_trainq/level_q[0]``, ``u_vp/u_trainq/marks_q[41]``
-   ``unit_u_pwr_filter``, 492.6, 65, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[400]``
-   ``unit_u_hist``, 562.4, 62, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[112]``
-   ``unit_u_upd``, 575.9, 63, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[4].g_lane.u_tage_wbb/state_q[1]``
-   ``value_s3``, 659.6, 62, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[682]``
-   ``unit_u_vpv``, 666.7, 55, ``u_ftq/head_o[5]``, ``u_vpv/vflush_pending_idx_o[4]``
-   ``unit_u_pwr``, 712.4, 60, ``u_btb/sweep_busy_o``, ``u_pwr/increment[135]``
-   ``unit_u_tage``, 733.0, 59, ``u_btb/sweep_busy_o``, ``u_tage/g_table[4].g_bank[0]`` macro
-   ``unit_u_ubtb``, 752.3, 42, ``u_vpv/vflush_pending_idx_o[4]``, ``u_ubtb/entry_q[762]``
-   ``unit_u_ftq``, 822.2, 60, ``u_btb/sweep_busy_o``, ``u_ftq/head_ready_q``
-   ``s1_fold_advance``, 840.0, 56, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[127]``
-   ``unit_u_ittage``, 856.9, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
-   ``unit_u_btb``, 895.5, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
-   ``unit_u_pipe``, "1,019.5", 36, ``boot_addr_i[14]``, ``u_pipe/s1_pc_q[47]``
-   ``redirect_to_folds``, "1,061.0", 46, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_hist/folds_o[82]``
-   ``unit_u_ras``, "1,070.2", 48, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[27][45]``
-   ``redirect_to_pc``, "1,072.4", 43, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[7]``
-   ``s1_index_hash``, "1,204.8", 36, ``u_pipe/s1_pc_q[14]``, ``u_vp/u_store/g_bank[0]`` macro
-   ``s1_loop_pc``, "1,558.3", 36, ``u_pipe/s1_pc_q[14]``, ``u_pipe/s1_pc_q[47]``
-   ``s3_tables_to_pc``, "1,568.0", 47, ``u_tage/meta_o[20]``, ``u_pipe/s1_pc_q[27]``
-   ``value_s4``, "1,600.2", 35, ``u_vp/s4_lane_q[282]``, ``u_vp/s5_lane_q[110]``
-   ``s3_to_ftq``, "1,615.1", 38, ``u_pipe/s3_q[77]``, ``u_ftq/head_ready_q``
-   ``reset_as_data``, "1,861.4", 25, ``u_reset_sync.ready_o``, ``u_pwr_filter/g_table[7].set_q[400]``
-   ``s1_index_hash_folds``, "1,865.4", 28, ``u_hist/folds_o[150]``, ``u_tage/g_table[6].g_bank[0]`` macro
+   ``unit_u_vp``, 256.4, 74, ``u_vp/u_trainq/head_o[82]``, ``u_vp/u_trainq/level_q[4]``
+   ``without_reset_sync``, 256.4, 74, ``u_vp/u_trainq/head_o[82]``, ``u_vp/u_trainq/level_q[4]``
+   ``unit_u_pwr_filter``, 559.8, 64, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[400]``
+   ``unit_u_vpv``, 588.9, 55, ``u_ftq/head_o[5]``, ``u_vpv/pending_off_q[2]``
+   ``unit_u_hist``, 609.9, 63, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[112]``
+   ``unit_u_upd``, 668.0, 62, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[7].g_lane.u_tage_wbb/state_q[3]``
+   ``value_s3``, 734.5, 59, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[636]``
+   ``unit_u_pwr``, 778.0, 59, ``u_btb/sweep_busy_o``, ``u_pwr/increment[135]``
+   ``unit_u_ubtb``, 782.5, 43, ``u_vpv/vflush_pending_idx_o[1]``, ``u_ubtb/entry_q[762]``
+   ``unit_u_tage``, 800.4, 58, ``u_btb/sweep_busy_o``, ``u_tage/g_table[7].g_bank[0]`` macro
+   ``unit_u_ftq``, 841.0, 61, ``u_btb/sweep_busy_o``, ``u_ftq/head_ready_q``
+   ``s1_fold_advance``, 887.5, 57, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[127]``
+   ``unit_u_ittage``, 905.6, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
+   ``unit_u_btb``, 944.3, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
+   ``unit_u_pipe``, "1,016.5", 36, ``boot_addr_i[11]``, ``u_pipe/s1_pc_q[47]``
+   ``redirect_to_folds``, "1,036.2", 48, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_hist/folds_o[82]``
+   ``redirect_to_pc``, "1,043.2", 43, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[7]``
+   ``unit_u_ras``, "1,115.9", 49, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[27][45]``
+   ``s1_index_hash``, "1,156.4", 37, ``u_pipe/s1_pc_q[14]``, ``u_vp/u_store/g_bank[0]`` macro
+   ``s1_loop_pc``, "1,555.3", 36, ``u_pipe/s1_pc_q[11]``, ``u_pipe/s1_pc_q[47]``
+   ``s3_tables_to_pc``, "1,591.9", 49, ``u_tage/meta_o[41]``, ``u_pipe/s1_pc_q[27]``
+   ``s3_to_ftq``, "1,597.7", 38, ``u_pipe/s3_q[77]``, ``u_ftq/head_ready_q``
+   ``value_s4``, "1,617.5", 38, ``u_vp/s4_lane_q[285]``, ``u_vp/s5_lane_q[110]``
+   ``s1_index_hash_folds``, "1,865.3", 28, ``u_hist/folds_o[150]``, ``u_tage/g_table[6].g_bank[0]`` macro
+   ``reset_as_data``, "1,879.9", 24, ``u_reset_sync.ready_o``, ``u_pwr_filter/g_table[7].set_q[400]``
    ``s1_loop_ubtb``, "1,894.4", 29, ``u_ubtb/valid_q[57]``, ``u_pipe/s1_pc_q[47]``
-   ``value_s5``, "2,030.2", 22, ``u_vp/s5_idx_q[0]``, ``u_vpv/tag_q[356]``
+   ``value_s5``, "2,052.3", 24, ``u_vp/s5_idx_q[0]``, ``u_vpv/tag_q[289]``
    ``s3_override_pc``, "2,070.9", 30, ``u_pipe/s3_q[79]``, ``u_pipe/s1_pc_q[27]``
 
-The micro-BTB's S1 loop is unchanged by the value store's early S1 set: ``s1_loop_pc`` has 1,558.3 ps against 1,547.7 ps on ``d59c67c``, and ``s1_loop_ubtb`` 1,894.4 ps against 1,920.7 ps.
+The micro-BTB's S1 loop is unchanged: ``s1_loop_pc`` has 1,555.3 ps against 1,558.3 ps on ``a3a5d62`` and 1,547.7 ps on ``d59c67c``, and ``s1_loop_ubtb`` 1,894.4 ps in both of the last two runs.
 
-The previous run, on commit ``d59c67c``, passed with 76.0 ps both as synthesized and after the repair (Yosys 1,602 s, floorplan 1,099 s, 918,804 cells, 93,211 registers). Its worst classes were the training queue's drop-mark path (76.0 ps, ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]``), the update engine's read count in front of ``u_pwr/rd_update_q`` (141.1 ps) and ``unit_u_hist`` (497.7 ps).
+The two runs before, on ``d319da2`` and ``a3a5d62``, also passed. On ``a3a5d62`` the worst path ran from the BTB's sweep flag through the S3 override and the FTQ to ``fetch_block_o[4]`` (289.7 ps as synthesized, 321.3 ps after the repair, 913,818 cells). On ``d319da2``, which holds the FTQ change, the ports have more than 400 ps, and the worst path was the training queue's drop-mark path (208.6 ps as synthesized and after the repair, 917,766 cells, Yosys 1,760 s, floorplan 1,182 s). The run of ``d59c67c`` passed with 76.0 ps (Yosys 1,602 s, floorplan 1,099 s, 918,804 cells, 93,211 registers). Its worst classes were the training queue's drop-mark path (76.0 ps, ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]``), the update engine's read count in front of ``u_pwr/rd_update_q`` (141.1 ps) and ``unit_u_hist`` (497.7 ps).
 
 .. csv-table:: Cells of each unit, ``make synth`` on ``d59c67c``
    :header-rows: 1
@@ -312,12 +312,15 @@ The previous run, on commit ``d59c67c``, passed with 76.0 ps both as synthesized
 Failing and at-risk paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-No class fails, and a class with less than 300 ps before placement is treated as at risk, because placement spreads the 46 macros over the die and adds wire delay. On ``d59c67c`` two classes were under that margin, and both were restructured before ``a3a5d62``.
+No class fails, and a class with less than 300 ps before placement is treated as at risk, because placement spreads the 46 macros over the die and adds wire delay. Every at-risk path found so far was restructured and synthesized again:
 
-- The training queue's drop-mark path (76.0 ps) ran from the value store's sweep flag into ``u_trainq/marks_q``. The queue's offer valids are now registered with the sweep's next state, so the flag is off the accept chain, and ``unit_u_vp`` has 444.5 ps.
-- The update engine's SRAM read count (141.1 ps) ran from the BTB's sweep flag through the lookups' chip enables and the update engine's bank grants into a serial count of the granted reads. The update engine now hands the power unit one flag per bank port, which the power unit registers and counts in a tree in the next cycle, and ``unit_u_pwr`` has 712.4 ps. The visible counter values are unchanged, because every visible value includes the pending increment.
+- The training queue's drop-mark path ran from the value store's sweep flag into ``u_trainq/marks_q`` (76.0 ps on ``d59c67c``). The queue's offer valids were registered with the sweep's next state, and on ``a3a5d62`` the path from the queue level through the accept chain to the marks had 444.5 ps. The same path had 208.6 ps on ``d319da2``, with no change to the queue, because the synthesis of the chain varies from run to run. The drops were then given their marks side by side, from counted ranks and free marks, instead of one after another through all seven offers. On ``578edf2`` no path into ``marks_q`` is among the 40 worst endpoints.
+- The update engine's SRAM read count ran through the lookups' chip enables and the bank grants into a serial count (141.1 ps on ``d59c67c``). The update engine now hands the power unit one flag per bank port, which the power unit counts in a tree in the next cycle, and ``unit_u_pwr`` has 778.0 ps.
+- The fetch port path ran from the BTB's sweep flag through the S3 override into the FTQ's field select of ``fetch_block_o`` (289.7 ps on ``a3a5d62``). The FTQ now selects the fields on its queue state alone, so the override reaches only ``fetch_valid_o``. On the netlist of ``a3a5d62`` the worst port outside ``fetch_block_o`` was ``fetch_flush_valid_o`` with 412.8 ps (an STA run by hand), and on ``d319da2`` and ``578edf2`` no port is among the 40 worst endpoints.
 
-On ``a3a5d62`` the worst path as synthesized, 289.7 ps over 56 cells, runs from the BTB's sweep flag through the S3 override into the FTQ and out of ``fetch_block_o[4]``, whose 600 ps output delay is part of the path. The floorplan repair brings it to 321.3 ps. It is the class closest to the margin and the first candidate for a restructure. The value store's macro inputs, which failed in the runs of ``c53638f`` (-325.3 ps) and ``191c7ef`` (-351.1 ps), have 1,204.8 ps (``s1_index_hash``), because the store's S1 set and its buffer compares are registered from the next-PC select.
+On ``578edf2`` the one class under 300 ps is ``unit_u_vp``, with 256.4 ps over 74 cells from the training queue's head entry ``u_trainq/head_o`` through the value store's landing decision (whether the head lands, and whether the second entry lands with it, which needs the head's trained entry) into the pop and the queue level ``u_trainq/level_q``. The next endpoints are the queue's other pop-dependent registers at 411.2 ps and more. It is the second restructure of this unit's worst class, so the class is listed as a known issue. The level could be formed for a pop of zero, one and two in parallel, with the pop selecting one at the end, as the other pop-dependent registers already are. The value store's macro inputs have 1,156.4 ps (``s1_index_hash``), because the store's S1 set and its buffer compares are registered from the next-PC select.
+
+The new drop-mark logic was checked against the old one by simulation (``unit_vp``, whose overflow scenario loses hundreds of marks on each seed, and the top-level value tests in lockstep with the reference model, which was not changed). A bounded equivalence check of the two queues at four entries (``abc bmc3``, every output and the marks compared) found no difference in the first five cycles from reset and was stopped at the sixth after 25 minutes, and a Yosys ``equiv_simple`` run at full size did not finish in 25 minutes. Neither check is part of the project.
 
 Units alone
 ~~~~~~~~~~~
@@ -423,3 +426,6 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``d59c67c``, ``make synth``, Pass, "76.0, then 76.0", "Drop-mark path and update read count at risk, both restructured after the run"
    ``0d736ec``, ``make pnr-ittage``, Fail, "1,281.7 setup at WC, 25.2 hold at BC, 2 DRC", "Ports against ``clk_core``, spacing at the ``clk_i`` pin"
    ``a3a5d62``, ``make synth``, Pass, "289.7, then 321.3", "Worst path through the S3 override to ``fetch_block_o``"
+   ``a3a5d62``, ``make netlist-harness``, Not finished, "8.76 GB after 62 min", "Stopped in Verilator's front end, no C++ written"
+   ``d319da2``, ``make synth``, Pass, "208.6, then 208.6", "Drop-mark path at risk again, restructured after the run"
+   ``578edf2``, ``make synth``, Pass, "256.4, then 256.4", "Queue head through the landing decision to the queue level"

@@ -618,7 +618,7 @@ The checkers of these proofs are compiled into the update engine's unit testbenc
 Results
 -------
 
-One run of ``make test`` on the design of this commit (the lockstep comparison on, except for the five target tests, which judge the design alone) passed every unit test, the harness self-test and 44 of the 45 top-level tests, and every lockstep run finished with no difference. ``test-top_value_two_per_cycle`` fails on its own check (see `Known issues`_) and is listed in ``dv/known_failures.txt``. The figures of the targets, each from its own test, are given in the README's table of measured results.
+The run of ``make test`` within the CI run of commit ``578edf2`` (the lockstep comparison on, except for the five target tests, which judge the design alone) passed all 66 tests: the unit tests, the storage count, the workload purpose check, the harness self-test, the 47 top-level tests and their three lockstep twins. Every lockstep run finished with no difference, and ``dv/known_failures.txt`` lists no test. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Coverage
 --------
@@ -659,7 +659,7 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
 
 CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``60c3468``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``578edf2``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
 
 .. list-table::
    :header-rows: 1
@@ -714,14 +714,14 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 150 of 150 (100%)
      - 137 of 138 (99.3%)
    * - ``sbp_vp`` and its submodules
-     - 141 of 141 (100%)
-     - 197 of 198 (99.5%)
+     - 153 of 153 (100%)
+     - 198 of 200 (99.0%)
    * - ``sbp_vpv``
      - 56 of 56 (100%)
      - 39 of 40 (97.5%)
    * - Whole design
-     - 597 of 598 (99.8%)
-     - 768 of 772 (99.5%)
+     - 609 of 610 (99.8%)
+     - 769 of 774 (99.4%)
 
 Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
 
@@ -736,7 +736,7 @@ Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
    * - ``sbp_upd``
      - The ``else`` at line 188 of ``rtl/sva/sbp_upd_drain_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
    * - ``sbp_vp``
-     - The ``cond_then`` arm of a conditional at line 604 of ``sbp_vp.sv``.
+     - The ``cond_then`` arm of the conditional at line 606 of ``sbp_vp.sv``, a drop backlog that overflows its count. The ``cond_then`` arm at line 370 of ``sbp_vp_store.sv``, a queue head that is still waiting when its wait count already stands at 8.
    * - ``sbp_vpv``
      - The ``if`` at line 224 of ``rtl/sva/sbp_vpv_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
 
@@ -773,7 +773,7 @@ Continuous integration
 
 The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
-One run of ``bash .ci/run`` on a clean clone of commit ``60c3468`` with an empty HOME, on two cores (``taskset -c 2,3``) of a machine that ran a synthesis on four others, took 3,151 s (52.5 minutes, 3,147 s of them in the steps) and ended with ``211 passed, 0 failed``. The steps took 21 s (lint), 37 s (elab), 1,674 s (test, 65 passed), 1 s (coverage, 106 passed), 556 s (formal, 9 passed) and 858 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
+One run of ``bash .ci/run`` on a clean clone of commit ``578edf2`` with an empty HOME, on two cores (``taskset -c 0,1``) of a machine that ran a synthesis and other jobs on the six others, took 2,849 s (47.5 minutes, 2,845 s of them in the steps) and ended with ``212 passed, 0 failed``. The steps took 23 s (lint), 30 s (elab), 1,605 s (test, 66 passed), 1 s (coverage, 106 passed), 443 s (formal, 9 passed) and 742 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 Known issues
 ------------
