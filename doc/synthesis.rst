@@ -379,7 +379,7 @@ Netlist
 
 Both netlist targets were run on the Yosys netlist (``1_2_yosys.v``, 118 MB) of ``make synth`` on commit ``c53638f``. The netlist contains 51,940 ``DFFHQx4``, 37,403 ``DFFASRHQNx1`` and 41 ``ICGx1`` cells and 46 macros, all of which have models. ``make netlist-reset-x`` passed, with every one of the seven control outputs known at the end of reset and in all 1,000 cycles after it. Its Icarus Verilog compile took about 18 minutes and 9.9 GB, and the simulation about 8 minutes, on a machine shared with seven other jobs.
 
-``make netlist-harness`` has no result. On the netlist of ``c53638f``, Verilator's front end had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped to free memory for the Icarus Verilog run. On the netlist of ``a3a5d62`` (122.6 MB), with no other synthesis, layout or netlist job running, the front end reached 8.76 GB within five minutes, stayed there at full use of one core, and had written no C++ and no log line when it was stopped after 62 minutes (3,739 s). Verilator's memory therefore did not reach the 20 GB limit, and the front end did not finish in the time given to it. No gate-level lockstep result exists, so ``make netlist-test`` as a whole has none either. The harness shell was checked only with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``. The reset testbench and ``ports.py`` were also checked on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test.
+``make netlist-harness`` has no result. On the netlist of ``c53638f``, Verilator's front end had used 8.5 GB and run for 21 minutes, with 4.5 minutes of processor time, without writing any C++ when it was stopped to free memory for the Icarus Verilog run. On the netlist of ``a3a5d62`` (122.6 MB), with no other synthesis, layout or netlist job running, the front end reached 8.76 GB within five minutes, stayed there at full use of one core, and had written no C++ and no log line when it was stopped after 62 minutes (3,739 s). Verilator's memory therefore did not reach the 20 GB limit, and the front end did not finish in the time given to it. On the netlist of ``578edf2``, one change was tried to cut the front end's work: module inlining off (``make netlist-harness NETLIST_VFLAGS=-fno-inline``). Its memory rose the same way (8.74 GB after 6.5 minutes, when it was stopped). A second run added ``--dump-tree`` to see how far the front end gets. It wrote a stage dump (about 1.4 GB each, deleted as the next appeared) for every stage up to ``035_const``, the constant folding after V3Inst, in 16 minutes, and then made no progress in the following stage for the 13 minutes left of its 29-minute limit, with a peak of 9.2 GB. The netlist cannot be simulated by Verilator in the time tried, the cause is the time of that one stage rather than memory, and the dumps do not name the stage. No gate-level lockstep result exists, so ``make netlist-test`` as a whole has none either. The harness shell was checked only with ``verilator --lint-only`` on the RTL top renamed ``sbp_top_gates``. The reset testbench and ``ports.py`` were also checked on a stand-in top with the netlist's ports, where an unknown ``pslverr`` or rename hit fails the test.
 
 Runs
 ----
@@ -429,3 +429,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``a3a5d62``, ``make netlist-harness``, Not finished, "8.76 GB after 62 min", "Stopped in Verilator's front end, no C++ written"
    ``d319da2``, ``make synth``, Pass, "208.6, then 208.6", "Drop-mark path at risk again, restructured after the run"
    ``578edf2``, ``make synth``, Pass, "256.4, then 256.4", "Queue head through the landing decision to the queue level"
+   ``578edf2``, "``make netlist-harness``, ``-fno-inline --dump-tree``", Not finished, "9.2 GB after 29 min", "Stages up to ``035_const`` in 16 min, then no progress"

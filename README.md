@@ -50,7 +50,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `60c3468` with an empty HOME, on two cores (`taskset -c 2,3`) of an 8-core machine that ran a synthesis on four other cores, took 3,151 s (52.5 minutes, against the aim of 60) and ended with `211 passed, 0 failed`. The steps took 21 s (lint), 37 s (elab), 1,674 s (test, 65 passed, of which about 8 minutes go to the traces and the coverage harness build), 1 s (coverage, 106 passed), 556 s (formal, 9 passed) and 858 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
+The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `578edf2` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a synthesis and other jobs on the six others, took 2,849 s (47.5 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 23 s (lint), 30 s (elab), 1,605 s (test, 66 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 443 s (formal, 9 passed) and 742 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 | Command | What it does |
 | --- | --- |
@@ -79,8 +79,8 @@ Each figure names the make target that measured it. The figures come from one ru
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
 | Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 41.0% over the whole set (3,421.6 against 8,337.1), with the update engine's and the FTQ's reads; 29.6% to 51.8% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.40% over the whole set (20,209 against 20,128) | `make test-top_power_mispredict` |
+| SRAM read enables per 1,000 committed instructions, gating on over off, every macro read enable counted | at most 50% | 41.0% over the whole set (3,421.9 against 8,337.1), with the update engine's and the FTQ's reads; 29.7% to 51.8% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.41% over the whole set (20,211 against 20,129) | `make test-top_power_mispredict` |
 | Value storage by the cost study's bit-cost equations, against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
 | Correct used value predictions over the workload set | at least 99.5% | 99.868% of 59,077 validated predictions | `make test-top_value_accuracy` |
 | Dropped updates per 1,000 blocks, whole set, runs with gating on and off together | reported | 0.08 | `make test-top_power_reads` |
@@ -105,22 +105,24 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 
 | Run | Commit | Result |
 | --- | --- | --- |
-| `make synth`, whole design | `a3a5d62` (the RTL of the latest commit) | Pass. Worst setup slack 289.7 ps as synthesized and 321.3 ps after the floorplan repair, no failing endpoint, every class above 300 ps after the repair, 913,818 cells, 93,257 registers, 46 macros, no flop array over 4,096 bits |
+| `make synth`, whole design | `578edf2` (the RTL of the latest commit) | Pass. Worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint, 910,871 cells, 93,450 registers, 46 macros, no flop array over 4,096 bits. One class under 300 ps (see Known issues) |
+| `make synth`, whole design | `d319da2` | Pass. 208.6 ps as synthesized and after the floorplan repair |
+| `make synth`, whole design | `a3a5d62` | Pass. 289.7 ps as synthesized and 321.3 ps after the floorplan repair |
 | `make synth`, whole design | `d59c67c` | Pass. 76.0 ps as synthesized and after the floorplan repair |
 | `make pnr-pipe` | `c53638f` | Pass. Every net routed, no DRC violation, 505.9 ps setup slack at WC, 39.4 ps hold slack at BC |
 | `make pnr-ittage` | `0d736ec` | Fail. Every net routed, 1,281.7 ps setup slack at WC, 25.2 ps hold slack at BC, 2 router DRC violations |
 | `make pnr-ras` | `16c5767` | Not finished (detailed routing still running when stopped) |
 | `make netlist-reset-x` | `c53638f` | Pass |
-| `make netlist-harness` | `c53638f` | Not finished (stopped at 8.5 GB in Verilator's front end) |
-
-The two classes of `d59c67c` under 300 ps before placement, the training queue's drop-mark path (76.0 ps) and the update engine's SRAM read count in front of the power unit (141.1 ps), were restructured, together with the value store's S1 addressing, which now starts from registers loaded a cycle early. On `a3a5d62` they have 444.5 ps and 712.4 ps, and the value macros' inputs 1,204.8 ps. The worst path as synthesized (289.7 ps) runs from the BTB's sweep flag through the S3 override and the FTQ to the fetch port.
+| `make netlist-harness` | `c53638f`, `a3a5d62` | Not finished (stopped in Verilator's front end at 8.5 GB after 21 minutes, and at 8.76 GB after 62 minutes) |
+| `make netlist-harness NETLIST_VFLAGS="-fno-inline --dump-tree"` | `578edf2` | Not finished (stopped after 29 minutes at 9.2 GB; Verilator's stages reached `035_const` in 16 minutes, and the next one made no progress for the other 13) |
+Every class that was under 300 ps before placement in one run was restructured for the next: the training queue's drop-mark path and the update engine's SRAM read count of `d59c67c` (76.0 ps and 141.1 ps), the path from the S3 override to the fetch block fields of `a3a5d62` (289.7 ps), and the drop-mark path again on `d319da2` (208.6 ps), whose marks are now assigned side by side instead of one drop after another. On `578edf2` the worst path runs from the training queue's head entry through the value store's landing decision to the queue level (256.4 ps), the value macros' inputs have 1,156.4 ps and the micro-BTB's S1 loop 1,555.3 ps.
 
 ## Known issues
 
-- `make synth` passes on the final RTL, but its worst path as synthesized, from the BTB's sweep flag through the S3 override and the FTQ to `fetch_block_o`, has 289.7 ps (321.3 ps after the floorplan repair), close to the 300 ps that a path should keep before placement. It has not been restructured.
-- Layout covers part of the design. `make pnr-pipe` passes. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). `make pnr-ras` has not finished routing. `sbp_btb`, `sbp_tage`, `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and `sbp_pwr_filter` (116,148 cells) has no layout target. The reduced layout sizes are estimates from a generic Yosys synthesis.
+- `make synth` passes on the final RTL (`578edf2`), but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
+- Layout covers part of the design. `make pnr-pipe` passes. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_btb`, `sbp_tage`, `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which now has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis.
 - The virtual core clock of the layout constraints has 118 ps of source latency, from the CTS run of `sbp_ittage` at BC. The second `sbp_ittage` run reached its flops 146.9 ps to 203.8 ps after the clock pin at WC.
-- The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist: Verilator's front end held 8.5 GB after 21 minutes and was stopped. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
+- The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist. Verilator's front end was stopped after 21 minutes at 8.5 GB on the netlist of `c53638f` and after 62 minutes at 8.76 GB on that of `a3a5d62`, both times without writing any C++. On the netlist of `578edf2`, with module inlining off (`-fno-inline`) to cut the memory, the front end wrote its stage dumps up to `035_const` (after V3Inst) in 16 minutes and then stayed in the next stage for the 13 minutes left of a 29-minute run, at 9.2 GB. Memory stays under half of the 20 GB limit, so the limit is the time of one front end pass on a netlist of 910,871 cells, not its memory. The stage dumps do not name the pass, and the build without them was stopped after 6.5 minutes at 8.74 GB. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
 - The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is simulated by `make test-unit_upd_depths` but not proved.
 - Two wide loads of one window share the single wide way, so only one of them is predicted while both run. After a set's hold ends, the load whose training was lost can release one wrong value, which validation catches at the cost of a value flush. Under sustained overflow a hold has no bound in cycles (309 cycles in the `overflow` scenario of `unit_vp`, 620 in `top_value_mark_burst`).
