@@ -144,7 +144,7 @@ module sbp_vp_trainq
     end
   end
 
-  // Mark the trainings that ended a hold, and hand each dropped load's mark to its next training
+  // Flag the trainings that can end a hold, and hand each dropped load's mark to its next training
   logic [Marks-1:0] kept;
 
   always_comb begin
