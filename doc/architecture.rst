@@ -72,9 +72,9 @@ Prediction pipeline
    * - S2
      - Macro read of the BTB, target table, bimodal, TAGE, ITTAGE and value tables.
    * - S3
-     - BTB tag match, slot decode and target formation, TAGE provider and alternate for both slots, ITTAGE, RAS top. The final prediction is compared with the S1 prediction. On a difference S3 overrides: S1 and S2 are squashed, the FTQ tail returns to the S3 entry, history is rebuilt and S1 restarts at the S3 next PC. This costs two bubbles.
+     - BTB tag match, slot decode and target formation, TAGE provider and alternate for both slots, ITTAGE, RAS top. The final prediction is compared with the S1 prediction. On a difference S3 overrides: S1 and S2 are squashed, the FTQ tail returns to the entry after the S3 block, history is rebuilt and S1 restarts at the S3 next PC. This costs two bubbles.
    * - S4, S5
-     - Value prediction. S3 matches the value ways and forms the in-flight counts, S4 does the fused multiply-add of the stride prediction, and S5 applies confidence and inserts into the tracker.
+     - Value prediction. S3 matches the value ways, picks up to two loads, checks their confidence and forms the in-flight counts, S4 does the fused multiply-add of the stride prediction and reads the pattern table, and S5 selects the component and inserts into the tracker.
 
 The next PC is chosen in the order backend redirect, predecode redirect, S3 override, S1 answer. When the FTQ is full, S1 holds and no lookup reads a macro, while S2 and S3 drain. Each unit group then stops its clock once it has no work (see the power chapter).
 
