@@ -3,7 +3,7 @@ Verification
 
 The top-level testbench is a C++ harness on Verilator 5.052 that drives ``sbp_top`` as the core around it would. It follows a commit trace, so it always knows the correct path, and it feeds the block wrong-path fetches, predecode corrections, backend redirects, value replays, stalls, APB traffic and resets. A port-level model watches the same ports and reports every departure from the port rules of :doc:`interface`. Every test also checks its own figures: counts, targets and bounds taken from the trace and the specification, and every counter read over APB against its definition in :doc:`registers`. Expected values come from the trace, the specification and the reference model, never from the design.
 
-By default the design also runs in lockstep with the reference model of :doc:`reference_model`, which compares every port output in every cycle. The checks of a test do not depend on it, so a test keeps its meaning with the model turned off.
+By default the design also runs in lockstep with the reference model of :doc:`reference_model`, which compares every port output in every cycle. The checks of a test do not depend on it, so a test keeps its meaning with the model turned off. The five tests that measure a target (``top_zero_bubble``, ``top_redirect_latency``, ``top_value_accuracy``, ``top_power_reads`` and ``top_power_mispredict``) run with ``+no_ref``, so that each target is judged on the design alone. Three twins named with a ``_ref`` suffix (``top_zero_bubble_ref``, ``top_redirect_latency_ref`` and ``top_power_reads_ref``) repeat the first, second and fourth of them in lockstep, ``top_power_reads_ref`` on the first 40,000 instructions of each workload trace (``TARGET_TESTS`` and ``REF_TWINS`` in ``dv/harness/tests.mk``).
 
 Running the tests
 -----------------
@@ -40,7 +40,7 @@ The harness
    * - APB
      - A master with setup and access phases that allows one wait state. The random tests add a random access in 5% of the free cycles: reads of ``ID``, ``VERSION``, ``CTRL``, ``CMD``, ``STATUS`` and counter words, a read of an unmapped address and a write to ``ID`` (both must answer ``pslverr``), a write of ``CTRL`` with its own value and a write of ``CMD`` with ``pstrb`` zero (both change nothing).
    * - Fetch stall
-     - ``test-top_idle`` holds ``fetch_ready_i`` low for 1,000 cycles in mid-traffic. When every transferred block has finished it waits 100 cycles for the FTQ to fill, reads ``SRAM_RD_TOTAL``, ``LOOKUP``, ``IDLE``, the five gated-cycle counters and ``STATUS``, reads them again just before the stall ends, and in the first cycle after the stall takes a block and starts an APB read.
+     - ``test-top_idle`` holds ``fetch_ready_i`` low for 1,000 cycles in mid-traffic. When every transferred block has finished it reads ``STATUS`` until ``IDLE`` is set (the FTQ is full and S1 holds), waits 40 more cycles, reads ``SRAM_RD_TOTAL``, ``LOOKUP``, ``IDLE``, the five gated-cycle counters and ``STATUS``, reads them again just before the stall ends, and in the first cycle after the stall takes a block and starts an APB read.
    * - Sweeps
      - ``test-top_sweep`` follows ``STATUS`` through the sweep after reset and writes ``CMD.SWEEP`` in mid-traffic, reading ``UPDATE_DISCARD`` before the write and after the sweep ends.
    * - Reset
@@ -300,7 +300,7 @@ Tests
      - 20 override flushes, 3 corrections meeting an override
    * - ``test-top_redirects``
      - Every redirect source, with predecode corrections forced into the cycle of each backend redirect.
-     - 3 collisions, 1 replay
+     - 20 predecode corrections, 20 backend redirects, 3 collisions, 1 override flush, 1 replay
    * - ``test-top_latency_full``
      - Commits held until 47 blocks are in flight, then a redirect to the youngest (checked at *t+2*), then a second redirect to the youngest of 48 while commits stay held for 12 more cycles. Its corrected block must be on the fetch port no later than two cycles after the commit that completes the oldest block.
      - 2 redirects to the youngest of 47, 1 of 48 with its bound met
@@ -317,7 +317,7 @@ Tests
      - Program ``ras_edges``. The harness runs the 32-level stack of the return-stack chapter over the committed path, resetting it with every reset. A return whose target that stack holds must never be mispredicted, whatever the wrong paths pushed or popped.
      - 100 pops of an empty stack and 100 pushes onto a full one on the committed path, 100 wrong-path blocks
    * - ``test-top_history``
-     - Redirects at 20% of correct instructions, fetch stalled 30% of cycles.
+     - Redirects at a correct instruction in 20% of the blocks, fetch stalled 30% of cycles.
      - 200 such redirects
    * - ``test-top_straddle``
      - 4-byte branches and jumps at the last halfword of a window, and 4-byte non-CFI instructions at offset 15.
@@ -408,7 +408,7 @@ Tests
      - 100 blocks retiring in the request cycle, 100 in the next, 100 committing their last instruction in the request cycle, 100 squashed by a backend redirect, 20 by a predecode correction
    * - ``test-top_predictors_off``
      - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
-     - 100 stray writebacks, 20 blocks with a non-CFI at offset 15
+     - 100 stray writebacks, 20 blocks with a non-CFI at offset 15, 20 blocks that start inside one
    * - ``test-top_random_1`` to ``test-top_random_4``
      - Program ``random`` on seeds 61 to 64, each with its own random core (fetch and commit stalls, redirect rate, predecode forced into backend redirects, writeback, rename and replay latencies, writebacks that meet their squash), two resets under traffic with random inputs during reset and every input port but commit active in the first cycle after each reset and after power-on, and random APB traffic. Every port rule and counter check applies, and the run must finish the trace.
      - each: 50,000 cycles, 2 resets, 3 first cycles, 200 APB accesses, 100 wrong-path blocks, 500 backend redirects, 100 redirects at correct instructions, 100 predecode corrections, 1 replay, 500 fetch-stall and 1,000 commit-stall cycles, 500 writebacks
