@@ -51,7 +51,7 @@ Within a cycle ``RefTop`` evaluates the units in the order of the design's combi
 Lockstep comparison
 -------------------
 
-Every top-level test runs the design and the model side by side. ``RefCompare`` (``ref_compare``) wraps the Verilated design and a ``RefTop``, drives both with the same port inputs in every cycle and compares their outputs before the clock edge. The first difference stops the test and fails it.
+Every top-level test except the five that measure a target runs the design and the model side by side. Those five judge the design alone, and three of them are repeated in lockstep by twins named with a ``_ref`` suffix (see :doc:`verification`). ``RefCompare`` (``ref_compare``) wraps the Verilated design and a ``RefTop``, drives both with the same port inputs in every cycle and compares their outputs before the clock edge. The first difference stops the test and fails it.
 
 .. list-table::
    :header-rows: 1
