@@ -91,7 +91,7 @@ Rows 01 to 32 were drawn by an earlier version of the script, which also checked
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` within the CI run on commit ``fcb22b5``, which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutants 09, 10 and 15 ran their added test and mutant 37 its proof. Old and new text are shown without their indentation.
+The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` within the CI run on commit ``fcb22b5``, which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. The run of ``make mutants`` within the CI run of commit ``578edf2``, which the verification chapter describes, ended the same way, but the kind of each kill in that run is not recorded here, so the Result column is that of the run on ``fcb22b5``. Mutants 09, 10 and 15 ran their added test and mutant 37 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -383,7 +383,7 @@ Survivors
 
 Mutants 09 and 10 showed that the ITTAGE testbench compares ``rsp_o.target`` and the provider fields only when a table hits, although the ITTAGE chapter gives them as zero with no provider. The test ``unit_ittage_ports`` binds ``dv/mutants/sbp_ittage_ports.sv`` into that testbench. It asserts the zero answer in every cycle without a provider, and it fails when no such cycle was checked. It kills both mutants.
 
-Mutant 15 showed that the TAGE testbench keeps ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
+Mutant 15 showed that the TAGE testbench then kept ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
 
 Mutant 20 sets ``mask_owner_valid`` in every cycle. It was proved equivalent while the mask port's owner was found by a priority search, because the signal then only gated ``tage_ready`` when no buffer hit. Since the lane PCs are compared pairwise and a one-hot owner selects the result, the mutant stops every allocation that hits, and ``unit_upd`` kills it through the drain assertion ``UpdDrained_A``, so it was taken off ``dv/mutants/equivalent.tsv``.
 
@@ -417,7 +417,7 @@ The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank
 Known limitations
 -----------------
 
-* Every result above comes from one run of each mutant. The run took 752 s within CI on a shared machine. Most of each run is the Verilator build of the unit testbench.
+* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
 * 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 20, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
