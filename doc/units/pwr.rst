@@ -314,7 +314,7 @@ The SRAM read counters count read enables, one for each macro that is read in a 
 
 A granted update read is counted even when its row installs from a lookup read in the same cycle and the read data is ignored (see the update engine chapter), because the macro is still read. A lookup and an update never read one bank in the same cycle, because a lookup of a bank blocks its grant, so no read is counted twice.
 
-Over the whole workload set, ``make test-top_power_reads`` counted 3,606.1 reads per 1,000 instructions with gating and 8,555.8 without, a ratio of 0.421 against the limit of 0.5. The FTQ's metadata reads add about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs. ``make test-top_power_mispredict``, which runs the same phases, counted 18,312 conditional mispredictions with gating and 18,349 without, a rise of −0.20% against the limit of 1%. Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.523) and ``pointer_chase`` (0.510). The same FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high (``pointer_chase``, 0.481 before) or where the FTQ reads are large against the lookup reads (``narrow_wide``, about 1,480 FTQ reads per 1,000 instructions). The per-program figures under `Choice of scheme`_ were measured before counters 28 and 29 existed and sum counters 8 to 12 only.
+Over the whole workload set, ``make test-top_power_reads`` counted 3,421.9 reads per 1,000 instructions with gating and 8,337.1 without, a ratio of 0.410 against the limit of 0.5, and ``make test-top_power_mispredict``, which runs the same phases, counted 20,211 conditional mispredictions with gating and 20,129 without, a rise of 0.41% against the limit of 1% (both within the CI run of commit ``578edf2``). Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.518) and ``pointer_chase`` (0.509). The FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high or where the FTQ reads are large against the lookup reads. In an earlier run of the ten programs before ``bump_list`` and ``hot_chain``, the FTQ's metadata reads added about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs, ``pointer_chase`` had 0.481 without them and ``narrow_wide`` had about 1,480 FTQ reads per 1,000 instructions.
 
 Counter timing
 --------------
@@ -323,7 +323,7 @@ The SRAM read enables settle late in the cycle, after the chip-enable logic of t
 
 The value that software sees is the counter plus its pending increment, so nothing changes at the APB port. A read, the high-word latch, a counter write and ``CMD.CLEAR`` all act on that sum. A write or a clear loads the counter with the new value, and the events of the write cycle become the next pending increment, so they are added to the written value as the register chapter describes. The pending flops are cleared by reset and run on the ungated clock. A counter's own clock gate opens in the cycle in which its pending increment is non-zero, in which it is written or cleared, and in reset.
 
-``SYNTH_CORES=2 make synth-pwr`` synthesizes the unit alone with 600 ps on every port. After synthesis it reports a worst setup slack of +1,543.1 ps at the slow corner (``work_i`` to ``clock_en_o``) and no failing endpoint. Every path into a counter flop has at least +1,802.9 ps, and the worst of them starts at the APB address. The event inputs reach only the pending flops. The whole design has not been synthesized with this change, so its slack into ``sbp_pwr`` is not known.
+``SYNTH_CORES=2 make synth-pwr`` synthesizes the unit alone with 600 ps on every port. After synthesis it reports a worst setup slack of +1,543.1 ps at the slow corner (``work_i`` to ``clock_en_o``) and no failing endpoint. Every path into a counter flop has at least +1,802.9 ps, and the worst of them starts at the APB address. The event inputs reach only the pending flops. In ``make synth`` of the whole design on commit ``578edf2`` the worst path into ``sbp_pwr`` (class ``unit_u_pwr``) has 778.0 ps after the floorplan repair (see the Synthesis and layout chapter).
 
 Clock gating
 ------------
@@ -359,7 +359,7 @@ Every group is also enabled while the synchronized reset is asserted, and so are
 
 That one cycle is needed because a group's registered answers are set by the clock edge at the end of a cycle with work and must fall back to 0 at the end of the next cycle. The tracker's rename answer is the example you meet first: a rename request in cycle *t* gives the hit in *t+1*, and the hit must be cleared at the end of *t+1*, or the next rename port sees a hit on a lane that made no request. The tracker's writeback verdicts and ``VP_CORRECT`` increments, the snoop flags of the table macros and a write-back buffer row that waits for the data of a read granted in the cycle before behave the same way.
 
-The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry or a tagged table is ageing, which covers every buffer row that reads, waits for its data or is marked for eviction (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry or a tagged table is ageing, which covers every buffer row that reads or waits for its data. A row marked for eviction can keep its mark after the last ageing pass of its table, and the clock enable for bank requests covers it (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
 
 While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's reads are counted in ``SRAM_RD_UPDATE`` and the value training's row fetches in ``SRAM_RD_VP`` (see `Counting SRAM reads`_).
 
