@@ -139,7 +139,7 @@ With ``SBP_ASSERT_ON`` the unit checks that after every redirect the pointers eq
 Synthesis
 ---------
 
-``make synth-ras`` synthesizes the unit alone on ASAP7 and times it after floorplan. It reports 4,144 registers, a largest flop array of 2,592 bits (the speculative queue), a worst setup slack of 1,246.6 ps at the slow corner and a worst hold slack of 50.9 ps at the fast corner with ideal clocks.
+``make synth-ras`` synthesizes the unit alone on ASAP7. A run before commit ``0537536``, made with the speed script and without the floorplan step (see the Synthesis and layout chapter), reported 4,144 registers, a largest flop array of 2,592 bits (the speculative queue), a worst setup slack of 1,246.6 ps at the slow corner and a worst hold slack of 50.9 ps at the fast corner with ideal clocks.
 
 Verification
 ------------
