@@ -179,7 +179,7 @@ A redirect kills every block in S1, S2 and S3. Blocks in S4 and S5 are killed on
 Fetch rate
 ~~~~~~~~~~
 
-On ``ubtb_loop`` the fetch rate is 0.891 committed blocks per unstalled cycle with read gating and 0.887 without (``make test-top_power_reads``, seed 26). The 0.95 limit is checked by ``make test-top_zero_bubble``.
+On ``ubtb_loop`` the fetch rate was 0.891 committed blocks per unstalled cycle with read gating and 0.887 without (``make test-top_power_reads``, seed 26, on commit ``dace3a9``). The 0.95 limit is checked by ``make test-top_zero_bubble``.
 
 Stall and clock gating
 ----------------------
@@ -197,10 +197,18 @@ Ports
      - Dir
      - Type
      - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - ``logic``
+     - Clock and active-low asynchronous reset.
    * - ``boot_addr_i``
      - in
      - ``va_t``
      - First PC after reset.
+   * - ``ready_i``
+     - in
+     - ``logic``
+     - The reset synchronizer's copy of its last stage. S1 holds a block only while it is set.
    * - ``cfg_i``
      - in
      - ``cfg_t``
