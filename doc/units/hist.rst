@@ -95,6 +95,10 @@ Ports
      - Dir
      - Type
      - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - ``logic``
+     - Clock and active-low asynchronous reset.
    * - ``ctrl_i``
      - in
      - ``pipe_ctrl_t``

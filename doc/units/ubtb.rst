@@ -161,6 +161,10 @@ Ports
      - Dir
      - Type
      - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - ``logic``
+     - Clock and active-low asynchronous reset.
    * - ``cfg_i``
      - in
      - ``cfg_t``

@@ -17,6 +17,9 @@ Ports
    * - Port
      - Dir
      - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock and active-low asynchronous reset.
    * - ``cfg_i``
      - in
      - Component enables. ``en_btb``, ``en_tage`` and ``en_ittage`` are used.

@@ -15,6 +15,9 @@ Ports
    * - Port
      - Dir
      - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock and active-low asynchronous reset.
    * - ``cfg_i``
      - in
      - ``en_vp`` enables lookups and training.

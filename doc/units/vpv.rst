@@ -18,6 +18,9 @@ Ports
    * - Port
      - Dir
      - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock and active-low asynchronous reset.
    * - ``release_i[1:0]``
      - in
      - Predictions released by ``sbp_vp`` in S5.
