@@ -165,4 +165,4 @@ The unit checks that no macro is read for a lookup while ``cfg_i.en_ittage`` is 
 Verification
 ------------
 
-The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. It also offers buffered entries on ``fwd_i`` in every cycle, half of them for the index of the block in S2 and never one index twice in a table. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench. A seed fails when fewer than 1,000 buffered entries were taken by lookups.
+The testbench in ``dv/unit/ittage`` (``make test-unit_ittage``) runs on seeds 1, 2 and 3. It writes entries through the bank ports, aimed at a set of lookup contexts, kills blocks, disables the unit and requests a sweep under traffic. It also offers buffered entries on ``fwd_i`` in every cycle, half of them for the index of the block in S2 and never one index twice in a table. Every S3 answer and metadata field, grant, granted read, lookup read report and chip-enable count is compared with a reference model kept in the testbench, except that the target and the provider's confidence and usefulness are compared only when a table hits. ``make test-unit_ittage_ports`` checks that they are zero without a provider (see the mutation testing chapter). A seed fails when fewer than 1,000 buffered entries were taken by lookups.
