@@ -403,7 +403,7 @@ Known limitations
 
 * A lane applies one operation at a time and looks ahead by one operation only. A miss in a lane whose bank is busy holds every later operation of that lane, and through the queue slots it can hold the intake of every table. In the mixed phase of ``make test-unit_upd`` (seed 1: banks 50% busy, a record every other cycle, rows spread over many sets) no record drops. In the flood phase (banks 90% busy, a record every cycle) 363 of the 600 records drop.
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
-* ``make test-top_zero_bubble`` still drops 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settles. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
+* On commit ``e512665``, ``make test-top_zero_bubble`` dropped 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settled. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
 * The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 49 cycles, far below the bound of 210.
 * ``busy_o`` does not cover a row whose eviction mark outlives the last ageing pass of its table (see `Busy output`_). The power unit's clock enable for bank requests covers it.
