@@ -379,7 +379,7 @@ The value predictor is laid out as its four submodules, each as its own top. Eac
      - ``Depth`` (16), ``Marks`` (4)
      - ``Depth 8``
      - 53,864 and about 35,800
-     - The four commit stage lanes and three resets, the accept chain over the seven offers and the drop mark assignment, which hold its worst path, and the logic of each entry. The head and second entries are read from eight entries instead of sixteen, and the in-flight count adds eight entries.
+     - The four commit stage lanes and three resets, the accept chain over the seven offers and the drop mark assignment, and the logic of each entry. The head and second entries are read from eight entries instead of sixteen, and the in-flight count adds eight entries.
    * - ``sbp_vp_record``
      - ``Depth`` (48)
      - The full size
