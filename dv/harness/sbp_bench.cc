@@ -450,7 +450,7 @@ void Phase::idle_step(uint64_t now) {
       idle_wait_ = ~0ull;
       break;
     case 6:
-      // Let S2 to S5 drain and the 32-cycle holds of the update and value groups run out
+      // Let S2 to S5 drain and the one-cycle holds of the clock groups run out
       if (cycle_ >= idle_wait_) {
         read_all(idle_first_);
         idle_state_ = 3;
