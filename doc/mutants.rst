@@ -51,7 +51,7 @@ When a test was added for a survivor, ``dv/mutants/added_tests.tsv`` names it an
 Drawing the lines
 -----------------
 
-``dv/mutants/draw.py --seed <text> --control <n> --data <n>`` reads ``rtl/core/sbp_*.sv`` (all but ``sbp_top.sv``) from the working tree and appends rows to ``dv/mutants/mutants.tsv``, under a comment that names the seed and the ``git describe --dirty`` state of the tree. A line is a candidate when it is an ``if`` condition or a one-line assignment that one of the operators below can change. Port lists, declarations, assertion macros, code under ```ifdef``, lines with a trailing comment and lines that occur twice in their file are skipped. So are the data flops of an ``if (!rst_ni)`` branch, because no logic may rely on a data flop's reset value, and lines already in the table.
+``dv/mutants/draw.py --seed <text> --control <n> --data <n>`` reads the unit files of ``rtl/core`` that its own table maps to a unit test (every ``sbp_*.sv`` there except ``sbp_top.sv``, ``sbp_top_sva.sv``, ``sbp_ftq_pkg.sv``, ``sbp_pwr_filter.sv`` and ``sbp_vp_pattern.sv``, which therefore never receive a mutant) from the working tree and appends rows to ``dv/mutants/mutants.tsv``, under a comment that names the seed and the ``git describe --dirty`` state of the tree. A line is a candidate when it is an ``if`` condition or a one-line assignment that one of the operators below can change. Port lists, declarations, assertion macros, code under ```ifdef``, lines with a trailing comment and lines that occur twice in their file are skipped. So are the data flops of an ``if (!rst_ni)`` branch, because no logic may rely on a data flop's reset value, and lines already in the table.
 
 A line is *control* when it is an ``if`` condition or when the name it assigns contains a control word (``valid``, ``ready``, ``fire``, ``kill``, ``full``, ``en``, ``ptr``, ``head``, ``tail``, ``count``, ``state``, ``pending``, ``hit`` and similar). Every other line is *data*.
 
@@ -420,4 +420,4 @@ Known limitations
 * Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 8 kills come from design assertions that the tests enable (06, 09, 10, 12, 20, 26, 28, 31), and 1 from the coverage floor of ``unit_vp`` (22).
+* 6 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 1 from the coverage floor of ``unit_vp`` (22).

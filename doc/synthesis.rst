@@ -17,7 +17,7 @@ You need the OpenROAD flow scripts with ``FLOW_HOME`` pointing at their ``flow``
    ``make synth-<unit>``, "Synthesizes one unit as its own top with the same settings and constraints (``pipe``, ``ubtb``, ``hist``, ``ras``, ``ftq``, ``btb``, ``tage``, ``ittage``, ``upd``, ``vp``, ``vpv``, ``pwr``, ``pwr_filter``)"
    ``make pnr-<unit>``, "Lays out one unit from synthesis to the routed design and prints its summary line (the same units)"
    ``make pnr``, "Lays out every unit, one after another, and then prints one line per run"
-   ``make pnr-summary``, "Prints one line for every run in the layout work directory, without running the flow"
+   ``make pnr-summary``, "Prints one line for every run in the layout work directory, without running the flow, and fails when the directory holds no run"
    ``make netlist-harness``, "Runs one top-level test on the netlist of ``make synth`` in the Verilator harness, in lockstep with the reference model"
    ``make netlist-reset-x``, "Simulates the same netlist in Icarus Verilog from an unknown state through reset"
    ``make netlist-test``, "Both netlist targets"
@@ -218,7 +218,7 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the mask port keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. No make target builds it and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
@@ -429,4 +429,5 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``a3a5d62``, ``make netlist-harness``, Not finished, "8.76 GB after 62 min", "Stopped in Verilator's front end, no C++ written"
    ``d319da2``, ``make synth``, Pass, "208.6, then 208.6", "Drop-mark path at risk again, restructured after the run"
    ``578edf2``, ``make synth``, Pass, "256.4, then 256.4", "Queue head through the landing decision to the queue level"
+   ``578edf2``, "``make netlist-harness``, ``-fno-inline``", Not finished, "8.74 GB after 6.5 min", "Stopped to add ``--dump-tree``"
    ``578edf2``, "``make netlist-harness``, ``-fno-inline --dump-tree``", Not finished, "9.2 GB after 29 min", "Stages up to ``035_const`` in 16 min, then no progress"

@@ -16,7 +16,7 @@ Every test is a make target that builds the simulator once into ``build/harness/
    make test-harness_selftest
    make traces test-top_power_reads
 
-A test prints its progress, the measurements of each program and a final ``PASSED`` or ``FAILED`` line. A design assertion stops the run and fails the test. You can pass ``+no_ref`` to the simulator to run without the reference model, ``+keep_going`` to run past an assertion (the test still fails), ``+seed=N`` to change the seed, and set ``SBP_VERBOSE=1`` to print every port transfer.
+A test prints its progress, the measurements of each program and a final ``PASSED`` or ``FAILED`` line. A design assertion stops the run and fails the test. To change how a top-level test runs, call the simulator that ``make test-<name>`` built, for example ``build/harness/obj/Vsbp_top +test=top_history +traces=build/traces +no_ref``. You can pass ``+no_ref`` to run without the reference model, ``+keep_going`` to run past an assertion (the test still fails), ``+seed=N`` to change the seed, and set ``SBP_VERBOSE=1`` to print every port transfer.
 
 The harness
 -----------
@@ -642,7 +642,7 @@ A point is identified by its file, line, column and arm, and its count is summed
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The other three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst`` and ``top_value_pause`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1

@@ -54,7 +54,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 
 # List the finished runs of the work directory
 pnr-summary:
-	$(PYTHON) syn/pnr/summary.py $(wildcard $(PNR_WORK)/sbp_*/)
+	@runs="$(wildcard $(PNR_WORK)/sbp_*/)"; \
+	if [[ -z $$runs ]]; then echo "pnr: no layout runs in $(PNR_WORK)" >&2; exit 1; fi; \
+	$(PYTHON) syn/pnr/summary.py $$runs
 
 # Simulate the whole-design netlist of make synth
 SYNTH_RESULTS   := build/synth/sbp_top/results/asap7/sbp_top/base

@@ -309,7 +309,7 @@ Three progress bounds catch a queue that stops. You can expect an empty queue to
 Verification
 ------------
 
-``make test-unit_ftq`` builds ``dv/unit/ftq`` in ``build/ftq`` twice, at the package depth and with ``Depth`` set to 6, and runs four seeds of 80,000 cycles each on both from random initial state, with assertions on. The testbench contains a reference model of this chapter's rules and compares every output of the unit with it in every cycle, stopping at the first cycle that differs. Around the unit it models the pipeline (S1 allocation, S2 and S3, random overrides), a fetch port with random ready, a core that commits the issued blocks in order on four lanes, backend redirects of every kind at uncommitted instructions, predecode corrections, requests for stale indexes, and value flush requests with replays. It covers:
+``make test-unit_ftq`` builds ``dv/unit/ftq`` in ``build/ftq/unit_ftq`` twice, at the package depth and with ``Depth`` set to 6, and runs four seeds of 80,000 cycles each on both from random initial state, with assertions on. The testbench contains a reference model of this chapter's rules and compares every output of the unit with it in every cycle, stopping at the first cycle that differs. Around the unit it models the pipeline (S1 allocation, S2 and S3, random overrides), a fetch port with random ready, a core that commits the issued blocks in order on four lanes, backend redirects of every kind at uncommitted instructions, predecode corrections, requests for stale indexes, and value flush requests with replays. It covers:
 
 * the full-queue case: a redirect to the youngest of 47 entries puts the corrected block on the fetch port at *t* + 2, and a second redirect to the youngest waits for a retire and allocates in the cycle after it;
 * both value-replay orderings: the load committed in the middle of the block, and the load was the block's last instruction;

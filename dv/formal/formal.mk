@@ -33,9 +33,7 @@ $(addprefix formal-status-,$(FORMAL_PROOFS)): formal-status-%:
 	@mkdir -p $(FORMAL_DIR)
 	@start=$$SECONDS; \
 	$(MAKE) --no-print-directory -s formal-$* > /dev/null 2>&1; \
-	code=$$?; \
 	status=$$(head -n 1 $(FORMAL_DIR)/$*/status 2>/dev/null | cut -d ' ' -f 1); \
-	if [ $$code -eq 124 ]; then status=TIMEOUT; fi; \
 	echo "$${status:-ERROR}" > $(FORMAL_DIR)/$*.result; \
 	echo "$${status:-ERROR} $* ($$((SECONDS - start)) s, log in $(FORMAL_DIR)/$*/logfile.txt)"
 
@@ -45,4 +43,5 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$*
 	cd dv/formal && ulimit -t $(FORMAL_LIMIT) && \
-	  timeout $(FORMAL_WALL) $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$* $*.sby
+	  timeout $(FORMAL_WALL) $(SBY) -f -d $(CURDIR)/$(FORMAL_DIR)/$* $*.sby || \
+	  { code=$$?; if [ $$code -eq 124 ]; then mkdir -p $(CURDIR)/$(FORMAL_DIR)/$* && echo TIMEOUT > $(CURDIR)/$(FORMAL_DIR)/$*/status; fi; exit $$code; }

@@ -98,8 +98,9 @@ void check_wrong_values(const Trace &trace, const CoreStats &core, const Fail &f
 double coverage_of(const Trace &trace, const CoreStats &core, const std::string &what, uint64_t pc, uint32_t from,
                    uint32_t to) {
   LoadFigures part = load_figures(trace, core, pc, from, to);
-  printf("  %s %s instances %u to %u: %" PRIu64 " used of %" PRIu64 " committed, coverage %s\n", what.c_str(),
-         hex(pc).c_str(), from, to, part.used, part.committed,
+  std::string last = to == ~0u ? "the end" : std::to_string(to);
+  printf("  %s %s instances %u to %s: %" PRIu64 " used of %" PRIu64 " committed, coverage %s\n", what.c_str(),
+         hex(pc).c_str(), from, last.c_str(), part.used, part.committed,
          percent(static_cast<double>(part.used), static_cast<double>(part.committed)).c_str());
   return part.committed ? part.coverage() : -1;
 }

@@ -48,7 +48,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 ## Running
 
-The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
+The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, SymbiYosys with Yices for the proofs, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). Run `make traces` once before a single top-level test such as `make test-top_zero_bubble`, because only `make test` builds the workload traces first. `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
 The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `578edf2` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a synthesis and other jobs on the six others, took 2,849 s (47.5 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 23 s (lint), 30 s (elab), 1,605 s (test, 66 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 443 s (formal, 9 passed) and 742 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
@@ -67,7 +67,7 @@ The tests, proofs and mutants run one job per core, and `.ci/run` installs ccach
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit with the OpenROAD flow, from synthesis to the routed design, and one line per run (outside CI) |
 | `make netlist-test` | Simulates the netlist of `make synth` in the Verilator harness against the reference model, and from an unknown state through reset in Icarus Verilog (outside CI) |
 
-The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port and on every update record in every cycle (see `doc/reference_model.rst`). Assertions bound into the top (`rtl/core/sbp_top_sva.sv`) check the three invariants of the requirements on the design in every test. The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep (`top_power_reads_ref` on the first 40,000 instructions of each workload trace). Every lockstep run finishes with no difference. Pass `+no_ref` to the simulator to run the design alone.
+The top-level tests run in lockstep with the C++ reference model in `dv/model/ref/`, which is written from the documents and compared with the design at every port and on every update record in every cycle (see `doc/reference_model.rst`). Assertions bound into the top (`rtl/core/sbp_top_sva.sv`) check the three invariants of the requirements on the design in every test. The five tests that measure a target judge the design alone, so that each target fails on its own when it regresses, and three `_ref` tests repeat their scenarios in lockstep (`top_power_reads_ref` on the first 40,000 instructions of each workload trace). Every lockstep run finishes with no difference. To run the design alone, call the simulator that the test built with `+no_ref` (for example `build/harness/obj/Vsbp_top +test=top_history +traces=build/traces +no_ref`).
 
 Spike is not served by any package registry reachable here. The commit logs come from QEMU user mode (`qemu-riscv64` from Debian's `qemu-user`) instead, as described in `doc/workloads.rst`.
 
@@ -131,7 +131,7 @@ Every class that was under 300 ps before placement in one run was restructured f
 - The bound on the training queue head's wait for its bank is reached in the unit scenario `hammerpair` and, at the top level, only in `top_random_1` (3 lookups given up) and `top_sweep` (9). The rule that holds releases until the sweep after a discarded training is checked by the unit scenario `pause` and by `top_value_pause`, which sees only discards of commit lanes, not of queued trainings. No mutant lies on these rules, because the mutant table is drawn at random and not edited.
 - The port model of the harness fails a run when a second rename request for the same load answers differently from the first, which the interface allows when the first came before the release. The harness renames late enough that this has not been hit.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
-- The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to +0.40% against the limit of 1%.
+- The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to about +0.4% (+0.41% in the CI run named under Running) against the limit of 1%.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
 - The coverage exclusions of `sbp_hist` name line ranges, so they must follow any edit above them.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
