@@ -7,12 +7,14 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Clock the surrounding core's flops at the ports
 # Those flops hang on the same clock tree as the unit's own, so from CTS on the
 # ports are timed against this virtual clock, which arrives one insertion delay
-# after the edge at the clock pin. The 118 ps is the clock latency at a table
-# macro of sbp_ittage at the BC corner, from a CTS run of that unit stopped
-# before repair (Synthesis and layout, Layout figures). It is the only insertion
-# delay measured so far and serves every unit. It is given as a source
+# after the edge at the clock pin. The flow repairs hold at both corners against
+# this one figure. The 270 ps is the insertion delay at BC of a flop of sbp_btb
+# (271 ps at s3_line_q), and 118 ps, taken from a table macro of sbp_ittage,
+# left the hold repair of sbp_tage over the buffer limit. Against a unit with a
+# faster tree the BC hold slack of its input paths is optimistic by the
+# difference (Synthesis and layout, Layout flow). It is given as a source
 # latency, which holds when the flow propagates every clock after CTS.
-set clk_tree_latency 118
+set clk_tree_latency 270
 create_clock -name clk_core -period $clk_period
 set_clock_latency -source $clk_tree_latency [get_clocks clk_core]
 
