@@ -179,11 +179,14 @@ Layout flow
    ``PRE_CTS_TCL``, "``syn/pnr/tree_timing.tcl``, which removes the reset false path and moves the port delays to the virtual clock ``clk_core``"
    ``POST_CTS_TCL``, "``syn/pnr/clock_timing.tcl``, which propagates the clocks"
    "``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``", "20 ps each, because the repairs work on estimated wires and the final figures come from the routed ones"
+   ``GLOBAL_ROUTE_ARGS``, "The flow's arguments with ``-allow_congestion``, so that the detailed router, whose violation count decides the run, clears the few overflowed edges that the global route of ``sbp_btb`` stopped on (28, beside its pins)"
    ``PLACE_DENSITY_LB_ADDON``, "0.10, to leave room for the repair buffers"
    ``PLACE_PINS_ARGS``, "``-min_distance 1 -min_distance_in_tracks``, because a unit alone has far more ports per cell than the whole design (the 1,888 pins of ``sbp_pipe`` did not fit its die at the default two tracks)"
    ``PRE_IO_PLACEMENT_TCL``, "``syn/pnr/clock_pin.tcl``, which places ``clk_i`` in the middle of the bottom edge and keeps every other pin eight tracks away from it, because CTS routes the clock with wider wires and a pin one track away broke the M5 spacing rule in ``make pnr-ittage``"
 
-``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 118 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_). The 118 ps is the clock latency at a table macro of ``sbp_ittage`` at BC in the run that stopped in CTS, and it serves every unit. The later run of the unit reached a table macro 169.0 ps and its flops 146.9 ps to 203.8 ps after the clock pin at WC (see `Layout figures`_), so the figure must be chosen again from the next CTS reports.
+``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 270 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_).
+
+One figure serves every unit, and the flow repairs hold at both corners against it. The first figure, 118 ps, was the clock latency at a table macro of ``sbp_ittage`` at BC. The CTS runs since then reached the flops and macros much later: ``sbp_btb`` reached its table macros 159 ps to 165 ps and a flop 271 ps after the clock pin at BC (232 ps and 378 ps at WC), and the CTS report of ``sbp_tage`` gives 410 ps at a table macro. Against 118 ps, ``make pnr-tage`` stopped in CTS on the buffer limit and ``make pnr-btb`` needed 3,032 hold buffers. The figure is now 270 ps, the insertion delay of that ``sbp_btb`` flop at BC. For a unit whose tree is faster than that, the BC hold slack of its input paths is optimistic by the difference, and its outputs need hold buffers instead. A figure that follows each corner would need the port delays referred to a pin of the tree, which the flow's constraints do not carry.
 
 Until CTS, every path of ``clk_core`` is false and the ports are timed against ``clk_i`` as in synthesis. Placement buffers the reset nets, so the reset false path is needed only up to placement as well. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the reset exception, the ``clk_i`` port delays and the ``clk_core`` exceptions, so that CTS repairs hold, recovery and removal against the real trees, and the hook after CTS propagates the clocks. The changes are kept in the constraints that CTS writes, and every later step, the final report included, times the ports against ``clk_core`` and times recovery and removal with propagated clocks. The global router warns that it skips ``updated_clks.sdc`` because there are two clocks, and STA warns that the virtual clock cannot be propagated. Both warnings are expected.
 
