@@ -46,11 +46,23 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - Read gating: SRAM chip enables follow the kind hints of the micro-BTB entry or of a tagged window hint array, and a presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit.
 - Clock gating: five unit groups (pipeline, tables, update engine, value predictor, tracker) are clocked only while they have work or had it in the cycle before, and every gate is open during reset.
 
+## Release 1.0
+
+Release 1.0 contains the RTL of every unit in the block diagram with every feature listed above (`rtl/`, file list `rtl/sbp.f`), the APB4 registers with their C header `sw/sbp_regs.h`, the C++ reference model and the lockstep harness, the 66 tests, 9 proofs, 30 mutants and 106 coverage checks that CI runs, the ASAP7 synthesis, layout and netlist flows under `syn/`, and the user guide in `doc/`. Its RTL, tests and scripts are those of commit `18392c5`, on which the CI run under Running was made. The commits after it change only documents.
+
+Every target of the specification is met on `18392c5`, each measured by its own make target in that CI run (see Measured results). `make synth` passes on the same RTL (the RTL changed last in `578edf2`, and the later RTL edits are comments). The release falls short of the specification's sign-off in three places, each listed under Known issues with its figures:
+
+- `make pnr` does not pass as a whole. The units that have passed their own layout are listed under Measured results, and the others are either not laid out yet or failed after two attempts.
+- The gate-level lockstep test (`make netlist-harness`) has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried.
+- One class of `make synth`, in the value predictor, keeps 256.4 ps before placement, under the 300 ps aimed at.
+
+No known issue corrupts data or hangs the block. The value predictor's known faults cost coverage or a value flush that validation requests, and the update engine's `busy_o` gap is covered by the power unit's clock enables.
+
 ## Running
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, SymbiYosys with Yices for the proofs, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). Run `make traces` once before a single top-level test such as `make test-top_zero_bubble`, because only `make test` builds the workload traces first. `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `578edf2` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a synthesis and other jobs on the six others, took 2,849 s (47.5 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 23 s (lint), 30 s (elab), 1,605 s (test, 66 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 443 s (formal, 9 passed) and 742 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
+The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `18392c5` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a layout on four others, took 3,003 s (50.0 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 23 s (lint), 32 s (elab), 1,572 s (test, 66 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 511 s (formal, 9 passed) and 860 s (mutants, 29 passed, with the waived mutant 30 reported as known). The commits after `18392c5` change only documents.
 
 | Command | What it does |
 | --- | --- |
@@ -73,7 +85,7 @@ Spike is not served by any package registry reachable here. The commit logs come
 
 ## Measured results
 
-Each figure names the make target that measured it. The figures come from one run of each test within the CI run named under Running, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
+Each figure names the make target that measured it. The figures come from one run of each test within the CI run of `18392c5` named under Running, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
