@@ -144,6 +144,7 @@ Every class that was under 300 ps before placement in one run was restructured f
 - The port model of the harness fails a run when a second rename request for the same load answers differently from the first, which the interface allows when the first came before the release. The harness renames late enough that this has not been hit.
 - `top_value_mark_burst` reaches a confident prediction of the held set in S4 or S5 at the start of a hold only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a takeover at the fourth training of a resident below full confidence (`unit_vp` covers the takeover at the bound).
 - The whole-set misprediction rise with gating depends on the workload seeds, which follow the programs' order: adding two programs moved it from -0.20% to about +0.4% (+0.41% in the CI run named under Running) against the limit of 1%.
+- The mutant draw (`dv/mutants/draw.py`) reads only the files its own table maps to a unit test, so `sbp_pwr_filter.sv`, `sbp_vp_pattern.sv` and `sbp_ftq_pkg.sv` can never receive a mutant. The table was drawn before those files existed and later draws only add rows, and none has been made since.
 - Mutant 30 is waived with its reason in `doc/mutants.rst`. The table-unit refactor that added `sbp_bank_port` was checked by the unit and top-level tests, not by an equivalence proof.
 - The coverage exclusions of `sbp_hist` name line ranges, so they must follow any edit above them.
 - The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
