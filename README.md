@@ -124,6 +124,8 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 | `make pnr-pipe` | `c53638f` | Pass. Every net routed, no DRC violation, 505.9 ps setup slack at WC, 39.4 ps hold slack at BC |
 | `make pnr-ittage` | `0d736ec` | Fail. Every net routed, 1,281.7 ps setup slack at WC, 25.2 ps hold slack at BC, 2 router DRC violations |
 | `make pnr-ras` | `16c5767` | Not finished (detailed routing still running when stopped) |
+| `make pnr-tage` | `18392c5` | Pass. Every net routed, no DRC violation, 825.2 ps setup slack at WC, 18.3 ps hold slack at BC |
+| `make pnr-tage`, `make pnr-btb` | `b4abde4` | Fail. Ports timed against a core clock latency of 118 ps: `sbp_tage` stopped in CTS on the hold buffer limit, `sbp_btb` in global routing on 28 overflowed edges |
 | `make netlist-reset-x` | `c53638f` | Pass |
 | `make netlist-harness` | `c53638f`, `a3a5d62` | Not finished (stopped in Verilator's front end at 8.5 GB after 21 minutes, and at 8.76 GB after 62 minutes) |
 | `make netlist-harness NETLIST_VFLAGS="-fno-inline --dump-tree"` | `578edf2` | Not finished (stopped after 29 minutes at 9.2 GB; Verilator's stages reached `035_const` in 16 minutes, and the next one made no progress for the other 13) |
