@@ -78,10 +78,14 @@ module sbp_vp_trainq
   logic                         second_same_d;
 
   // verilator lint_off UNUSEDSIGNAL
-  // Only the load's identity is compared, not its value.
+  // Only the load's identity is compared and kept, not its value.
   function automatic logic same_load(vp_train_t op, drop_mark_t mark);
     return mark.valid && op.op == OP_TRAIN && mark.set == op.set && mark.tag == op.tag &&
         mark.offset == op.offset;
+  endfunction
+
+  function automatic drop_mark_t mark_of(vp_train_t op);
+    return '{valid: 1'b1, set: op.set, tag: op.tag, offset: op.offset};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -191,10 +195,7 @@ module sbp_vp_trainq
     for (int k = 0; k < VpEnqueuePorts; k++) begin
       first[k] = needs[k];
       for (int j = 0; j < k; j++) begin
-        if (needs[j] && same_load(
-                offer[k],
-                '{valid: 1'b1, set: offer[j].set, tag: offer[j].tag, offset: offer[j].offset}
-            )) begin
+        if (needs[j] && same_load(offer[k], mark_of(offer[j]))) begin
           first[k] = 1'b0;
         end
       end
@@ -219,10 +220,7 @@ module sbp_vp_trainq
     for (int k = 0; k < CommitLanes; k++) begin
       lost[k] = needs[k] && !placed[k];
       for (int j = 0; j < k; j++) begin
-        if (placed[j] && same_load(
-                offer[k],
-                '{valid: 1'b1, set: offer[j].set, tag: offer[j].tag, offset: offer[j].offset}
-            )) begin
+        if (placed[j] && same_load(offer[k], mark_of(offer[j]))) begin
           lost[k] = 1'b0;
         end
       end
@@ -233,12 +231,7 @@ module sbp_vp_trainq
       marks_d[m].valid = kept[m];
       for (int k = 0; k < VpEnqueuePorts; k++) begin
         if (!kept[m] && placed[k] && RankWidth'(free_rank[m]) == rank[k]) begin
-          marks_d[m] = '{
-              valid: 1'b1,
-              set: offer[k].set,
-              tag: offer[k].tag,
-              offset: offer[k].offset
-          };
+          marks_d[m] = mark_of(offer[k]);
         end
       end
     end
