@@ -253,7 +253,7 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``578edf2`` passed. Later commits change only documents. The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
+``make synth`` on commit ``578edf2`` passed. Later commits change the RTL only in the training queue, by a comment and by a helper function that builds a drop mark (``af10d54``). A Yosys equivalence check of the queue before and after that change, at its package size (``equiv_make``, ``equiv_struct`` and ``equiv_simple`` after ``async2sync``), proved all 3,150 compared signals equal. The check was run by hand and is not part of the project. The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
 
 .. csv-table:: Worst path of each class, ``make synth`` on ``578edf2``, after the floorplan repair
    :header-rows: 1

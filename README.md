@@ -117,7 +117,7 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 
 | Run | Commit | Result |
 | --- | --- | --- |
-| `make synth`, whole design | `578edf2` (the RTL of the latest commit) | Pass. Worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint, 910,871 cells, 93,450 registers, 46 macros, no flop array over 4,096 bits. One class under 300 ps (see Known issues) |
+| `make synth`, whole design | `578edf2` (the RTL of the release but for one helper function, see Release 1.0) | Pass. Worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint, 910,871 cells, 93,450 registers, 46 macros, no flop array over 4,096 bits. One class under 300 ps (see Known issues) |
 | `make synth`, whole design | `d319da2` | Pass. 208.6 ps as synthesized and after the floorplan repair |
 | `make synth`, whole design | `a3a5d62` | Pass. 289.7 ps as synthesized and 321.3 ps after the floorplan repair |
 | `make synth`, whole design | `d59c67c` | Pass. 76.0 ps as synthesized and after the floorplan repair |
@@ -133,7 +133,7 @@ Every class that was under 300 ps before placement in one run was restructured f
 
 ## Known issues
 
-- `make synth` passes on the final RTL (`578edf2`), but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
+- `make synth` passes on the RTL of `578edf2`, but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
 - Layout covers part of the design. `make pnr-pipe` passes. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_btb`, `sbp_tage`, `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which now has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis.
 - The virtual core clock of the layout constraints has 118 ps of source latency, from the CTS run of `sbp_ittage` at BC. The second `sbp_ittage` run reached its flops 146.9 ps to 203.8 ps after the clock pin at WC.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist. Verilator's front end was stopped after 21 minutes at 8.5 GB on the netlist of `c53638f` and after 62 minutes at 8.76 GB on that of `a3a5d62`, both times without writing any C++. On the netlist of `578edf2`, with module inlining off (`-fno-inline`) to cut the memory, the front end wrote its stage dumps up to `035_const` (after V3Inst) in 16 minutes and then stayed in the next stage for the 13 minutes left of a 29-minute run, at 9.2 GB. Memory stays under half of the 20 GB limit, so the limit is the time of one front end pass on a netlist of 910,871 cells, not its memory. The stage dumps do not name the pass, and the build without them was stopped after 6.5 minutes at 8.74 GB. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
