@@ -659,7 +659,7 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
 
 CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``578edf2``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``af10d54``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
 
 .. list-table::
    :header-rows: 1
@@ -714,13 +714,13 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 150 of 150 (100%)
      - 137 of 138 (99.3%)
    * - ``sbp_vp`` and its submodules
-     - 153 of 153 (100%)
+     - 154 of 154 (100%)
      - 198 of 200 (99.0%)
    * - ``sbp_vpv``
      - 56 of 56 (100%)
      - 39 of 40 (97.5%)
    * - Whole design
-     - 609 of 610 (99.8%)
+     - 610 of 611 (99.8%)
      - 769 of 774 (99.4%)
 
 Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
@@ -773,7 +773,7 @@ Continuous integration
 
 The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
-One run of ``bash .ci/run`` on a clean clone of commit ``578edf2`` with an empty HOME, on two cores (``taskset -c 0,1``) of a machine that ran a synthesis and other jobs on the six others, took 2,849 s (47.5 minutes, 2,845 s of them in the steps) and ended with ``212 passed, 0 failed``. The steps took 23 s (lint), 30 s (elab), 1,605 s (test, 66 passed), 1 s (coverage, 106 passed), 443 s (formal, 9 passed) and 742 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
+One run of ``bash .ci/run`` on a clean clone of commit ``af10d54`` with an empty HOME, on two cores (``taskset -c 0,1``) of a machine that ran a layout on four others, took 2,888 s (48.1 minutes, 2,884 s of them in the steps) and ended with ``212 passed, 0 failed``. The steps took 21 s (lint), 28 s (elab), 1,574 s (test, 66 passed), 2 s (coverage, 106 passed), 489 s (formal, 9 passed) and 770 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 Known issues
 ------------
