@@ -618,7 +618,7 @@ The checkers of these proofs are compiled into the update engine's unit testbenc
 Results
 -------
 
-The run of ``make test`` within the CI run of commit ``578edf2`` (the lockstep comparison on, except for the five target tests, which judge the design alone) passed all 66 tests: the unit tests, the storage count, the workload purpose check, the harness self-test, the 47 top-level tests and their three lockstep twins. Every lockstep run finished with no difference, and ``dv/known_failures.txt`` lists no test. The figures of the targets, each from its own test, are given in the README's table of measured results.
+The run of ``make test`` within the CI run of commit ``af10d54`` (the lockstep comparison on, except for the five target tests, which judge the design alone) passed all 66 tests: the unit tests, the storage count, the workload purpose check, the harness self-test, the 47 top-level tests and their three lockstep twins. Every lockstep run finished with no difference, and ``dv/known_failures.txt`` lists no test. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Coverage
 --------
