@@ -48,9 +48,9 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 
 ## Release 1.0
 
-Release 1.0 contains the RTL of every unit in the block diagram with every feature listed above (`rtl/`, file list `rtl/sbp.f`), the APB4 registers with their C header `sw/sbp_regs.h`, the C++ reference model and the lockstep harness, the 66 tests, 9 proofs, 30 mutants and 106 coverage checks that CI runs, the ASAP7 synthesis, layout and netlist flows under `syn/`, and the user guide in `doc/`. Its RTL, tests and scripts are those of commit `18392c5`, on which the CI run under Running was made. The commits after it change only documents.
+Release 1.0 contains the RTL of every unit in the block diagram with every feature listed above (`rtl/`, file list `rtl/sbp.f`), the APB4 registers with their C header `sw/sbp_regs.h`, the C++ reference model and the lockstep harness, the 66 tests, 9 proofs, 30 mutants and 106 coverage checks that CI runs, the ASAP7 synthesis, layout and netlist flows under `syn/`, and the user guide in `doc/`. Its RTL, tests and scripts are those of commit `af10d54`, on which the CI run under Running was made. The commits after it change only documents.
 
-Every target of the specification is met on `18392c5`, each measured by its own make target in that CI run (see Measured results). `make synth` passes on the same RTL (the RTL changed last in `578edf2`, and the later RTL edits are comments). The release falls short of the specification's sign-off in three places, each listed under Known issues with its figures:
+Every target of the specification is met on `af10d54`, each measured by its own make target in that CI run (see Measured results). `make synth` passed on `578edf2`, whose RTL differs from the release only by a comment and by a helper function of the training queue that a Yosys equivalence check proved equal (see the Synthesis and layout chapter). The release falls short of the specification's sign-off in three places, each listed under Known issues with its figures:
 
 - `make pnr` does not pass as a whole. The units that have passed their own layout are listed under Measured results, and the others are either not laid out yet or failed after two attempts.
 - The gate-level lockstep test (`make netlist-harness`) has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried.
@@ -62,7 +62,7 @@ No known issue corrupts data or hangs the block. The value predictor's known fau
 
 The design and tests need Verilator 5.052 (with `verilator_coverage`), slang, Verible, Yosys with `read_slang`, SymbiYosys with Yices for the proofs, and for the workloads `gcc-riscv64-unknown-elf` and `qemu-user` (Debian). Run `make traces` once before a single top-level test such as `make test-top_zero_bubble`, because only `make test` builds the workload traces first. `bash .ci/run` installs the Debian packages and runs `make lint`, `make elab`, `make test COVERAGE=1`, `make coverage-report`, `make formal` and `make mutants`, and ends with one `N passed, N failed` line over all of them. The tests run once, on simulators built with coverage, and the coverage step checks the data of that run. A step that fails does not stop the later ones.
 
-The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `18392c5` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a layout on four others, took 3,003 s (50.0 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 23 s (lint), 32 s (elab), 1,572 s (test, 66 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 511 s (formal, 9 passed) and 860 s (mutants, 29 passed, with the waived mutant 30 reported as known). The commits after `18392c5` change only documents.
+The tests, proofs and mutants run one job per core, and `.ci/run` installs ccache so that the mutants' testbench rebuilds compile only what their line changes. One run on a clean clone of commit `af10d54` with an empty HOME, on two cores (`taskset -c 0,1`) of an 8-core machine that ran a layout on four others, took 2,888 s (48.1 minutes, against the aim of 60) and ended with `212 passed, 0 failed`. The steps took 21 s (lint), 28 s (elab), 1,574 s (test, 66 passed, including the traces and the coverage harness build), 2 s (coverage, 106 passed), 489 s (formal, 9 passed) and 770 s (mutants, 29 passed, with the waived mutant 30 reported as known). The commits after `af10d54` change only documents. An earlier run on `18392c5`, before the last RTL change, took 3,003 s with the same result and the same figures.
 
 | Command | What it does |
 | --- | --- |
@@ -85,7 +85,7 @@ Spike is not served by any package registry reachable here. The commit logs come
 
 ## Measured results
 
-Each figure names the make target that measured it. The figures come from one run of each test within the CI run of `18392c5` named under Running, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
+Each figure names the make target that measured it. The figures come from one run of each test within the CI run of `af10d54` named under Running, with its fixed seeds, the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run once with gating on and once with it off.
 
 | Figure | Requirement | Measured | Target |
 | --- | --- | --- | --- |
@@ -125,6 +125,7 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 | `make pnr-ittage` | `0d736ec` | Fail. Every net routed, 1,281.7 ps setup slack at WC, 25.2 ps hold slack at BC, 2 router DRC violations |
 | `make pnr-ras` | `16c5767` | Not finished (detailed routing still running when stopped) |
 | `make pnr-tage` | `18392c5` | Pass. Every net routed, no DRC violation, 825.2 ps setup slack at WC, 18.3 ps hold slack at BC |
+| `make pnr-btb` | `18392c5` | Fail. No hold violation in CTS, then global routing stopped on congestion beside a table macro that sits 2 um from the pin edge |
 | `make pnr-tage`, `make pnr-btb` | `b4abde4` | Fail. Ports timed against a core clock latency of 118 ps: `sbp_tage` stopped in CTS on the hold buffer limit, `sbp_btb` in global routing on 28 overflowed edges |
 | `make netlist-reset-x` | `c53638f` | Pass |
 | `make netlist-harness` | `c53638f`, `a3a5d62` | Not finished (stopped in Verilator's front end at 8.5 GB after 21 minutes, and at 8.76 GB after 62 minutes) |
@@ -134,8 +135,8 @@ Every class that was under 300 ps before placement in one run was restructured f
 ## Known issues
 
 - `make synth` passes on the RTL of `578edf2`, but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
-- Layout covers part of the design. `make pnr-pipe` passes. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_btb`, `sbp_tage`, `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which now has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis.
-- The virtual core clock of the layout constraints has 118 ps of source latency, from the CTS run of `sbp_ittage` at BC. The second `sbp_ittage` run reached its flops 146.9 ps to 203.8 ps after the clock pin at WC.
+- Layout covers part of the design. `make pnr-pipe` and `make pnr-tage` pass. `make pnr-btb` fails in global routing after two attempts, on 28 and then 34 overflowed edges, nearly all on the left edge of the die at the corner of a table macro that the macro placer put 2 um from that edge among the pins (the second attempt, with the overflow allowed, stopped after the slew repair on `GRT-0232`). Keeping the macros off the pin edges is the next change to try. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, which the runs of `sbp_tage` and `sbp_btb` used, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis. A layout of `sbp_tage` (17,105 cells) took 70 minutes and a peak of 17.5 GB, so one unit fits in a session slot.
+- The virtual core clock of the layout constraints has 270 ps of source latency, the insertion delay at BC of a flop of `sbp_btb`, and the flow repairs hold at both corners against that one figure. For a unit whose tree is faster (the table macros of `sbp_ittage` were reached 118 ps after the clock pin at BC), the BC hold slack of its input paths is optimistic by the difference. The runs of `sbp_pipe` and `sbp_ittage` used the earlier 118 ps.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist. Verilator's front end was stopped after 21 minutes at 8.5 GB on the netlist of `c53638f` and after 62 minutes at 8.76 GB on that of `a3a5d62`, both times without writing any C++. On the netlist of `578edf2`, with module inlining off (`-fno-inline`) to cut the memory, the front end wrote its stage dumps up to `035_const` (after V3Inst) in 16 minutes and then stayed in the next stage for the 13 minutes left of a 29-minute run, at 9.2 GB. Memory stays under half of the 20 GB limit, so the limit is the time of one front end pass on a netlist of 910,871 cells, not its memory. The stage dumps do not name the pass, and the build without them was stopped after 6.5 minutes at 8.74 GB. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
 - The drain proof of the update engine holds for a queue of 2 with 2 buffer rows. Larger sizes are checked in simulation only. The reduced layout copy of the update engine (`TageLanes 4`) is simulated by `make test-unit_upd_depths` but not proved.
