@@ -130,12 +130,13 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 | `make netlist-reset-x` | `c53638f` | Pass |
 | `make netlist-harness` | `c53638f`, `a3a5d62` | Not finished (stopped in Verilator's front end at 8.5 GB after 21 minutes, and at 8.76 GB after 62 minutes) |
 | `make netlist-harness NETLIST_VFLAGS="-fno-inline --dump-tree"` | `578edf2` | Not finished (stopped after 29 minutes at 9.2 GB; Verilator's stages reached `035_const` in 16 minutes, and the next one made no progress for the other 13) |
+
 Every class that was under 300 ps before placement in one run was restructured for the next: the training queue's drop-mark path and the update engine's SRAM read count of `d59c67c` (76.0 ps and 141.1 ps), the path from the S3 override to the fetch block fields of `a3a5d62` (289.7 ps), and the drop-mark path again on `d319da2` (208.6 ps), whose marks are now assigned side by side instead of one drop after another. On `578edf2` the worst path runs from the training queue's head entry through the value store's landing decision to the queue level (256.4 ps), the value macros' inputs have 1,156.4 ps and the micro-BTB's S1 loop 1,555.3 ps.
 
 ## Known issues
 
 - `make synth` passes on the RTL of `578edf2`, but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
-- Layout covers part of the design. `make pnr-pipe` and `make pnr-tage` pass. `make pnr-btb` fails in global routing after two attempts, on 28 and then 34 overflowed edges, nearly all on the left edge of the die at the corner of a table macro that the macro placer put 2 um from that edge among the pins (the second attempt, with the overflow allowed, stopped after the slew repair on `GRT-0232`). Keeping the macros off the pin edges is the next change to try. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, which the runs of `sbp_tage` and `sbp_btb` used, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis. A layout of `sbp_tage` (17,105 cells) took 70 minutes and a peak of 17.5 GB, so one unit fits in a session slot.
+- Layout covers part of the design. `make pnr-pipe` and `make pnr-tage` pass. `make pnr-btb` fails in global routing after two attempts, on 28 and then 34 overflowed edges, nearly all on the left edge of the die at the corner of a table macro that the macro placer put 2 um from that edge among the pins (the second attempt, with the overflow allowed, stopped after the slew repair on `GRT-0232`). Keeping the macros off the pin edges is the next change to try. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, which the runs of `sbp_tage` and `sbp_btb` used, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis. A layout of `sbp_tage` (17,105 cells) took 70 minutes with a peak of 17.5 GB.
 - The virtual core clock of the layout constraints has 270 ps of source latency, the insertion delay at BC of a flop of `sbp_btb`, and the flow repairs hold at both corners against that one figure. For a unit whose tree is faster (the table macros of `sbp_ittage` were reached 118 ps after the clock pin at BC), the BC hold slack of its input paths is optimistic by the difference. The runs of `sbp_pipe` and `sbp_ittage` used the earlier 118 ps.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist. Verilator's front end was stopped after 21 minutes at 8.5 GB on the netlist of `c53638f` and after 62 minutes at 8.76 GB on that of `a3a5d62`, both times without writing any C++. On the netlist of `578edf2`, with module inlining off (`-fno-inline`) to cut the memory, the front end wrote its stage dumps up to `035_const` (after V3Inst) in 16 minutes and then stayed in the next stage for the 13 minutes left of a 29-minute run, at 9.2 GB. Memory stays under half of the 20 GB limit, so the limit is the time of one front end pass on a netlist of 910,871 cells, not its memory. The stage dumps do not name the pass, and the build without them was stopped after 6.5 minutes at 8.74 GB. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
