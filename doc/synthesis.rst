@@ -444,3 +444,7 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``578edf2``, ``make synth``, Pass, "256.4, then 256.4", "Queue head through the landing decision to the queue level"
    ``578edf2``, "``make netlist-harness``, ``-fno-inline``", Not finished, "8.74 GB after 6.5 min", "Stopped to add ``--dump-tree``"
    ``578edf2``, "``make netlist-harness``, ``-fno-inline --dump-tree``", Not finished, "9.2 GB after 29 min", "Stages up to ``035_const`` in 16 min, then no progress"
+   ``b4abde4``, ``make pnr-tage``, Fail in CTS, "-190.4 hold before the repair, 4,102 buffers", "``RSZ-0060`` buffer limit, core clock latency 118 ps"
+   ``b4abde4``, ``make pnr-btb``, Fail in global routing, "28 overflowed edges", "Core clock latency 118 ps, 3,032 hold buffers"
+   ``18392c5``, ``make pnr-tage``, Pass, "825.2 setup at WC, 18.3 hold at BC", "Core clock latency 270 ps"
+   ``18392c5``, ``make pnr-btb``, Fail in global routing, "34 overflowed edges, then ``GRT-0232``", "Table macro 2 um from the pin edge"
