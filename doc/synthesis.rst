@@ -364,6 +364,7 @@ Layout figures
    ``sbp_btb``, ``b4abde4``, Not reached, Not reached, Not reached, Not reached, Not reached, "Fail in global routing, 28 overflowed edges"
    ``sbp_tage``, ``18392c5``, "17,105", 825.2, 18.3, 0, 0, Pass
    ``sbp_btb``, ``18392c5``, Not reached, Not reached, Not reached, Not reached, Not reached, "Fail in global routing, congestion after the repair"
+   ``sbp_pwr``, ``18392c5``, Not reached, Not reached, Not reached, Not reached, Not reached, "Not finished, detailed routing stopped"
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -384,6 +385,8 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 ``make pnr-tage`` on commit ``18392c5`` passes. The hold repair in CTS found 84 endpoints, the worst -81.2 ps at the address of a bimodal macro, and inserted 103 buffers. The global route had no overflow, and the detailed router went from 4,198 violations after its first iteration to none. The run took 28 s for synthesis, 123 s for the floorplan, 628 s for placement, 233 s for CTS, 2,770 s for routing and 383 s for the finish, on four cores beside a CI run on two others, with a peak of 17.5 GB in the detailed router. Its worst setup path runs from ``cfg_i[4]`` to ``perf_sram_rd_tage_o[2]``, port to port (825.2 ps at WC), and its worst hold path from ``sweep_row_q[0]`` to a bimodal macro (18.3 ps at BC). The worst recovery slack is 1,025.1 ps at WC and the worst removal slack 221.1 ps at BC, both from ``rst_ni`` to ``meta_o`` flops. Setup at BC has 1,330.2 ps and hold at WC 65.5 ps.
 
 ``make pnr-btb`` on commit ``18392c5`` fails in global routing again. The hold repair in CTS found no violation. The global route, now allowed to leave overflow, ended with 34 overflowed edges, every one of them within 10 um of the left edge of the die at about 80 um to 90 um up. That is the top corner of a BTB table macro (``fakeram7_256x256``, 33.25 um by 84 um) that the macro placer put 2 um from the left edge, so the pins one track apart along that edge have only the macro's halo to route through. The repair after the global route then buffered 184 nets for slew (418 buffers), and the incremental global route that follows stopped after about 50 minutes with ``GRT-0232`` (routing congestion too high). The step took 67 minutes in all. This is the second layout attempt of the unit, so it is listed as a known issue. Keeping the macros away from the pin edges, for example with a larger macro halo at the die boundary, is the change to try next.
+
+``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 31 minutes into routing and 43 minutes after it started, to free the machine. It is the unit's first attempt.
 
 ``make pnr-ras`` passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and the run has no result. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
@@ -448,3 +451,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``b4abde4``, ``make pnr-btb``, Fail in global routing, "28 overflowed edges", "Core clock latency 118 ps, 3,032 hold buffers"
    ``18392c5``, ``make pnr-tage``, Pass, "825.2 setup at WC, 18.3 hold at BC", "Core clock latency 270 ps"
    ``18392c5``, ``make pnr-btb``, Fail in global routing, "34 overflowed edges, then ``GRT-0232``", "Table macro 2 um from the pin edge"
+   ``18392c5``, ``make pnr-pwr``, Not finished, "779 router violations after the second iteration", "Stopped in detailed routing"

@@ -125,6 +125,7 @@ Synthesis and layout with the OpenROAD flow on ASAP7 at 3.0 ns (details in `doc/
 | `make pnr-ittage` | `0d736ec` | Fail. Every net routed, 1,281.7 ps setup slack at WC, 25.2 ps hold slack at BC, 2 router DRC violations |
 | `make pnr-ras` | `16c5767` | Not finished (detailed routing still running when stopped) |
 | `make pnr-tage` | `18392c5` | Pass. Every net routed, no DRC violation, 825.2 ps setup slack at WC, 18.3 ps hold slack at BC |
+| `make pnr-pwr` | `18392c5` | Not finished (stopped in detailed routing with 779 violations after its second iteration; CTS had no hold violation and the global route no overflow) |
 | `make pnr-btb` | `18392c5` | Fail. No hold violation in CTS, then global routing stopped on congestion beside a table macro that sits 2 um from the pin edge |
 | `make pnr-tage`, `make pnr-btb` | `b4abde4` | Fail. Ports timed against a core clock latency of 118 ps: `sbp_tage` stopped in CTS on the hold buffer limit, `sbp_btb` in global routing on 28 overflowed edges |
 | `make netlist-reset-x` | `c53638f` | Pass |
@@ -136,7 +137,7 @@ Every class that was under 300 ps before placement in one run was restructured f
 ## Known issues
 
 - `make synth` passes on the RTL of `578edf2`, but one class, `unit_u_vp`, has 256.4 ps as synthesized and after the floorplan repair, under the 300 ps that a path should keep before placement. The path runs from the training queue's head entry through the value store's landing decision (whether the head lands, and whether the second entry lands with it) into the pop and the queue level. It is the second restructure of this class's worst path (the drop-mark path had 208.6 ps on `d319da2` and is no longer among the 40 worst endpoints), and the change proposed next is to form the level for each pop count in parallel and let the pop select one. The new drop-mark logic was checked against the old by simulation, and by a bounded equivalence check at a queue of four that covered five cycles from reset before it was stopped; neither equivalence check finished.
-- Layout covers part of the design. `make pnr-pipe` and `make pnr-tage` pass. `make pnr-btb` fails in global routing after two attempts, on 28 and then 34 overflowed edges, nearly all on the left edge of the die at the corner of a table macro that the macro placer put 2 um from that edge among the pins (the second attempt, with the overflow allowed, stopped after the slew repair on `GRT-0232`). Keeping the macros off the pin edges is the next change to try. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, which the runs of `sbp_tage` and `sbp_btb` used, and `make pnr-ittage` has not been run again. `make pnr-ras` has not finished routing. `sbp_pwr`, `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis. A layout of `sbp_tage` (17,105 cells) took 70 minutes with a peak of 17.5 GB.
+- Layout covers part of the design. `make pnr-pipe` and `make pnr-tage` pass. `make pnr-btb` fails in global routing after two attempts, on 28 and then 34 overflowed edges, nearly all on the left edge of the die at the corner of a table macro that the macro placer put 2 um from that edge among the pins (the second attempt, with the overflow allowed, stopped after the slew repair on `GRT-0232`). Keeping the macros off the pin edges is the next change to try. `make pnr-ittage` fails on two metal spacing violations at the die edge between the `clk_i` pin and two `fwd_i` pins, which the pin placer put one track apart, after two attempts (the first stopped on the hold buffer limit in CTS before the ports were timed against the virtual core clock). The layout flow now keeps eight free tracks on each side of `clk_i`, which the runs of `sbp_tage` and `sbp_btb` used, and `make pnr-ittage` has not been run again. `make pnr-ras` and `make pnr-pwr` have not finished routing (one attempt each). `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_vpv` and the four value predictor submodules have not been laid out, and neither has `sbp_pwr_filter`, which has a layout target at two tables. The reduced layout sizes are estimates from a generic Yosys synthesis. A layout of `sbp_tage` (17,105 cells) took 70 minutes with a peak of 17.5 GB.
 - The virtual core clock of the layout constraints has 270 ps of source latency, the insertion delay at BC of a flop of `sbp_btb`, and the flow repairs hold at both corners against that one figure. For a unit whose tree is faster (the table macros of `sbp_ittage` were reached 118 ps after the clock pin at BC), the BC hold slack of its input paths is optimistic by the difference. The runs of `sbp_pipe` and `sbp_ittage` used the earlier 118 ps.
 - The gate-level lockstep run (`make netlist-harness`) has not finished on the whole-design netlist. Verilator's front end was stopped after 21 minutes at 8.5 GB on the netlist of `c53638f` and after 62 minutes at 8.76 GB on that of `a3a5d62`, both times without writing any C++. On the netlist of `578edf2`, with module inlining off (`-fno-inline`) to cut the memory, the front end wrote its stage dumps up to `035_const` (after V3Inst) in 16 minutes and then stayed in the next stage for the 13 minutes left of a 29-minute run, at 9.2 GB. Memory stays under half of the 20 GB limit, so the limit is the time of one front end pass on a netlist of 910,871 cells, not its memory. The stage dumps do not name the pass, and the build without them was stopped after 6.5 minutes at 8.74 GB. The reset test from an unknown state (`make netlist-reset-x`) passed on the netlist of `c53638f`.
 - `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
