@@ -386,7 +386,7 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 
 ``make pnr-btb`` on commit ``18392c5`` fails in global routing again. The hold repair in CTS found no violation. The global route, now allowed to leave overflow, ended with 34 overflowed edges, every one of them within 10 um of the left edge of the die at about 80 um to 90 um up. That is the top corner of a BTB table macro (``fakeram7_256x256``, 33.25 um by 84 um) that the macro placer put 2 um from the left edge, so the pins one track apart along that edge have only the macro's halo to route through. The repair after the global route then buffered 184 nets for slew (418 buffers), and the incremental global route that follows stopped after about 50 minutes with ``GRT-0232`` (routing congestion too high). The step took 67 minutes in all. This is the second layout attempt of the unit, so it is listed as a known issue. Keeping the macros away from the pin edges, for example with a larger macro halo at the die boundary, is the change to try next.
 
-``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 31 minutes into routing and 43 minutes after it started, to free the machine. It is the unit's first attempt.
+``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 35 minutes into routing and 42 minutes after the run started, to free the machine. It is the unit's first attempt.
 
 ``make pnr-ras`` passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and the run has no result. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
