@@ -131,9 +131,14 @@ The *last value* of an entry is the value slot whose rank is 0. A narrow slot is
 Pattern table
 ~~~~~~~~~~~~~
 
-The pattern table is a flop array of 256 entries, each with four 3-bit counters ``ctr[0]`` to ``ctr[3]``, one per value slot (3,072 bits). It is indexed by the load and a pattern. With ``key = {tag, set, offset}`` (20 bits, which is ``pc[20:1]``), the index is::
+The pattern table is a flop array of 256 entries, each with four 3-bit counters ``ctr[0]`` to ``ctr[3]``, one per value slot (3,072 bits). It is indexed by the load and a pattern. The set and tag are folded to eight bits, and the offset and a 4-bit code of the pattern are placed beside each other and XORed onto the fold::
 
-   index(key, pattern) = key[7:0] ^ key[15:8] ^ {4'b0000, key[19:16]} ^ pattern
+   fold              = set[7:0] ^ {tag, set[9:8]}
+   index(load, pattern) = fold ^ {offset, s0, s1 ^ mul2(s2) ^ mul3(s3)}
+   mul2({x1, x0})    = {x1 ^ x0, x1}
+   mul3({x1, x0})    = {x0, x1 ^ x0}
+
+The offset fills bits 7:4 of the second operand, so two loads of one window, which share the fold, never share an entry, whatever their patterns. Bits 1:0 are a sum over GF(4) of *s1*, *s2* and *s3* with the weights 1, 2 and 3 (``mul2`` and ``mul3`` multiply by the field elements 2 and 3). With *s0* beside it, the code differs between every two rotations of a cycle of up to four distinct values, so the patterns that the context component confirms for one load always fall on different entries. The 256 patterns of one load fold onto 16 entries, and patterns of one load that agree in *s0* and in the sum share an entry. A cycle of four values in which a value repeats, such as *a*, *b*, *c*, *c*, can put two of its rotations on one entry.
 
 An entry *names* slot *i* when ``ctr[i]`` is 7. The update rule below keeps at most one counter of an entry at 7. Reset and the start of a sweep clear every counter.
 
@@ -151,7 +156,7 @@ Lookup and prediction
    * - S2
      - The macro returns the row. The buffer is checked for the set, including a row that is installed in this cycle.
    * - S3
-     - The row is taken from the buffer when S2 found it there, else from the macro. A way *matches* when it is valid and its tag equals the block's tag. It is a *candidate* when its offset also lies between ``offset_of(s3_block_i.start_pc)`` and ``s3_block_i.end_off``. The first two candidates in offset order are *picked*. For every way the in-flight count and the uncounted flag are formed, and the block is written into the in-flight record.
+     - The row is taken from the buffer when S2 found it there, else from the macro. A way *matches* when it is valid and its tag equals the block's tag. It is a *candidate* when its offset also lies between ``offset_of(s3_block_i.start_pc)`` and ``s3_block_i.end_off``. Up to two candidates are *picked*: the candidates with ``conf`` 7 come first and then the others, each group in offset order, and the first two of that order are taken. The two picks are then kept in offset order, for the record slots and the release lanes alike, so a block with one confident load and two others picks the confident one and the first of the others. For every way the in-flight count and the uncounted flag are formed, and the block is written into the in-flight record.
    * - S4
      - The stride value is computed and the pattern table is read for the context value (both below).
    * - S5
@@ -169,13 +174,13 @@ The stride value is ``last + (k + 1) * stride``, with ``k + 1`` unsigned, ``stri
 Context value
 ~~~~~~~~~~~~~
 
-With no older instance in flight (*k* = 0) the context value is the value slot that the table entry ``index(key, pattern)`` names, and it is usable when that entry names a slot.
+With no older instance in flight (*k* = 0) the context value is the value slot that the table entry ``index(load, pattern)`` names, and it is usable when that entry names a slot.
 
 With older instances in flight (*k* > 0) the value must be the one that follows the history as it will be after those instances. The component therefore predicts only when the pattern repeats with a short period and the table confirms every step of the repetition, so that the future patterns are known without waiting for the older trainings:
 
 #. The *period* *p* is the smallest of 1 (when *s0* = *s1* = *s2* = *s3*), 2 (when *s0* = *s2* and *s1* = *s3*) and 3 (when *s0* = *s3*). When none holds, the context value is not usable.
 #. Extend the slots periodically, ``slot(m) = s[(-m) mod p]`` for any integer *m*, where ``slot(0)`` is *s0*, ``slot(-1)`` is *s1* and ``slot(1)`` is the slot expected from the next instance. The pattern after *r* more instances is ``P(r) = {slot(r-3), slot(r-2), slot(r-1), slot(r)}`` (bits 7:6 down to 1:0), so ``P(0)`` is the stored pattern.
-#. The repetition is *confirmed* when, for every *r* from 0 to *p* - 1, the table entry ``index(key, P(r))`` names ``slot(r+1)``.
+#. The repetition is *confirmed* when, for every *r* from 0 to *p* - 1, the table entry ``index(load, P(r))`` names ``slot(r+1)``.
 #. When it is confirmed, the context value is value slot ``slot(k+1)``, which is ``s[(p - ((k+1) mod p)) mod p]``, and it is usable.
 
 If the older instances take the values that the table predicts, the history after them is ``P(k)`` and its entry names ``slot(k+1)``, so the released value equals the value that a prediction with no instance in flight would give at that point. If an older instance breaks the repetition, its training resets the confidence before any younger instance trains (see Training), and a released younger prediction is caught by validation. The unit testbench checks every released context value of a committed load against the program. The context component cannot confirm a repetition of four distinct values while older instances are in flight.
@@ -270,12 +275,12 @@ A confidence reset clears ``conf`` of the way whose tag and offset match, narrow
 
 #. The entry of the load is the way with its tag and offset, narrow or wide. None is a miss.
 #. On a miss the new entry has ``conf`` 0, ``chooser`` 0, state init, stride 0, ``run`` 0, ``run_limit`` 511, ``pattern`` 0, every value slot equal to the value and ``rank[i] = i``. The pattern table is not changed.
-#. On a hit, the stride component is *correct* when the state is not init and ``value - last`` equals the sign-extended stride. The context component is *correct* when the table entry ``index(key, pattern)`` names a slot and that slot holds the value.
+#. On a hit, the stride component is *correct* when the state is not init and ``value - last`` equals the sign-extended stride. The context component is *correct* when the table entry ``index(load, pattern)`` names a slot and that slot holds the value.
 #. The chosen component (by ``chooser`` before the training) decides the confidence. When it is correct, ``conf`` steps (see Confidence), else ``conf`` becomes 0.
 #. The chooser is trained only when exactly one component was correct. It counts up, saturating at 3, when the context component was correct, and down, saturating at 0, when the stride component was.
 #. The stride fields follow the stride outcome. A correct stride sets the state to steady and adds one to ``run`` unless it is 511. A wrong one clears ``run``, copies ``run`` into ``run_limit`` when the state was steady and the training carries neither a drop mark nor the unhold flag (after a dropped training of the load, the break can be the missing instance alone), and when ``delta`` fits 16 signed bits it takes it as the stride with state transient, else stride 0 and state init.
 #. The value takes the lowest slot that already holds it (it is *found*), else the slot of rank 3. That slot gets rank 0 and every slot of a lower rank than its old rank moves down by one. The slot number is shifted into ``pattern`` from the bottom, ``pattern = {pattern[5:0], slot}``.
-#. The pattern table entry ``index(key, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
+#. The pattern table entry ``index(load, old pattern)`` is updated. When the value was found, ``ctr[slot]`` counts up to at most 7. When it was not, ``ctr[slot]`` becomes 0. Every other counter of the entry counts down to at least 0.
 
 The trained entry is narrow when all four of its values sign-extend from 16 bits, else wide. The entry is then written as follows:
 
@@ -467,6 +472,6 @@ Known limitations
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.
 * Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.
 * Trainings offered while the reset sweep runs are discarded and counted by ``perf_train_drop_o``. ``top_value_two_per_cycle`` therefore starts fetch after the sweep, and it counts no drop.
-* Only the first two loads of a block in offset order are picked, so a third load of the same block is not predicted when the two before it are loads that are committed with it. In ``bump_list`` the next-pointer load is the third load of its block and 0.56% of the program's loads are predicted, although its entry holds full confidence.
-* The pattern table index XORs the value-history pattern onto the key bits that hold the load's offset in its window, so two loads of one window whose patterns differ in the same bits as their offsets share a table entry. In ``hot_chain`` the bucket load and the key load collide in this way, and the bucket load never reaches confidence.
+* At most two loads of a block are picked, so a block with three confident loads leaves the one with the highest offset unpredicted, and a block with two confident loads and a third that is still learning gives the third no record slot, so it stays uncounted while those blocks are in flight.
+* The pattern table folds the 256 patterns of one load onto 16 entries (see Pattern table), so a load whose values do not follow a cycle of up to four distinct values can share an entry between patterns that name different slots.
 * A lost drop mark holds its whole set. When the hold ends by a training of another load, the load whose training was lost can release wrong values until its own training or confidence reset lands, which costs value flushes (see Holds). While the queue keeps dropping, a set stays held until one of its trainings is accepted and lands, so a hold has no bound in cycles. The longest in the overflow scenario lasted 309 cycles.
