@@ -186,7 +186,7 @@ Layout flow
 
 ``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 270 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_).
 
-One figure serves every unit, and the flow repairs hold at both corners against it. The first figure, 118 ps, was the clock latency at a table macro of ``sbp_ittage`` at BC. The CTS runs since then reached the flops and macros much later: ``sbp_btb`` reached its table macros 159 ps to 165 ps and a flop 271 ps after the clock pin at BC (232 ps and 378 ps at WC), and the CTS report of ``sbp_tage`` gives 410 ps at a table macro. Against 118 ps, ``make pnr-tage`` stopped in CTS on the buffer limit and ``make pnr-btb`` needed 3,032 hold buffers. The figure is now 270 ps, the insertion delay of that ``sbp_btb`` flop at BC. For a unit whose tree is faster than that, the BC hold slack of its input paths is optimistic by the difference, and its outputs need hold buffers instead. A figure that follows each corner would need the port delays referred to a pin of the tree, which the flow's constraints do not carry.
+One figure serves every unit, and the flow repairs hold at both corners against it. The first figure, 118 ps, was the clock latency at a table macro of ``sbp_ittage`` at BC. The CTS runs since then reached the flops and macros much later: ``sbp_btb`` reached its table macros 159 ps to 165 ps and a flop 271 ps after the clock pin at BC (232 ps and 378 ps at WC), and the CTS report of ``sbp_tage`` gives 410 ps at a table macro. Against 118 ps, ``make pnr-tage`` stopped in CTS on the buffer limit and ``make pnr-btb`` needed 3,032 hold buffers. The figure is now 270 ps, the insertion delay of that ``sbp_btb`` flop at BC. For a unit whose tree is faster than that, the BC hold slack of its input paths is optimistic by the difference, and its outputs need hold buffers instead. A figure that follows each corner would need the port delays referred to a pin of the tree, which the flow's constraints do not carry. The run of ``sbp_ittage`` used the earlier 118 ps, and the run of ``sbp_pipe`` was made before the ports were timed against ``clk_core`` at all, so neither has been checked against the present figure.
 
 Until CTS, every path of ``clk_core`` is false and the ports are timed against ``clk_i`` as in synthesis. Placement buffers the reset nets, so the reset false path is needed only up to placement as well. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the reset exception, the ``clk_i`` port delays and the ``clk_core`` exceptions, so that CTS repairs hold, recovery and removal against the real trees, and the hook after CTS propagates the clocks. The changes are kept in the constraints that CTS writes, and every later step, the final report included, times the ports against ``clk_core`` and times recovery and removal with propagated clocks. The global router warns that it skips ``updated_clks.sdc`` because there are two clocks, and STA warns that the virtual clock cannot be propagated. Both warnings are expected.
 
@@ -244,6 +244,8 @@ Netlist simulation
    fakeram and fakeregfile macros, ``dv/netlist/models``, ``dv/netlist/models``
 
 The platform's sequential cells are built from sequential UDP tables and the delayed signals of their timing checks, which Verilator does not simulate, so the harness uses models with the same ports and function, in which set wins over clear as in the platform's flop. Icarus Verilog reads the platform's cells without ``-gspecify`` and makes the delayed signals copies of the originals. The macro models behave as the behavioural RAM models in ``rtl/prim`` against which the design was verified. A fakeram reads a row when it is enabled and not writing, writes the whole row when it is enabled and writing, and holds its read data otherwise. A fakeregfile writes the masked bits and reads on its read enable. The platform's own macro models are not used, because its ``fakeram7_128x64`` is an empty black box, its fakeregfile models have the ports of a single-port RAM, and its other fakeram models make the read data unknown whenever the macro is disabled, read during a write, and store the OR of the new and the old row.
+
+The seven macro files in ``dv/netlist/models`` each instantiate one of the two shared models (``sbp_fakeram_model``, ``sbp_fakeregfile_model``) with the macro's size. They were generated once by a shell loop that is not part of the project and are kept as source, so a new macro needs its file written by hand.
 
 Current figures
 ---------------
@@ -368,7 +370,7 @@ Layout figures
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
-``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue.
+``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue. The flow has since kept eight free tracks on each side of ``clk_i`` (``PRE_IO_PLACEMENT_TCL`` in `Layout flow`_), which the runs of ``sbp_tage`` and ``sbp_btb`` on ``b4abde4`` and ``18392c5`` used, and ``make pnr-ittage`` has not been run again.
 
 The earlier run on commit ``3d44577``, with the ports timed against the ideal clock, failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later, which the port delays, referred to the ideal clock, do not cover. A rerun of CTS on the placed design, stopped before the repair, gives these worst hold paths at BC.
 

@@ -783,3 +783,7 @@ The outputs in the first cycle of the power-on reset are not checked. Verilator 
 ``test-top_tage_useful`` reads the candidate rows when a victim record enters the update engine, not in the cycle its operation is applied a few cycles later, and it counts every one-step fall of usefulness in those rows outside an ageing pass, whichever branch's failed allocation caused it.
 
 The per-program read ratio is reported but no longer checked, because the requirement applies to the whole set.
+
+``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a wide-way takeover at the fourth training of a resident below full confidence. ``unit_vp`` covers the takeover at the bound.
+
+The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check.

@@ -180,6 +180,48 @@ Three top-level tests run the whole set, and each checks one requirement over it
 
 ``test-top_zero_bubble`` also runs ``ubtb_loop`` on its own for the blocks-per-cycle limit. The directed top-level tests use programs that the harness generates, so that each test owns the pattern it measures (see the programs section of :doc:`verification`).
 
+Value coverage
+--------------
+
+The coverage of a program is the share of its committed loads whose predicted value was used, and its accuracy the share of used values that were correct. ``make test-top_value_accuracy`` prints both for every program. The figures below come from its run within the CI run of commit ``af10d54``, with gating on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Program
+     - Coverage
+     - Accuracy
+   * - ``counter_loop``
+     - 96.2%
+     - 99.92%
+   * - ``window_straddle``
+     - 93.7%
+     - 100%
+   * - ``strided_sum``
+     - 65.9%
+     - 99.95%
+   * - ``narrow_wide``
+     - 54.0%
+     - 99.67%
+   * - ``hot_chain``
+     - 31.2%
+     - 100%
+   * - ``jump_table``
+     - 9.5%
+     - 99.85%
+   * - ``bump_list``
+     - 0.56%
+     - 100%
+   * - ``hash_probe``, ``many_functions``, ``recursion``
+     - under 0.6%
+     - 88.0% to 100%
+   * - ``pointer_chase``, ``ubtb_loop``
+     - 0%
+     - no prediction used
+
+``pointer_chase`` walks a 512-node ring and ``ubtb_loop`` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The causes in ``bump_list`` and ``hot_chain`` are given under `Pointer chases`_. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (``top_value_cycle3``, ``top_value_ring``, ``top_value_stride_cycle`` and ``top_value_cycle_cross``, with the reference model off).
+
 Purpose check
 -------------
 

@@ -167,6 +167,8 @@ The update engine has one request port per macro: ``bank_req_i[b]`` for BTB bank
 
 The lookup always wins the bank, so an update read or write never shares a cycle with a lookup on one macro.
 
+The grant and the choice between sweep, lookup and update at each macro are made by ``sbp_bank_port``, which the TAGE and ITTAGE units use as well. The three units were moved onto that module from their own copies of the logic. The move was checked by the unit and top-level tests and the module has its own proof (``bank_port``, see the Verification chapter), but no equivalence check was run against the earlier RTL.
+
 Sweep
 -----
 

@@ -226,7 +226,7 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - 20,129
      - 0.41%
 
-The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%.
+The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%. The whole-set rise also depends on the workload seeds, because each program takes the next seed in the order of the set, so a program added to the set changes the seeds of the programs after it. Adding ``bump_list`` and ``hot_chain`` moved the rise from −0.20% to about +0.4% (0.41% in the table).
 
 Causes of the misprediction rise
 --------------------------------
