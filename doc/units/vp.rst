@@ -208,7 +208,7 @@ A registered lane with ``valid`` and ``is_load`` becomes a training of the load 
 
 For the load of way *w* (set, tag and offset of that way) the count is the number of record slots with that set, tag and offset, plus the number of owned commit stage lanes and owned queue trainings of the same set, tag and offset. The way is *uncounted* when any of these exist:
 
-* a record with the same set and tag whose range holds the offset but that has no slot for it (a gated or skipped lookup, a third load, or a load that missed);
+* a record with the same set and tag whose range holds the offset but that has no slot for it (a gated or skipped lookup, a load that was not picked, or a load that missed);
 * a commit stage lane or queue training of the load that is not owned or carries a mark;
 * a drop mark of the load.
 
@@ -451,19 +451,25 @@ Verification
      - Two windows in different sets with three stride loads each, and a burst of one block a cycle that drops trainings of predicted loads while their runs are short. For every load whose last dropped training was followed by a training that carries the drop mark or the unhold flag, at least 100 instances from 512 after the gap must be checked and at least half of them released. At least one such load must occur.
    * - pause
      - The counter loop with ``en_vp`` clear in cycle 1000, which discards a commit lane. The sweep must start in cycle 1001, and no wrong value may be released. Drops are allowed, because lanes offered during the sweep are dropped.
+   * - third
+     - One block with three loads, fetched every other cycle. The loads at offsets 2 and 6 take hashed narrow values and never become confident, and the load at offset 11 steps a wide pointer by 56, as the next-pointer load of ``bump_list`` does. At least 90% of the pointer load's instances from its 500th on must be released with the right value, and at least 25% of all committed loads.
+   * - cycles
+     - One-block loop at one block a cycle with two loads of one window at offsets 1 and 10, which cycle through two and three values. Their value slots repeat as 0, 3 and as 0, 3, 2, so the patterns 8'h33 of the first load and 8'h38 of the second differ in exactly the bits in which the offsets differ. At least 90% of the instances of each load from its 1,000th on must be released by the context component with the right value, and at least 50% of all committed loads.
    * - reuse
      - A directed case on a second ``sbp_vp_store`` driven without the pipeline. Eight sets fill the buffer, and the cleaner leaves two of them clean. In one cycle a lookup pins one clean slot, the head lands on the other and the second queue entry needs a fetch. The fetch must not take the landed slot, and every training must be found in its row afterwards.
 
 In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set, when a sweep starts after reset other than the one that the pause scenario must start in its cycle 1001, and when the training that ends a hold waited more than 16 landings in the queue.
 
+Assertions in ``sbp_vp`` check in every cycle that the second pick lies above the first in offset order and that a confident candidate is left out only when both picks are confident.
+
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 86%, widen 82%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 44%, twin 32% and holdpipe 29%, and the context scenario releases every value with older instances in flight. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 27 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 86%, widen 81%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 45%, third 32%, twin 32% and holdpipe 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 37 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 
 Known limitations
 -----------------
 
-* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level, and it is listed as a known issue. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path.
+* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level, and it is listed as a known issue. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. The confident-first pick and the pattern table index described above have not been synthesized. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
 * Dropped confidence resets are counted but have no mark.
 * A drop mark is freed only by the next accepted training of its load or by a sweep. A mark of a load that stops running stays, so four such loads use up the marks, and every later drop then loses its mark and holds its set.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.

@@ -217,26 +217,43 @@ module sbp_vp
   vp_count_t [         VpWays-1:0]                 queue_count;
   logic      [         VpWays-1:0]                 queue_blocked;
 
-  // S3: pick the first two candidates in offset order
+  // S3: pick up to two candidates, confident ones first, and keep them in offset order
+  // The first two of all candidates and the first two confident ones are found side by side from
+  // the same offset compares, and their masks choose between them, so that the confidence adds
+  // one select level after the offset-order pick instead of a second ranking.
+  logic      [         VpWays-1:0]                 s3_confident;
+  logic      [         VpWays-1:0][    VpWays-1:0] s3_below;
+  logic      [VpLoadsPerBlock-1:0][    VpWays-1:0] any_first;
+  logic      [VpLoadsPerBlock-1:0][    VpWays-1:0] sure_first;
+  logic      [VpLoadsPerBlock-1:0][    VpWays-1:0] pick_mask;
   logic      [VpLoadsPerBlock-1:0]                 pick_valid;
   logic      [VpLoadsPerBlock-1:0][VpWayWidth-1:0] pick_way;
 
   always_comb begin
-    pick_valid = '0;
-    pick_way   = '0;
     for (int w = 0; w < VpWays; w++) begin
-      int unsigned ahead;
-      ahead = 0;
+      s3_confident[w] = s3_candidate[w] && s3_way[w].meta.conf == VpConfMax;
       for (int v = 0; v < VpWays; v++) begin
-        if (s3_candidate[v] && s3_way_off[v] < s3_way_off[w]) begin
-          ahead++;
-        end
+        s3_below[w][v] = v != w && s3_way_off[v] < s3_way_off[w];
       end
-      for (int l = 0; l < VpLoadsPerBlock; l++) begin
-        if (s3_candidate[w] && ahead == l) begin
-          pick_valid[l] = 1'b1;
-          pick_way[l]   = VpWayWidth'(w);
-        end
+    end
+    any_first  = vp_first_two(s3_candidate, s3_below);
+    sure_first = vp_first_two(s3_confident, s3_below);
+  end
+
+  // Two confident candidates take both picks. One confident candidate behind the first candidate
+  // takes the second pick, and otherwise the offset order stands.
+  always_comb begin
+    logic two_sure;
+    logic sure_behind;
+    two_sure = |sure_first[1];
+    sure_behind = |sure_first[0] && !(|(sure_first[0] & any_first[0]));
+    pick_mask[0] = two_sure ? sure_first[0] : any_first[0];
+    pick_mask[1] = two_sure ? sure_first[1] : sure_behind ? sure_first[0] : any_first[1];
+    for (int l = 0; l < VpLoadsPerBlock; l++) begin
+      pick_valid[l] = |pick_mask[l];
+      pick_way[l]   = '0;
+      for (int w = 0; w < VpWays; w++) begin
+        pick_way[l] |= pick_mask[l][w] ? VpWayWidth'(w) : '0;
       end
     end
   end
@@ -634,6 +651,25 @@ module sbp_vp
                         s3_match[w] && s3_match[v] && s3_way_off[w] == s3_way_off[v])
     end
   end
+
+`ifdef SBP_ASSERT_ON
+  // Check that the picks keep offset order and leave out a confident candidate only for two others
+  logic [VpWays-1:0] sure_left;
+  logic [VpWays-1:0] unsure_left;
+  logic              first_sure;
+  logic              second_sure;
+  logic              picks_ordered;
+
+  assign sure_left     = s3_confident & ~pick_mask[0] & ~pick_mask[1];
+  assign unsure_left   = s3_candidate & ~s3_confident & ~pick_mask[0] & ~pick_mask[1];
+  assign first_sure    = |(s3_confident & pick_mask[0]);
+  assign second_sure   = |(s3_confident & pick_mask[1]);
+  assign picks_ordered = pick_valid[0] && s3_way_off[pick_way[0]] < s3_way_off[pick_way[1]];
+
+  `SBP_ASSERT_NEVER(PickOrder_A, pick_valid[1] && !picks_ordered)
+  `SBP_ASSERT_NEVER(PickConfidentFirst_A, sure_left != '0 && !(first_sure && second_sure))
+  `SBP_COVER(PickConfidentBehind_C, s3_look_q && second_sure && !first_sure && unsure_left != '0)
+`endif
 
   `SBP_ASSERT(S1SetEarly_A, s1_look |-> s1_set_q == s1_set)
   `SBP_ASSERT(ResetOfferGated_A, reset_valid_q != '0 |-> accepting)

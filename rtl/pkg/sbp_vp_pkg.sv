@@ -247,12 +247,44 @@ package sbp_vp_pkg;
     return listed;
   endfunction
 
-  // Pattern table index: the load's pc[20:1] folded to eight bits, XOR the pattern
+  // First and second ways of a mask in offset order, one-hot, where below[w][v] is set when way v
+  // has a lower offset than way w
+  function automatic logic [VpLoadsPerBlock-1:0][VpWays-1:0] vp_first_two(
+      logic [VpWays-1:0] mask, logic [VpWays-1:0][VpWays-1:0] below);
+    logic [VpLoadsPerBlock-1:0][VpWays-1:0] first;
+    for (int w = 0; w < VpWays; w++) begin
+      logic [VpWays-1:0] ahead;
+      ahead = mask & below[w];
+      first[0][w] = mask[w] && ahead == '0;
+      first[1][w] = mask[w] && ahead != '0 && (ahead & (ahead - 1'b1)) == '0;
+    end
+    return first;
+  endfunction
+
+  // Multiply a slot by the elements 2 and 3 of GF(4)
+  function automatic vp_slot_t vp_gf4_mul2(vp_slot_t slot);
+    return {slot[1] ^ slot[0], slot[1]};
+  endfunction
+
+  function automatic vp_slot_t vp_gf4_mul3(vp_slot_t slot);
+    return {slot[0], slot[1] ^ slot[0]};
+  endfunction
+
+  // Pattern table index: set and tag folded to eight bits, XOR the offset beside a pattern code
+  // The offset takes the high half, so two loads of one window never share an entry. The code
+  // keeps the newest slot and a weighted GF(4) sum of the three older ones, which tells apart
+  // every rotation of a cycle of up to four distinct values.
   function automatic vp_pt_idx_t vp_pt_index(vp_set_idx_t set, vp_tag_t tag, offset_t offset,
                                              logic [VpPatternWidth-1:0] pattern);
-    logic [VpTagWidth+VpSetWidth+OffsetWidth-1:0] key;
-    key = {tag, set, offset};
-    return key[7:0] ^ key[15:8] ^ {4'b0000, key[19:16]} ^ pattern;
+    logic     [VpPatternIndexWidth-1:0] fold;
+    vp_slot_t [       VpHistValues-1:0] recent;
+    vp_slot_t                           sum;
+    for (int i = 0; i < VpHistValues; i++) begin
+      recent[i] = pattern[i*VpRankWidth+:VpRankWidth];
+    end
+    fold = set[7:0] ^ {tag, set[9:8]};
+    sum  = recent[1] ^ vp_gf4_mul2(recent[2]) ^ vp_gf4_mul3(recent[3]);
+    return fold ^ {offset, recent[0], sum};
   endfunction
 
   // Slot whose counter is saturated, if any
@@ -556,10 +588,17 @@ package sbp_vp_pkg;
   endfunction
 
   // Pattern table entry that a training reads
+  // The index of every way is formed beside the tag compare and the found way selects one, which
+  // keeps the pattern code's XOR levels off the compare.
   function automatic vp_pt_idx_t vp_landing_index(vp_row_t row, vp_train_t op);
-    vp_find_t find;
+    vp_find_t                find;
+    vp_pt_idx_t [VpWays-1:0] index;
+    for (int w = 0; w < VpWays; w++) begin
+      index[w] =
+          vp_pt_index(op.set, op.tag, op.offset, vp_way_entry(row, VpWayWidth'(w)).meta.pattern);
+    end
     find = vp_find(row, op.tag, op.offset);
-    return vp_pt_index(op.set, op.tag, op.offset, vp_way_entry(row, find.way).meta.pattern);
+    return index[find.way];
   endfunction
 
   // Result of one landing

@@ -27,6 +27,7 @@ module tb_sbp_vp;
   int    burst_every;
   int    max_wrong;
   int    pause_at;
+  int    settle_at;
 
   // Program: windows with loads, visited in order
   typedef struct {
@@ -37,8 +38,10 @@ module tb_sbp_vp;
   } window_t;
 
   // A load strides, or from instance switch_at on cycles through period values. With a phase
-  // length the cycle alternates between two value lists.
+  // length the cycle alternates between two value lists. A scrambled load takes a hashed narrow
+  // value in every instance.
   typedef struct {
+    bit     scrambled;
     longint base;
     longint stride;
     int     jump_every;
@@ -57,6 +60,14 @@ module tb_sbp_vp;
 
   function automatic longint truth(int pc, int n);
     longint value;
+    if (pcs[pc].scrambled) begin
+      logic [31:0] mix;
+      mix = 32'(n) * 32'h9E37_79B1 + 32'(pc) * 32'h85EB_CA6B;
+      mix ^= mix >> 15;
+      mix *= 32'h2C1B_3C6D;
+      mix ^= mix >> 12;
+      return longint'($signed(mix[15:0]));
+    end
     if (pcs[pc].period > 0 && n >= pcs[pc].switch_at) begin
       int k = n - pcs[pc].switch_at;
       int phase = pcs[pc].phase_len > 0 ? (k / pcs[pc].phase_len) % 2 : 0;
@@ -88,6 +99,7 @@ module tb_sbp_vp;
     int     exec_cycle;
     bit     released          [16];
     longint rel_value         [16];
+    bit     rel_context       [16];
     bit     used              [16];
     int     used_tag          [16];
     longint value             [16];
@@ -336,6 +348,13 @@ module tb_sbp_vp;
   int        n_gaps;
   bit        run_released           [longint];
 
+  // Instances of a load from settle_at on, with the floors each load must reach
+  int        settled_loads          [int];
+  int        settled_released       [int];
+  int        settled_context        [int];
+  int        min_released_pct       [int];
+  int        min_context_pct        [int];
+
   function automatic int age(int idx, int head);
     return (idx - head + FtqDepth) % FtqDepth;
   endfunction
@@ -435,6 +454,7 @@ module tb_sbp_vp;
   function automatic int add_pc(longint base, longint stride, int jump_every, longint jump_delta,
                                 int jump_mid = 0);
     load_pc_t p;
+    p.scrambled = 1'b0;
     p.base = base;
     p.stride = stride;
     p.jump_every = jump_every;
@@ -448,6 +468,14 @@ module tb_sbp_vp;
     pcs.push_back(p);
     exec_count.push_back(0);
     return pcs.size() - 1;
+  endfunction
+
+  // Hashed narrow values, so that neither component is ever confident
+  function automatic int add_scrambled();
+    int pc;
+    pc = add_pc(0, 0, 0, 0);
+    pcs[pc].scrambled = 1'b1;
+    return pc;
   endfunction
 
   // Cycle through up to four values from instance switch_at on
@@ -479,6 +507,7 @@ module tb_sbp_vp;
     burst_every = 0;
     max_wrong = -1;
     pause_at = -1;
+    settle_at = -1;
     case (scenario)
       "counter": begin
         a = add_pc(64'h1000, 8, 0, 0);
@@ -612,6 +641,30 @@ module tb_sbp_vp;
         add_window(48'h0000_4000_7420, 1, c, 3, add_pc(-300, -1, 0, 0));
         blocks_to_run = 6000;
         min_coverage_pct = 30;
+      end
+      "third": begin
+        // Two loads that never become confident ahead of a strided pointer load in one block
+        a = add_scrambled();
+        b = add_scrambled();
+        c = add_pc(64'h8000_2000, 56, 0, 0);
+        add_window(48'h0000_4006_0000, 2, a, 6, b, 11, c);
+        blocks_to_run = 3000;
+        fetch_every = 2;
+        settle_at = 500;
+        min_released_pct[c] = 90;
+        min_coverage_pct = 25;
+      end
+      "cycles": begin
+        // The slots cycle as 0, 3 and 0, 3, 2, so the patterns 8'h33 and 8'h38 meet. Offsets 1 and
+        // 10 differ in the same bits, 8'h0b.
+        a = add_cycle(2, 400, -7, 0);
+        b = add_cycle(3, 21, 1500, -300);
+        add_window(48'h0000_4006_1000, 1, a, 10, b);
+        blocks_to_run = 4000;
+        settle_at = 1000;
+        min_context_pct[a] = 90;
+        min_context_pct[b] = 90;
+        min_coverage_pct = 50;
       end
       "reuse": begin
         blocks_to_run = 0;
@@ -843,6 +896,13 @@ module tb_sbp_vp;
           errors++;
           $display("ERROR: cycle %0d block %0d offset %0d used a wrong value without a flush",
                    cycle, b.idx, ln.offset);
+        end
+        if (settle_at >= 0 && b.inst[ln.offset] >= settle_at) begin
+          int pc = load_pc_at(b.win, ln.offset);
+          bit correct = b.released[ln.offset] && b.rel_value[ln.offset] == b.value[ln.offset];
+          settled_loads[pc]++;
+          if (correct) settled_released[pc]++;
+          if (correct && b.rel_context[ln.offset]) settled_context[pc]++;
         end
         if (b.released[ln.offset]) begin
           n_released_committed++;
@@ -1250,6 +1310,7 @@ module tb_sbp_vp;
         if (b != null) begin
           b.released[release_lanes[l].offset]  = 1'b1;
           b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
+          b.rel_context[release_lanes[l].offset] = u_vp.s5_lane_q[l].use_context;
           if (int'(release_lanes[l].offset) > b.cut) begin
             n_release_past_cut++;
             errors++;
@@ -1822,6 +1883,7 @@ module tb_sbp_vp;
   int n_since_first;
   int expected_takeover;
   int n_takeover_checked;
+  int last_takeover_at;
   int n_turned_together;
   int last_first_conf;
   bit last_took;
@@ -1866,6 +1928,7 @@ module tb_sbp_vp;
       n_wide_takeovers++;
       if (scenario == "wideswap") begin
         n_takeover_checked++;
+        last_takeover_at = n_since_first;
         if (n_since_first != expected_takeover) begin
           errors++;
           $display(
@@ -1885,7 +1948,7 @@ module tb_sbp_vp;
     int        inst;
     if (op.op != OP_TRAIN) return;
 
-    // Follow only the loads that a block picks, its first two
+    // Follow the first two loads of a window, which are picked while all three are confident
     pc = -1;
     foreach (windows[w]) begin
       if (vp_set_of(va_t'(windows[w].base)) == op.set) begin
@@ -1976,6 +2039,44 @@ module tb_sbp_vp;
     if (flagged == 0) begin
       errors++;
       $display("ERROR: no dropped training was followed by a flagged training of its load");
+    end
+  endtask
+
+  // Each watched load must have its floor of instances from settle_at on released correctly, in
+  // all or by the context component
+  task automatic check_settled();
+    foreach (settled_loads[pc]) begin
+      int released;
+      int by_context;
+      released   = settled_released.exists(pc) ? settled_released[pc] : 0;
+      by_context = settled_context.exists(pc) ? settled_context[pc] : 0;
+      $display(
+          "tb_sbp_vp: %s: load %0d from instance %0d: %0d committed, %0d released (%0d%%), %0d by the context component (%0d%%)",
+          scenario, pc, settle_at, settled_loads[pc], released, 100 * released / settled_loads[pc],
+          by_context, 100 * by_context / settled_loads[pc]);
+    end
+    foreach (min_released_pct[pc]) begin
+      int released;
+      int committed;
+      released  = settled_released.exists(pc) ? settled_released[pc] : 0;
+      committed = settled_loads.exists(pc) ? settled_loads[pc] : 0;
+      if (committed == 0 || 100 * released < min_released_pct[pc] * committed) begin
+        errors++;
+        $display("ERROR: load %0d released on fewer than %0d%% of its instances from %0d", pc,
+                 min_released_pct[pc], settle_at);
+      end
+    end
+    foreach (min_context_pct[pc]) begin
+      int by_context;
+      int committed;
+      by_context = settled_context.exists(pc) ? settled_context[pc] : 0;
+      committed  = settled_loads.exists(pc) ? settled_loads[pc] : 0;
+      if (committed == 0 || 100 * by_context < min_context_pct[pc] * committed) begin
+        errors++;
+        $display(
+            "ERROR: load %0d released by the context component on fewer than %0d%% of its instances from %0d",
+            pc, min_context_pct[pc], settle_at);
+      end
     end
   endtask
 
@@ -2106,8 +2207,9 @@ module tb_sbp_vp;
         "tb_sbp_vp: %s: entries at the first lost mark %0d (confident %0d), left %0d cycles later %0d",
         scenario, snapshot.size(), n_snapshot_confident, 2 * VpRows, n_snapshot_kept);
     $display(
-        "tb_sbp_vp: %s: wide-way losses %0d, takeovers %0d (checked against the bound %0d), loads turned wide together %0d",
-        scenario, n_wide_losses, n_wide_takeovers, n_takeover_checked, n_turned_together);
+        "tb_sbp_vp: %s: wide-way losses %0d, takeovers %0d (checked against the bound %0d, the last at training %0d), loads turned wide together %0d",
+        scenario, n_wide_losses, n_wide_takeovers, n_takeover_checked, last_takeover_at,
+        n_turned_together);
 
     $display("tb_sbp_vp: %s: longest run of full queue cycles %0d, lookups yielded to a fetch %0d",
              scenario, max_full_run, n_yields);
@@ -2176,6 +2278,7 @@ module tb_sbp_vp;
       end
     end
     if (scenario == "runlimit") check_run_limit();
+    if (settle_at >= 0) check_settled();
     if (scenario == "overflow" && (n_snapshot_confident == 0 ||
                                    n_snapshot_kept != snapshot.size())) begin
       errors++;
