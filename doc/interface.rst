@@ -337,7 +337,7 @@ Rename port
      - 6
      - Tracker tag of the prediction. Defined only with ``hit``.
 
-The answer to a request in cycle *t* is on ``rename_rsp_o`` in cycle *t* + 1. It hits when the 64-entry tracker holds a prediction for that index and offset at the start of *t*, and neither the redirect applied in *t* squashes the load nor its block retires in *t*. A prediction is released in the block's S5 stage, four cycles after its S1 cycle, and is held from the next cycle until its writeback, the squash of its load or the retire of its block. A release that finds the tracker full is dropped. Because a block is first on the fetch port no earlier than its S1 cycle, a request made five or more cycles after the block first appeared on the port finds any prediction that was released for the load. An earlier request can miss where a later one hits. While a prediction is held, every request for the load hits with the same value and tag. The core may use a value only when ``hit`` is set, and must then validate it with exactly one writeback that carries that tag. ``VP_USED`` counts the hits.
+The answer to a request in cycle *t* is on ``rename_rsp_o`` in cycle *t* + 1. It hits when the 64-entry tracker holds a prediction for that index and offset at the start of *t*, and neither the redirect applied in *t* squashes the load nor its block retires in *t*. A prediction is released in the block's S5 stage, four cycles after its S1 cycle, and is held from the next cycle until its writeback, the squash of its load or the retire of its block. A release that finds the tracker full is dropped. Because a block is first on the fetch port no earlier than its S1 cycle, a request made five or more cycles after the block first appeared on the port finds any prediction that was released for the load. An earlier request can miss where a later one hits. The count starts in the first cycle in which the block's index is offered after its allocation, and an S3 override that offers the block again does not restart it. A load is released at most once, so after a request that misses five or more cycles after that cycle, and after the cycle of the load's writeback, every request for the load misses. While a prediction is held, every request for the load hits with the same value and tag. The core may use a value only when ``hit`` is set, and must then validate it with exactly one writeback that carries that tag. ``VP_USED`` counts the hits.
 
 Load writeback
 --------------

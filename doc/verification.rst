@@ -107,6 +107,7 @@ The port model is exact for these rules:
 * a value flush request exactly one cycle after a mismatching writeback, naming the oldest mismatch and carrying the written-back value, and never after a matching writeback or for a load squashed in the writeback cycle;
 * commits only for indexes in flight, in program order, packed from lane 0;
 * a rename hit only on a lane that made a request in the cycle before;
+* the rename answers of one load: both lanes of one cycle get the same answer, a miss may be followed by a hit only when it was asked less than five cycles after the block first appeared on the fetch port, and from the first hit every answer repeats its value and tag up to the cycle of the writeback and misses after it (``test-top_value_rename_early``);
 * a 4-byte non-CFI at offset 15 stays in the block where it starts, that block is not marked as straddling, and the next block starts at the window end inside the instruction;
 * with every predictor disabled by ``CTRL``, every block is a next-line block and no SRAM read counter moves;
 * never more than 64 used predictions wait for their writeback (``test-top_value_tracker_full``);
@@ -278,7 +279,7 @@ Tests
      - What it runs and checks
      - Cover point
    * - ``test-harness_selftest``
-     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and one legal sequence that it must accept. The lockstep comparison must report a model whose fetch block, fetch valid, fetch flush, rename answer, value flush, ``pready``, update record valid or update record was changed in one cycle.
+     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and three legal sequences that it must accept (a correction that met an override with the block sent again stalled, a rename that misses before the release and then hits, and a rename that misses after the writeback). The lockstep comparison must report a model whose fetch block, fetch valid, fetch flush, rename answer, value flush, ``pready``, update record valid or update record was changed in one cycle.
      - every broken sequence caught, no false alarm
    * - ``test-top_zero_bubble``
      - A taken loop resident in the micro-BTB and the ``ubtb_loop`` workload trace, fetch never stalled, fast resolve. Each program must reach 0.95 committed blocks per unstalled cycle on its own.
@@ -388,6 +389,9 @@ Tests
    * - ``test-top_value_pause``
      - Program ``stride_one`` at full fetch. ``CTRL.VP_EN`` is cleared over APB eight times, about 1,300 loads apart, and set again after 2 or 3 cycles (2 cycles is the shortest pause that two back-to-back writes give). Each pause starts when an eligible pick at full confidence is in S4 or S5. ``STATUS.VP_SWEEP`` must read clear before every pause. After every pause in which a committed load read its record while ``VP_EN`` was clear, it must read set within four reads after the write that sets ``VP_EN`` and clear again within 272 cycles of that write, and in the reference model nothing may be released from the third cycle after the discard until the sweep ends. No used value may be wrong. The load must be used for at least half of its instances before the first pause and after every sweep, each time counted from 500 instances after the sweep ended.
      - 3 pauses with a discarded training, 3 of them with a confident pick held in S4 or S5
+   * - ``test-top_value_rename_early``
+     - Program ``stride`` (30,000 instructions) at full fetch. Half of the loads are renamed 1 to 6 cycles after their block's transfer as well as at the usual time, 8 to 12 cycles after it. The reference model's release cycle of each load tells the loads renamed before and after their release apart. The port model must accept a miss before the release followed by a hit, and hold every later answer to that hit. An answer may change only with a release of the load between the two requests.
+     - 1 load renamed before and after its release, 1 of them answered differently
    * - ``test-top_value_dr7``
      - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Replays are delayed by up to 150 cycles, redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending.
      - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay

@@ -28,11 +28,13 @@ void Core::reset() {
   if (commit_pos_ > 0) stats_.reset_points.push_back(commit_pos_);
   blocks_.clear();
   loads_.clear();
+  early_.clear();
   cursor_ = Cursor{};
   cursor_.tpos = commit_pos_;
   flush_awaited_ = false;
   for (RenameReq &req : last_req_) req = RenameReq{};
   for (RenameReq &req : prev_req_) req = RenameReq{};
+  for (int lane = 0; lane < kRenameLanes; lane++) last_req_early_[lane] = prev_req_early_[lane] = false;
   gate_valid_ = false;
   first_rename_check_ = false;
   first_rename_sent_ = false;
@@ -261,6 +263,47 @@ void Core::make_loads(Block &block, uint64_t cycle) {
   }
 }
 
+// Pick loads of a transferred block to ask for early
+void Core::plan_early_renames(const Block &block) {
+  for (size_t i = 0; i < block.count; i++) {
+    size_t tpos = block.tpos0 + i;
+    if (!trace_.insts[tpos].is_load || !chance(config_.early_rename)) continue;
+    Early early;
+    early.idx = block.idx;
+    early.offset = offset_in(block, tpos);
+    early.due = block.fetched + static_cast<uint64_t>(rand_range(config_.early_rename_min, config_.early_rename_max));
+    early_[{block.serial, tpos}] = early;
+  }
+}
+
+// Requests that may come before the prediction is released. A load whose
+// usual request went first, or that left its block, is not asked early.
+void Core::early_renames(uint64_t cycle, PortsIn &in, int &lane) {
+  for (auto it = early_.begin(); it != early_.end();) {
+    Early &early = it->second;
+    int pos = find_pos(it->first.first);
+    auto load = loads_.find(it->first);
+    bool gone = pos < 0;
+    if (!gone) {
+      const Block &block = blocks_[static_cast<size_t>(pos)];
+      gone = it->first.second >= block.tpos0 + block.count;
+    }
+    bool late = !early.requested && load != loads_.end() && load->second.requested;
+    if (gone || late) {
+      it = early_.erase(it);
+      continue;
+    }
+    if (!early.requested && early.due <= cycle && lane < kRenameLanes) {
+      early.requested = true;
+      early.cycle = cycle;
+      in.rename[lane] = RenameReq{true, early.idx, early.offset};
+      last_req_key_[lane] = it->first;
+      last_req_early_[lane++] = true;
+    }
+    ++it;
+  }
+}
+
 void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
   Block block;
   block.serial = ++serial_;
@@ -311,6 +354,7 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
 
   if (block.on_path) {
     walk(block);
+    if (config_.early_rename > 0) plan_early_renames(block);
 
     // A 4-byte non-CFI at offset 15 stays in this block, which does not straddle
     uint64_t last_half = window_base(fb.start_pc) + 30;
@@ -717,6 +761,7 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
 
   // Rename requests, oldest first, and an occasional repeat
   int lane = 0;
+  for (bool &early : last_req_early_) early = false;
   for (auto &[key, load] : loads_) {
     if (lane >= kRenameLanes) break;
     if (load.requested || load.wb_due > cycle) continue;
@@ -725,6 +770,7 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
     in.rename[lane] = RenameReq{true, load.idx, load.offset};
     last_req_key_[lane++] = key;
   }
+  if (config_.early_rename > 0) early_renames(cycle, in, lane);
   if (lane < kRenameLanes && chance(config_.rename_repeat)) {
     for (auto &[key, load] : loads_) {
       if (load.answered && !load.wb_sent && load.hit) {
@@ -834,6 +880,13 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   }
   for (int lane = 0; lane < kRenameLanes; lane++) {
     if (!prev_req_[lane].valid) continue;
+    if (prev_req_early_[lane]) {
+      auto early = early_.find(prev_req_key_[lane]);
+      if (early == early_.end()) continue;
+      early->second.answered = true;
+      early->second.rsp = out.rename[lane];
+      continue;
+    }
     auto found = loads_.find(prev_req_key_[lane]);
     if (found == loads_.end() || found->second.answered) continue;
     Load &load = found->second;
@@ -845,6 +898,15 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
       load.wb_due = cycle + static_cast<uint64_t>(rand_range(config_.wb_min, config_.wb_max));
       stats_.hits++;
     }
+
+    // Pair the usual answer with the early one
+    auto early = early_.find(found->first);
+    if (early != early_.end() && early->second.answered) {
+      const Early &first = early->second;
+      stats_.early_renames.push_back(
+          EarlyRename{load.idx, load.offset, first.cycle, load.request_cycle, first.rsp, out.rename[lane]});
+      early_.erase(early);
+    }
   }
   uint64_t outstanding = 0;
   for (const auto &[key, load] : loads_) outstanding += (load.hit && !load.wb_sent) ? 1 : 0;
@@ -852,7 +914,9 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   for (int lane = 0; lane < kRenameLanes; lane++) {
     prev_req_[lane] = last_req_[lane];
     prev_req_key_[lane] = last_req_key_[lane];
+    prev_req_early_[lane] = last_req_early_[lane];
     last_req_[lane] = RenameReq{};
+    last_req_early_[lane] = false;
   }
 
   // Value flush request: replay after the load

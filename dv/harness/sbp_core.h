@@ -37,9 +37,22 @@ struct CoreConfig {
   uint64_t wb_stall_period = 0;   // writebacks stop for wb_stall_length cycles of every period
   uint64_t wb_stall_length = 0;
   double early_resolve = 0.0;     // predecode and resolve a block in the cycle after its transfer
+  double early_rename = 0.0;      // chance that a load is also renamed soon after its block's transfer
+  int early_rename_min = 1;       // cycles from the transfer to that request
+  int early_rename_max = 6;
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
   uint64_t fetch_from = 0;        // first cycle in which fetch takes a block
+};
+
+// A load renamed soon after its block's transfer and again at its usual time
+struct EarlyRename {
+  int idx = 0;
+  int offset = 0;
+  uint64_t early_cycle = 0;
+  uint64_t late_cycle = 0;
+  RenameRsp early;
+  RenameRsp late;
 };
 
 struct CoreStats {
@@ -89,6 +102,7 @@ struct CoreStats {
   uint64_t max_inflight_at_flush = 0;  // used instances of one load awaiting commit at a redirect
   uint64_t window_loads = 0;
   uint64_t last_commit_cycle = 0;
+  std::vector<EarlyRename> early_renames;
 };
 
 enum : uint8_t { kValueUnused = 0, kValueRight = 1, kValueWrong = 2 };
@@ -181,6 +195,15 @@ class Core {
     bool committed = false;
   };
   using LoadKey = std::pair<uint64_t, size_t>;
+  struct Early {
+    int idx = 0;
+    int offset = 0;
+    uint64_t due = 0;
+    bool requested = false;
+    bool answered = false;
+    uint64_t cycle = 0;
+    RenameRsp rsp;
+  };
 
   Block *find(uint64_t serial);
   int find_pos(uint64_t serial) const;
@@ -193,6 +216,8 @@ class Core {
   void apply_be(uint64_t cycle, size_t pos, size_t tpos);
   void apply_pd(uint64_t cycle, size_t pos, const PdRedirect &pd);
   void make_loads(Block &block, uint64_t cycle);
+  void plan_early_renames(const Block &block);
+  void early_renames(uint64_t cycle, PortsIn &in, int &lane);
   void commit(uint64_t cycle, PortsIn &in);
   void redirects(uint64_t cycle, PortsIn &in);
   void transfer(uint64_t cycle, const FetchBlock &fb);
@@ -209,14 +234,17 @@ class Core {
 
   std::deque<Block> blocks_;
   std::map<LoadKey, Load> loads_;
+  std::map<LoadKey, Early> early_;
   Cursor cursor_;
   uint64_t serial_ = 0;
   size_t commit_pos_ = 0;
   uint64_t last_progress_ = 0;
   RenameReq last_req_[kRenameLanes];
   LoadKey last_req_key_[kRenameLanes];
+  bool last_req_early_[kRenameLanes] = {};
   RenameReq prev_req_[kRenameLanes];
   LoadKey prev_req_key_[kRenameLanes];
+  bool prev_req_early_[kRenameLanes] = {};
   bool sent_redirect_ = false;
   bool flush_awaited_ = false;
   int flush_after_idx_ = 0;

@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstring>
 #include <string>
+#include <vector>
 
 #include "ref_compare.h"
 #include "ref_top.h"
@@ -162,6 +163,53 @@ int broken_sequences() {
     expect_error("correction that met an override never applied", log.errors());
   }
 
+  // Rename block 0 offset 3, first offered in cycle 1, in the given cycles
+  struct Ask {
+    uint64_t cycle = 0;
+    RenameRsp lane0;
+    bool both = false;
+    RenameRsp lane1;
+  };
+  auto rename_run = [&](const std::vector<Ask> &asks, uint64_t wb_cycle) {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    for (uint64_t cycle = 2; cycle <= asks.back().cycle + 1; cycle++) {
+      PortsIn in = ready;
+      PortsOut out;
+      for (const Ask &ask : asks) {
+        if (ask.cycle == cycle) {
+          in.rename[0] = RenameReq{true, 0, 3};
+          if (ask.both) in.rename[1] = RenameReq{true, 0, 3};
+        }
+        if (ask.cycle + 1 == cycle) {
+          out.rename[0] = ask.lane0;
+          if (ask.both) out.rename[1] = ask.lane1;
+        }
+      }
+      if (cycle == wb_cycle) in.wb[0] = LoadWb{true, 9, 5};
+      model.step(cycle, in, out);
+    }
+    return log.errors();
+  };
+  auto expect_clean = [&missed](const char *what, int errors) {
+    printf("checker: %s -> %d errors%s\n", what, errors, errors ? " (FALSE ALARM)" : "");
+    if (errors) missed++;
+  };
+  auto once = [](uint64_t cycle, const RenameRsp &rsp) { return Ask{cycle, rsp, false, rsp}; };
+  const RenameRsp miss;
+  const RenameRsp hit{true, 5, 9};
+  const RenameRsp other{true, 5, 10};
+  expect_clean("rename misses before the release, then hits up to the writeback cycle",
+               rename_run({once(2, miss), once(4, miss), once(7, hit), once(9, hit)}, 9));
+  expect_clean("rename hits, then misses after the writeback", rename_run({once(3, hit), once(6, miss)}, 5));
+  expect_error("rename misses five cycles after the first offer, then hits", rename_run({once(6, miss), once(8, hit)}, 0));
+  expect_error("rename hits, then misses while held", rename_run({once(3, hit), once(5, miss)}, 0));
+  expect_error("rename hits, then hits with another tag", rename_run({once(3, hit), once(5, other)}, 0));
+  expect_error("rename hits after the writeback", rename_run({once(3, hit), once(6, hit)}, 5));
+  expect_error("two rename lanes of one cycle answered differently", rename_run({{3, miss, true, hit}}, 0));
+
   // Meet the override of block 1 with a correction and show the corrected block at t+4
   auto meet_run = [&](bool stall_resend, Log &log) {
     PortModel model(log);
@@ -307,7 +355,8 @@ int main(int argc, char **argv) {
   // The harness against the reference model alone
   const char *tests[] = {"top_override", "top_redirects", "top_ras_calls", "top_ras_recursion", "top_history", "top_straddle",
                          "top_reset", "top_value_stride", "top_value_dr7", "top_value_squash",
-                         "top_ignored", "top_predictors_off", "top_apb", "top_redirect_race"};
+                         "top_ignored", "top_predictors_off", "top_apb", "top_redirect_race",
+                         "top_value_rename_early"};
   for (const char *name : tests) {
     if (!only.empty() && only != name) continue;
     TestSpec spec;

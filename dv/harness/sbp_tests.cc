@@ -3,8 +3,10 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <memory>
 #include <random>
 
+#include "ref_top.h"
 #include "sbp_bench.h"
 #include "sbp_regs.h"
 
@@ -233,6 +235,50 @@ Check tage_useful_check() {
   };
 }
 
+// Release cycles of the reference model by FTQ index and offset
+struct ReleaseWatch {
+  bool model = false;
+  std::map<std::pair<int, int>, std::vector<uint64_t>> cycles;
+};
+
+// Loads renamed before their release and again after it. A request in the
+// release cycle counts as before, because the prediction is held only from
+// the next cycle.
+Check early_rename_check(std::shared_ptr<const ReleaseWatch> watch) {
+  return [watch](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so the releases were not followed");
+      return;
+    }
+    uint64_t around = 0;
+    uint64_t differed = 0;
+    uint64_t unexplained = 0;
+    const std::vector<EarlyRename> &loads = runs[0].core.early_renames;
+    for (const EarlyRename &load : loads) {
+      bool released = false;
+      auto found = watch->cycles.find({load.idx, load.offset});
+      if (found != watch->cycles.end()) {
+        auto next = std::lower_bound(found->second.begin(), found->second.end(), load.early_cycle);
+        released = next != found->second.end() && *next < load.late_cycle;
+      }
+      bool changed = load.early.hit != load.late.hit ||
+                     (load.late.hit && (load.early.value != load.late.value || load.early.tag != load.late.tag));
+      if (released) {
+        around++;
+        differed += changed ? 1 : 0;
+      } else if (changed) {
+        unexplained++;
+      }
+    }
+    printf("  %zu loads renamed early and again later: %" PRIu64 " renamed before and after their release, %" PRIu64
+           " of them answered differently, %" PRIu64 " answered differently with no release between\n",
+           loads.size(), around, differed, unexplained);
+    if (around == 0) fail("no load was renamed both before and after its release");
+    if (differed == 0) fail("no load renamed before and after its release was answered differently");
+    if (unexplained > 0) fail("a rename answer changed with no release of the load between the two requests");
+  };
+}
+
 // A random but fixed core for one seed
 void random_core(uint64_t seed, TestSpec &spec) {
   std::mt19937_64 rng(seed * 0x2545f4914f6cdd1dull);
@@ -269,7 +315,7 @@ std::vector<std::string> test_names() {
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
           "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
-          "top_redirect_race"};
+          "top_redirect_race",    "top_value_rename_early"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
@@ -380,6 +426,24 @@ bool find_test(const std::string &name, TestSpec &spec) {
     core.wb_max = 20;
     core.wb_squash_collide = 0.5;
     spec.covers = {{"wb_squash_collisions", 5}, {"wb_squash_matching", 5}};
+  } else if (name == "top_value_rename_early") {
+    spec.programs = {"stride"};
+    spec.seed = 54;
+    spec.max_insts = 30000;
+    core.fetch_ready = 1.0;
+    core.early_rename = 0.5;
+    core.early_rename_min = 1;
+    core.early_rename_max = 6;
+    core.rename_min = 8;
+    core.rename_max = 12;
+    auto watch = std::make_shared<ReleaseWatch>();
+    spec.watch = [watch](const Trace &, const ref::RefTop &top, uint64_t cycle) {
+      watch->model = true;
+      for (const ref::VpRelease &release : top.wires().vp.release) {
+        if (release.valid) watch->cycles[{release.ftq_idx, release.offset}].push_back(cycle);
+      }
+    };
+    spec.checks.push_back(early_rename_check(watch));
   } else if (name == "top_apb") {
     spec.programs = {"loop"};
     spec.seed = 23;

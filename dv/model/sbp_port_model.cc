@@ -8,6 +8,18 @@
 
 namespace sbp {
 
+namespace {
+
+// A release comes four cycles after the block's S1 cycle, which is at or before
+// its first cycle on the fetch port, and is held from the cycle after
+constexpr uint64_t kHeldAfterOffer = 5;
+
+bool same_answer(const RenameRsp &a, const RenameRsp &b) {
+  return a.hit == b.hit && (!a.hit || (a.value == b.value && a.tag == b.tag));
+}
+
+}  // namespace
+
 std::string hex(uint64_t value) {
   char text[24];
   snprintf(text, sizeof(text), "0x%" PRIx64, value);
@@ -38,6 +50,7 @@ void PortModel::reset() {
   expect_no_flush_ = false;
   fresh_ = true;
   offer_valid_ = false;
+  port_override_ = false;
   wait_idx_ = -1;
   meet_active_ = false;
 }
@@ -402,6 +415,7 @@ void PortModel::expect_vflush(uint64_t cycle, const PortsIn &in) {
       continue;
     }
     answer->written_back = true;
+    answer->wb_cycle = cycle;
     if (answer->rsp.value == wb.value) {
       stats_.wb_matched++;
       continue;
@@ -419,7 +433,49 @@ void PortModel::expect_vflush(uint64_t cycle, const PortsIn &in) {
   }
   if (mismatches > 1) stats_.vflush_multi++;
   expect_vflush_ = best_pos >= 0;
-  (void)cycle;
+}
+
+// A load's answers may change only from misses before its release could be
+// held to a hit. From the first hit every answer repeats it until the cycle
+// of the writeback and misses after it, and a miss five or more cycles after
+// the block's first offer means no prediction will be held.
+void PortModel::check_rename(uint64_t cycle, LoadAnswer &load, const RenameRsp &rsp, uint64_t first_offered) {
+  uint64_t asked = cycle - 1;
+  std::string where = "rename request for block " + std::to_string(load.idx) + " offset " +
+                      std::to_string(load.offset) + " in cycle " + std::to_string(asked);
+  std::string answer = rsp.hit ? "hit with tag " + std::to_string(rsp.tag) + " value " + hex(rsp.value) : "miss";
+
+  // Both lanes of one cycle get one answer
+  if (load.answers > 0 && load.asked == asked) {
+    if (!same_answer(load.last, rsp)) log_.error(cycle, where + ": the two lanes were answered differently");
+    return;
+  }
+  load.answers++;
+  load.asked = asked;
+  load.last = rsp;
+
+  bool freed = load.written_back && asked > load.wb_cycle;
+  if (load.rsp.hit && !freed) {
+    if (!same_answer(load.rsp, rsp)) {
+      log_.error(cycle, where + " answered " + answer + " while its prediction is held (hit with tag " +
+                            std::to_string(load.rsp.tag) + " value " + hex(load.rsp.value) + ")");
+    }
+  } else if (load.rsp.hit || load.absent) {
+    load.absent = true;
+    if (rsp.hit) {
+      log_.error(cycle, where + " answered " + answer +
+                            (freed ? " after the writeback of its prediction" : " after a miss that came late enough to find any release"));
+    }
+  } else if (rsp.hit) {
+    for (const LoadAnswer &other : answers_) {
+      if (&other != &load && other.rsp.hit && !other.written_back && other.rsp.tag == rsp.tag) {
+        log_.error(cycle, "tracker tag " + std::to_string(rsp.tag) + " handed out twice");
+      }
+    }
+    load.rsp = rsp;
+  } else if (asked >= first_offered + kHeldAfterOffer) {
+    load.absent = true;
+  }
 }
 
 void PortModel::check_vflush(uint64_t cycle, const PortsOut &out) {
@@ -531,12 +587,14 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
     override_idx_now_ = out.flush_idx;
     overridden_ = true;
     overridden_start_ = blocks_[pos].fb.start_pc;
+    overridden_first_ = blocks_[pos].first_offered;
     drop_from(static_cast<size_t>(pos));
     next_idx_ = out.flush_idx;
     have_last_ = !blocks_.empty();
     if (have_last_) last_ = blocks_.back().fb;
     drop_transfer = true;
   } else if (out.flush_idx == next_idx_) {
+    port_override_ = true;
     drop_transfer = true;
   } else {
     log_.error(cycle, "fetch flush names index " + std::to_string(out.flush_idx) +
@@ -604,6 +662,7 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   block.idx = fb.ftq_idx;
   block.fb = fb;
   block.offered = overridden_ ? 0 : offer_since_;
+  block.first_offered = overridden_ && !after_redirect_ ? overridden_first_ : offer_first_;
   blocks_.push_back(block);
   if (in_flight() > kFtqDepth) log_.error(cycle, "more than 48 blocks in flight");
   next_idx_ = ftq_inc(fb.ftq_idx);
@@ -626,8 +685,9 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   override_idx_now_ = -1;
 
   // A block waiting on the fetch port keeps the cycle it was first offered
-  bool same_offer = offer_valid_ && out.fetch_valid && out.fetch.ftq_idx == offer_.ftq_idx &&
-                    out.fetch.start_pc == offer_.start_pc && !out.flush_valid;
+  bool still_offered = offer_valid_ && out.fetch_valid && out.fetch.ftq_idx == offer_.ftq_idx &&
+                       out.fetch.start_pc == offer_.start_pc;
+  bool same_offer = still_offered && !out.flush_valid;
   if (out.fetch_valid && !same_offer) offer_since_ = cycle;
   offer_valid_ = out.fetch_valid && !in.fetch_ready;
   offer_ = out.fetch;
@@ -641,7 +701,6 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
       if (!req.valid) log_.error(cycle, "rename hit on lane " + std::to_string(lane) + " without a request");
     }
     if (!req.valid) continue;
-    const RenameRsp &rsp = out.rename[lane];
     int pos = position(req.ftq_idx, false);
     if (pos < 0) continue;
     LoadAnswer *known = nullptr;
@@ -650,28 +709,24 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
     }
     if (known) {
       stats_.rename_repeats++;
-      if (!known->written_back &&
-          (known->rsp.hit != rsp.hit || (rsp.hit && (known->rsp.value != rsp.value ||
-                                                     known->rsp.tag != rsp.tag)))) {
-        log_.error(cycle, "second rename request for block " + std::to_string(req.ftq_idx) +
-                              " offset " + std::to_string(req.offset) + " answered differently");
-      }
-      continue;
+    } else {
+      answers_.push_back(LoadAnswer{});
+      known = &answers_.back();
+      known->idx = req.ftq_idx;
+      known->offset = req.offset;
     }
-    if (rsp.hit) {
-      for (const LoadAnswer &answer : answers_) {
-        if (answer.rsp.hit && !answer.written_back && answer.rsp.tag == rsp.tag) {
-          log_.error(cycle, "tracker tag " + std::to_string(rsp.tag) + " handed out twice");
-        }
-      }
-    }
-    answers_.push_back(LoadAnswer{req.ftq_idx, req.offset, rsp, false});
+    check_rename(cycle, *known, out.rename[lane], blocks_[pos].first_offered);
   }
 
   check_vflush(cycle, out);
 
   bool drop_transfer = false;
+  port_override_ = false;
   apply_flush(cycle, out, drop_transfer);
+
+  // Its first cycle there also survives a flush that does not void it
+  bool voided = out.flush_valid && out.flush_idx == out.fetch.ftq_idx && !port_override_;
+  if (out.fetch_valid && (!still_offered || voided)) offer_first_ = cycle;
 
   // Redirect latency: the corrected block appears on the port, ready or not
   if (!drop_transfer && out.fetch_valid && !pending_.empty() && pending_.front().flushed &&

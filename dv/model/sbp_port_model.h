@@ -105,12 +105,18 @@ class PortModel {
     int hold_offset = -1;  // outstanding value flush
     bool cut = false;      // completed by a redirect at or below its highest committed offset
     uint64_t offered = 0;  // first cycle on the fetch port
+    uint64_t first_offered = 0;  // first cycle on the fetch port, kept across an override
   };
   struct LoadAnswer {
     int idx = 0;
     int offset = 0;
-    RenameRsp rsp;
+    RenameRsp rsp;              // the hit that binds every later answer
     bool written_back = false;
+    uint64_t wb_cycle = 0;
+    bool absent = false;        // after a late miss or the writeback, every later answer misses
+    int answers = 0;
+    uint64_t asked = 0;         // request cycle of the latest answer
+    RenameRsp last;
   };
   struct Redirect {
     uint64_t sent = 0;
@@ -137,6 +143,7 @@ class PortModel {
   void apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer);
   void apply_transfer(uint64_t cycle, const PortsOut &out);
   void check_block_shape(uint64_t cycle, const FetchBlock &fb);
+  void check_rename(uint64_t cycle, LoadAnswer &load, const RenameRsp &rsp, uint64_t first_offered);
   void drop_from(size_t pos);
   bool retired(int pos, uint64_t cycle) const;
   uint64_t retire_cycle(int pos, uint64_t cycle, const PortsIn *in) const;
@@ -160,6 +167,9 @@ class PortModel {
   bool after_redirect_ = false;
   bool overridden_ = false;
   uint64_t overridden_start_ = 0;
+  uint64_t overridden_first_ = 0;
+  uint64_t offer_first_ = 0;
+  bool port_override_ = false;
   bool uncertain_valid_ = false;
   Redirect uncertain_;
   int uncertain_offset_ = 0;
