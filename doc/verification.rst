@@ -235,12 +235,12 @@ Each assertion was shown to fire on a deliberate fault applied to a copy of the 
    * - ``sbp_ftq``: as above, with only the retire in the apply cycle left unchecked
      - ``unit_ftq``
      - The testbench's output comparison at cycle 51 of seed 1, as for the whole fault (the testbench then ran on and counted 6,196 comparison errors; it now stops at the first failing cycle)
-   * - ``sbp_upd``: ``busy_o`` without its buffer-row term (before the term was removed)
-     - ``unit_upd``, seeds 1 to 6
-     - None. The test passes, and every seed stops the engine clock in exactly as many cycles as with the term, which is why the term was removed (see the update engine chapter)
+   * - ``sbp_upd``: ``busy_o`` without its buffer-row term
+     - ``unit_upd``, seed 1
+     - The testbench's check of a bank request with the engine clock stopped, at 536,565 ns in the agemark phase. The marked row never reaches its macro, and ``RowsNeedWork_A`` fails at 566,775 ns, when the next record clocks the engine again
    * - ``sbp_upd_wbb``: a fill for the next key starts whether or not the lane has a next operation
      - ``unit_upd``, seed 1
-     - ``RowsNeedWork_A`` at 75 ns, in the sparse phase
+     - ``RowsFillForWork_A`` at 75 ns, in the sparse phase
 
 The holds of the value predictor were checked the same way on the ``holdpipe`` scenario of ``unit_vp`` (seed 1), with two deliberate faults applied to copies of the RTL outside the project. Both are test bugs and not part of the design. Both remove the checks of a set becoming held in S3 and S4, which keep a pick out of S4 and S5 when its set becomes held while the block is past S3. The wide-way rule was checked in the same way on seed 1 of three scenarios. The cycle is the testbench's cycle after the reset sweep.
 
@@ -500,7 +500,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - None.
    * - ``upd_drain``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
-     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``), and a buffer row reads or waits only while its lane has a queued operation or an ageing pass (``RowsFillForWork_A``). The helper properties that make these inductive are proved with them: the queue's lane pointers and pending bits, the time each lane has spent in the quiet run, at most two allocations per record and a mask port wait for each allocation applied, the slots drained one a cycle once no lane has work, and the keys of the reading rows. The properties of ``upd_once`` are proved again here.
+     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``), and a buffer row reads or waits only while its lane has a queued operation or an ageing pass (``RowsFillForWork_A``), and ``busy_o`` is set while any buffer row reads, waits or writes back (``RowsNeedWork_A``). The helper properties that make these inductive are proved with them: the queue's lane pointers and pending bits, the time each lane has spent in the quiet run, at most two allocations per record and a mask port wait for each allocation applied, the slots drained one a cycle once no lane has work, and the keys of the reading rows. The properties of ``upd_once`` are proved again here.
      - ``LaneWait_A``, proved by ``upd_wait``.
    * - ``upd_rows_cover``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
@@ -614,7 +614,7 @@ The proofs leave these cases out:
 * Queue depths above 2 and four buffer rows. The update engine chapter argues that the number of rows does not change the lane waits, and the unit testbench checks the waits at four rows and queue depths 16, 4 and 2, but no proof covers them.
 * What is written to the rows and the macros, because of the abstraction.
 * The time after the queue empties. Far-target writes still queued, usefulness ageing and dirty rows are not bounded.
-* ``RowsNeedWork_A``, which also counts a row marked for eviction as busy. It is false. A run of the ``upd_drain`` harness, with its abstraction, by ``abc bmc3`` on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (deliberate changes to the copy, never to the design) stopped on it at step 13. A mark made for the ageing operation of table 5 stayed after a queued operation applied to the marked row itself and the ageing operation took the other row, and the pass then ended with the mark set and its bank never granted. The update engine chapter describes the case (Busy output). ``RowsNeedWork_A`` stays compiled into simulation, where no test has reached the case, and ``RowsFillForWork_A`` proves the rule for reading and waiting rows.
+* Why ``RowsNeedWork_A`` holds. It follows from the row term of ``busy_o``, so its proof guards that term. The ageing case that needs the term is reached in simulation by the agemark phase of ``unit_upd``.
 * ``TageLanes`` below 8, which is simulated at 4 by ``make test-unit_upd_depths`` but not proved.
 
 The checkers of these proofs are compiled into the update engine's unit testbench and into every top-level build, so ``make test-unit_upd`` and ``make test-unit_upd_depths`` check every property on their random phases at queue depths 16, 4 and 2, at two buffer rows with depths 2 and 4, and with four tagged lanes. The drain check fires only when a quiet run reaches the bound, which the idle phases of the unit testbench do and a fetching top-level test rarely does.

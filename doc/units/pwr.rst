@@ -359,7 +359,7 @@ Every group is also enabled while the synchronized reset is asserted, and so are
 
 That one cycle is needed because a group's registered answers are set by the clock edge at the end of a cycle with work and must fall back to 0 at the end of the next cycle. The tracker's rename answer is the example you meet first: a rename request in cycle *t* gives the hit in *t+1*, and the hit must be cleared at the end of *t+1*, or the next rename port sees a hit on a lane that made no request. The tracker's writeback verdicts and ``VP_CORRECT`` increments, the snoop flags of the table macros and a write-back buffer row that waits for the data of a read granted in the cycle before behave the same way.
 
-The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry or a tagged table is ageing, which covers every buffer row that reads or waits for its data. A row marked for eviction can keep its mark after the last ageing pass of its table, and the clock enable for bank requests covers it (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
+The ports of ``sbp_upd`` and ``sbp_vp`` do not show all of their work, so each unit gives its own ``busy_o``. The update engine sets it while its queue holds a slot, a far-target write queue holds an entry a tagged table is ageing, or a buffer row reads, waits or is marked for eviction (see the update engine chapter). The value predictor sets it while a training is staged or queued, an eviction or sweep is pending, or a registered input still has to be consumed (see the value predictor chapter). ``sbp_ftq``, ``sbp_pwr`` and the reset synchronizer always run. The presence filter and each counter have their own gates.
 
 While fetch stalls (the FTQ is full) and no redirect, retire, commit, writeback or rename arrives, no lookup reads a macro, and the groups stop one cycle after the blocks in S2 to S5 have drained and ``sbp_upd`` and ``sbp_vp`` have cleared ``busy_o``. The update engine and the value training keep reading and writing their macros until their pending work is done (queued records, buffered rows, the usefulness ageing of the tagged tables), and ``UPD`` and ``TABLE`` stay enabled for that time. The update engine's reads are counted in ``SRAM_RD_UPDATE`` and the value training's row fetches in ``SRAM_RD_VP`` (see `Counting SRAM reads`_).
 

@@ -251,12 +251,16 @@ Busy output
      - Writing the entry when its bank is granted
    * - A tagged table is ageing
      - The ageing operations of its lane, with the reads, installs and write-backs of their rows
+   * - A buffer row is reading, waiting or marked for eviction
+     - Its read, the install of its data or its write-back
 
-Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as do a record and a bank request. When none of the three holds, ``busy_o`` is low and no flop of the engine changes until a record arrives or a sweep starts.
+Every operation that a lane works on is pending in an occupied slot, so the first row covers every lane with a current operation. The failed-allocation count changes only when such an operation is applied. A valid row that is not marked for eviction changes only by an operation or a sweep, and a sweep in progress enables the clock by itself (see the power chapter), as does a record. When ``busy_o`` is low, no bank request is raised and no flop of the engine changes until a record arrives or a sweep starts.
 
-A buffer row that is reading or waiting needs no term of its own. A lane starts a fill only for its current operation or for the next one, and both are pending in the queue, or for an ageing operation while its table is ageing. The row holds the key of that operation until its read data installs, and the operation cannot be applied before, because no other row holds the key. The last operation of a lane is applied with its row valid, and in that cycle no fill is started for the lane, because it has no next operation. An ageing operation that a queued operation displaces keeps its row, and the table stays ageing until that set has been aged. A reading or waiting row is therefore held only while its lane has a current operation or its table is ageing (``RowsFillForWork_A``, proved by ``make formal``).
+A reading or waiting row is covered by the first and third rows as well. A lane starts a fill only for its current operation or for the next one, and both are pending in the queue, or for an ageing operation while its table is ageing. The row holds the key of that operation until its read data installs, and the operation cannot be applied before, because no other row holds the key. A reading or waiting row is therefore held only while its lane has a current operation or its table is ageing (``RowsFillForWork_A``).
 
-A row marked for eviction is not covered in the same way, because its mark can outlive the operation that made it. The mark is made for a missing operation when the least recent row is dirty, and it stays until the write-back is granted. When the ageing operation of a TAGE lane makes the mark, a queued operation whose key is the marked row's can arrive, apply to that row and move it to the front of the replacement order. The ageing operation then takes another, clean row. If its set is the last of the pass, the table stops ageing with the mark still set, and ``busy_o`` can fall while the marked row still requests its bank. The power unit enables the clock for every bank request, so the write-back is still done, but ``busy_o`` alone does not cover the row. ``RowsNeedWork_A``, which counts marked rows as busy, is therefore false in this case. The case is described under `Verification`_.
+A row marked for eviction needs the row term, because its mark can outlive the operation that made it. The mark is made for a missing operation when the least recent row is dirty, and it stays until the write-back is granted. When the ageing operation of a TAGE lane makes the mark, a queued operation whose key is the marked row's can arrive, apply to that row and move it to the front of the replacement order. The ageing operation then takes another, clean row. If its set is the last of the pass, the table stops ageing with the mark still set, and only the row term keeps ``busy_o`` set until the write-back is granted.
+
+The row term was chosen over holding the ageing pass open until the mark is written back, because it is an OR of the buffer flops that already form the bank requests, which reach the power unit's clock enable by the same route, and so it adds no longer path. Holding the pass would put the marks into the ready of every TAGE lane, on the apply path behind the buffer hit.
 
 Table updates
 -------------
@@ -376,16 +380,20 @@ Verification
      - Every table swept, then 24 records with every bank taken by lookups of rows that no record uses, so no operation can finish. Exactly records 17 to 24 must drop.
    * - ageing
      - A TAGE sweep, then 256 failing allocations in one table. Every tagged table must be halved.
+   * - agemark
+     - A TAGE sweep, then 256 failing allocations, with only one set of table 0 useful: the set that is least recent in the buffer when the last set of the pass misses (set 507 at four rows). That miss marks its dirty row for eviction, and lookups of the last set's macro row then hold its bank. A record for the marked set applies to the marked row and moves it to the front, and the last set takes a clean row, which it fills from the lookups' reads. Every pass must end with the mark still set. Twenty cycles later the lookups stop, and the row must be written back to its macro and ``busy_o`` must fall.
    * - final
      - 1,000 mixed records, then the micro-BTB mask sets are compared per start PC and table.
    * - reset
      - Reset after 300 of 600 back-to-back records, with records continuing through the reset and in the first cycle after it. The testbench stands in for the post-reset sweep by loading fresh contents into the memories and the reference while the engine is in reset.
 
-The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in about 37,600 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1. The buffer-row term was removed (see `Busy output`_). With and without it, seeds 1 to 6 stop the clock in exactly the same number of cycles, and ``RowsNeedWork_A`` holds in every cycle.
+The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and in cycles with a record, a sweep or ``busy_o``. The power unit also enables the clock for bank requests and for one cycle after the last work, so leaving those out here checks ``busy_o`` alone. The bank models grant nothing while the clock is stopped, because the engine could not see the grant. Work that ``busy_o`` does not cover is then never done, and the table comparison finds it. The testbench also fails on a bank request in a cycle in which the clock is stopped, and it checks after every drain that ``busy_o`` is low. Each seed stops the clock in 40,508 to 40,664 cycles. A copy of the design without the ageing term or without the far-target term in ``busy_o`` fails seed 1, in the ageing phase's table comparison and in the mixed phase's far jump.
 
-In every cycle the testbench compares the number of flags set in ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 49 cycles against a bound of 210.
+Without the row term in ``busy_o``, seed 1 fails in the agemark phase. The clock stops while the marked row still requests its bank, and the testbench reports it in every stopped cycle from 536,565 ns on. The row is never written back, its macro row differs from the reference, and ``RowsNeedWork_A`` fails at 566,775 ns, when the next record clocks the engine again.
 
-``make formal`` proves the drain bound for *D* = 2 with two buffer rows per lane, for runs of any length (``upd_wait`` and ``upd_drain``), together with the rule for reading and waiting rows (``RowsFillForWork_A``), and reaches a drain that starts with a full queue and every row valid (``upd_rows_cover`` and ``upd_drain_cover``). The formal section of the verification chapter describes these proofs and what they leave out. ``RowsNeedWork_A`` is false in the case described under `Busy output`_. A bounded run of the drain harness on a copy of the design whose ageing pass starts after two failed allocations and ends after set 1 (changes to the copy, not to the design) stopped on it at step 13. The property stays in the simulation checks, where no test has reached the case. A test that reaches it also fails the unit testbench, whose clock follows ``busy_o`` alone, because the marked row requests its bank while the clock is stopped.
+In every cycle the testbench compares the number of flags set in ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 48 cycles against a bound of 210.
+
+``make formal`` proves the drain bound for *D* = 2 with two buffer rows per lane, for runs of any length (``upd_wait`` and ``upd_drain``), together with the rule for reading and waiting rows (``RowsFillForWork_A``) and the rule that ``busy_o`` is set while any row reads, waits or writes back (``RowsNeedWork_A``), and reaches a drain that starts with a full queue and every row valid (``upd_rows_cover`` and ``upd_drain_cover``). ``RowsNeedWork_A`` follows from the row term of ``busy_o``, so its proof guards that term and needs no deeper invariant. The case that makes the term necessary is reached by the agemark phase, not by the proof. The formal section of the verification chapter describes these proofs and what they leave out.
 
 ``make test-unit_upd_depths`` builds the testbench at four sizes and runs seeds 1 and 2 on each: ``QueueDepth`` 4 and 2 with four buffer rows, ``QueueDepth`` 2 with two rows (the size of the proofs) and ``QueueDepth`` 4 with two rows and ``TageLanes`` 4 (the layout size). The testbench's reference discards and counts the work of a tagged table without a lane, and its ageing phase uses a table that has one. At these depths the hot and hotrow phases may drop records, so only their tables are compared, and the capacity phase expects the first drop at record *D* + 1.
 
@@ -405,7 +413,6 @@ Known limitations
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * On commit ``e512665``, ``make test-top_zero_bubble`` dropped 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settled. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 49 cycles, far below the bound of 210.
-* ``busy_o`` does not cover a row whose eviction mark outlives the last ageing pass of its table (see `Busy output`_). The power unit's clock enable for bank requests covers it.
+* The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 48 cycles, far below the bound of 210.
 * ``TageLanes`` below 8 is simulated at 4 by ``make test-unit_upd_depths`` and not proved.
 * Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.

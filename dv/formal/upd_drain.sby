@@ -7,9 +7,7 @@
 #
 # Size: queue of 2 slots, 2 write-back buffer rows per lane, every lane.
 # The row contents and the results of the apply functions are replaced by
-# free values, which only adds behaviour. RowsNeedWork_A is left out because
-# it is false: a row marked for eviction can outlive the last ageing pass of
-# its lane.
+# free values, which only adds behaviour.
 
 [options]
 mode prove
@@ -24,7 +22,6 @@ prep -top sbp_upd_formal
 flatten
 abstract -value w:u_upd.btb_result w:u_upd.g_tage[*].g_lane.result w:u_upd.u_bim_wbb.op_line_i w:u_upd.g_itt[*].u_itt_wbb.op_line_i w:*line_q
 chformal -cover -remove
-chformal -remove c:*RowsNeedWork_A
 chformal -assert2assume c:*LaneWait_A
 memory_map
 techmap

@@ -504,10 +504,9 @@ module sbp_upd
   end
 
   // Ask for the clock while any work is held
-  // A lane's operation always sits in an occupied slot, so the slot count
-  // covers the lanes. A buffer row reads, waits or writes back only for a
-  // queued operation or an ageing pass, so the rows need no term of their own.
-  assign busy_o = occupied || (|tgt_pending) || (|age_active_q);
+  // A row marked for eviction can outlive the ageing pass that marked it, so
+  // the rows keep a term of their own beside the slots and the ageing flags.
+  assign busy_o = occupied || (|tgt_pending) || (|age_active_q) || (|lane_rows_busy);
 
   //--------------------------------------------------------------------------
   // ITTAGE lanes
@@ -599,7 +598,7 @@ module sbp_upd
 
   // Lanes answer hits through op_done, so the hit flags only feed the mask port
   logic unused_hits;
-  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_busy, lane_rows_fill};
+  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_fill};
 
 `ifdef SBP_ASSERT_ON
   // Bound the granted reads: two fills each for the BTB and bimodal lanes,

@@ -40,6 +40,7 @@ module sbp_upd_drain_props
     input logic           [TageTables-1:0]                tage_ready_i,
     input logic           [  NumLanes-1:0]                rows_busy_i,
     input logic           [TageTables-1:0]                ageing_i,
+    input logic                                           busy_i,
 
     // Buffer rows and the keys of the lanes' work
     input logic    [   NumLanes-1:0][  BufferRows-1:0] rows_fill_i,
@@ -325,8 +326,9 @@ module sbp_upd_drain_props
     end
   end
 
-  // Check that a row reads, waits or writes back only for queued work or an ageing pass
-  `SBP_PROP(RowsNeedWork_A, (rows_busy_i & ~lane_valid_i & ~lane_ageing) == '0)
+  // Check that busy_o covers every row that reads, waits or writes back, and that a row reads or
+  // waits only for queued work or an ageing pass
+  `SBP_PROP(RowsNeedWork_A, rows_busy_i == '0 || busy_i)
   `SBP_PROP(RowsFillForWork_A, (lane_fill & ~lane_valid_i & ~lane_ageing) == '0)
 
   // Check that a filling row holds the key of the lane's current, next or ageing operation, and
@@ -415,6 +417,7 @@ bind sbp_upd sbp_upd_drain_props #(
     .tage_ready_i   (tage_ready),
     .rows_busy_i    (lane_rows_busy),
     .ageing_i       (age_active_q),
+    .busy_i         (busy_o),
     .rows_fill_i    (lane_rows_fill),
     .btb_head_key_i (btb_head.set),
     .bim_head_key_i (bim_head.key),

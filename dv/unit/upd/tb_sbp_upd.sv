@@ -165,6 +165,18 @@ module tb_sbp_upd #(
   logic [TageTables-1:0][TageBanks-1:0][TageRowWidth-1:0] tage_look_row;
   logic [IttTables-1:0][7:0] itt_look_row;
 
+  // Lookups of one fixed row that hold one bank of TAGE table 0 from the
+  // cycle a row of that table is marked for eviction, while armed
+  bit mark_armed;
+  logic mark_hold;
+  logic mark_hold_now;
+  logic mark_seen;
+  int unsigned mark_bank;
+  logic [TageRowWidth-1:0] mark_look_row;
+
+  assign mark_seen = u_dut.g_tage[0].g_lane.u_tage_wbb.evict_q != '0;
+  assign mark_hold_now = mark_armed && (mark_hold || mark_seen);
+
   function automatic logic roll(int unsigned pct);
     return ($urandom_range(99) < pct);
   endfunction
@@ -180,10 +192,16 @@ module tb_sbp_upd #(
       bim_busy[b] <= roll(bim_busy_pct);
       bim_look_row[b] <= hot_rows ? bim_hot_row[b] : BimRowWidth'($urandom());
     end
+    mark_hold <= mark_hold_now;
     for (int t = 0; t < TageTables; t++)
     for (int b = 0; b < TageBanks; b++) begin
-      tage_busy[t][b] <= roll(tage_busy_pct);
-      tage_look_row[t][b] <= hot_rows ? tage_hot_row[t][b] : TageRowWidth'($urandom());
+      if (mark_hold_now && t == 0 && b == mark_bank) begin
+        tage_busy[t][b] <= 1'b1;
+        tage_look_row[t][b] <= mark_look_row;
+      end else begin
+        tage_busy[t][b] <= roll(tage_busy_pct);
+        tage_look_row[t][b] <= hot_rows ? tage_hot_row[t][b] : TageRowWidth'($urandom());
+      end
     end
     for (int t = 0; t < IttTables; t++) begin
       itt_busy[t] <= roll(itt_busy_pct);
@@ -191,7 +209,9 @@ module tb_sbp_upd #(
     end
   end
 
-  // Tables grant nothing while the engine is in reset
+  // Tables grant nothing while the engine is in reset or its clock is stopped
+  // A grant that the stopped engine never sees would write a marked row to
+  // its macro and hide a lost write-back from the table comparison.
   always_comb begin
     for (int b = 0; b < BtbBanks; b++) btb_gnt[b] = btb_req[b].valid && !btb_busy[b];
     for (int b = 0; b < TgtBanks; b++) tgt_gnt[b] = tgt_req[b].valid && !tgt_busy[b];
@@ -201,7 +221,7 @@ module tb_sbp_upd #(
     for (int b = 0; b < TageBanks; b++)
     tage_gnt[t][b] = tage_req[t][b].valid && !tage_busy[t][b] && !sweep_busy.tage;
     for (int t = 0; t < IttTables; t++) itt_gnt[t] = itt_req[t].valid && !itt_busy[t];
-    if (rst_n !== 1'b1) begin
+    if (rst_n !== 1'b1 || !gate_en) begin
       btb_gnt  = '0;
       tgt_gnt  = '0;
       bim_gnt  = '0;
@@ -219,7 +239,8 @@ module tb_sbp_upd #(
     for (int b = 0; b < BtbBanks; b++) served_reads += int'(btb_gnt[b] && !btb_req[b].write);
     for (int b = 0; b < BimBanks; b++) served_reads += int'(bim_gnt[b] && !bim_req[b].write);
     for (int t = 0; t < TageTables; t++)
-    for (int b = 0; b < TageBanks; b++) served_reads += int'(tage_gnt[t][b] && !tage_req[t][b].write);
+    for (int b = 0; b < TageBanks; b++)
+    served_reads += int'(tage_gnt[t][b] && !tage_req[t][b].write);
     for (int t = 0; t < IttTables; t++) served_reads += int'(itt_gnt[t] && !itt_req[t].write);
   end
 
@@ -227,8 +248,8 @@ module tb_sbp_upd #(
     if (rst_n) begin
       reads_total += served_reads;
       if ($countones(perf_sram_rd) != served_reads) begin
-        fail($sformatf("perf_sram_rd_o %0d, %0d reads granted", $countones(perf_sram_rd),
-                       served_reads));
+        fail($sformatf(
+             "perf_sram_rd_o %0d, %0d reads granted", $countones(perf_sram_rd), served_reads));
       end
     end
   end
@@ -250,8 +271,8 @@ module tb_sbp_upd #(
       quiet_cycles <= quiet_cycles + 1;
       if (quiet_cycles + 1 > longest_drain) longest_drain <= quiet_cycles + 1;
       if (quiet_cycles == DrainBound) begin
-        fail($sformatf("queue still occupied %0d cycles after records and lookups stopped",
-                       DrainBound));
+        fail($sformatf(
+             "queue still occupied %0d cycles after records and lookups stopped", DrainBound));
       end
     end
   end
@@ -1182,15 +1203,8 @@ module tb_sbp_upd #(
     idle(DrainCycles);
   endtask
 
-  // Allocation records aimed at one table, whose rows are all useful
-  task automatic ageing_phase(int unsigned table_id);
-    int unsigned needed = AgeThreshold;
-    // A TAGE sweep empties the buffers and clears the failure count, and the
-    // tables are then reloaded with fresh contents
-    $display("ageing: sweep the TAGE tables and fill table %0d with useful entries", table_id);
-    sweep_busy.tage = 1;
-    idle(4);
-    load_tage();
+  // Make every entry of one table valid and useful, so that every allocation in it fails
+  task automatic fill_useful(int unsigned table_id);
     for (int b = 0; b < TageBanks; b++)
       for (int row = 0; row < TageRows; row++) begin
         tage_entry_t ways[TageWays];
@@ -1202,12 +1216,32 @@ module tb_sbp_upd #(
           tage_mem[table_id][b][row][v*TageEntryBits+:TageEntryBits] = ways[v];
         end
       end
+  endtask
+
+  // Allocation records aimed at one table, whose rows are all useful
+  task automatic ageing_phase(int unsigned table_id);
+    // A TAGE sweep empties the buffers and clears the failure count, and the
+    // tables are then reloaded with fresh contents
+    $display("ageing: sweep the TAGE tables and fill table %0d with useful entries", table_id);
+    sweep_busy.tage = 1;
+    idle(4);
+    load_tage();
+    fill_useful(table_id);
     tage_ref = tage_mem;
     ref_failures = 0;
     sweep_busy.tage = 0;
     idle(2);
-    $display("ageing: %0d failing allocations in TAGE table %0d", needed, table_id);
     allow_ageing = 1;
+    fail_allocations(table_id);
+    idle(AgeDrainCycles);
+    allow_ageing = 0;
+    if (ref_ageings == 0) fail("ageing phase did not reach the failure threshold in the reference");
+  endtask
+
+  // Send the failing allocations that start a usefulness ageing pass
+  task automatic fail_allocations(int unsigned table_id);
+    int unsigned needed = AgeThreshold;
+    $display("ageing: %0d failing allocations in TAGE table %0d", needed, table_id);
     for (int unsigned n = 0; n < needed; n++) begin
       upd_record_t r = '0;
       r.start_pc = {window_pool[n%window_pool.size()][VaWidth-1:WindowLsb], 5'd0};
@@ -1222,9 +1256,112 @@ module tb_sbp_upd #(
       send(r);
       idle(6);
     end
-    idle(AgeDrainCycles);
+  endtask
+
+  // An ageing pass that ends with a row of TAGE table 0 marked for eviction.
+  // Only the set BufferRows below the last is useful, so its row is the one
+  // dirty row when the last set misses and is marked as the victim. Lookups
+  // then hold its bank, a record for the marked set applies to the marked row
+  // and moves it to the front, and the last set takes a clean row instead,
+  // filled from the lookups' own reads. The pass ends with the mark set, and
+  // the row must still reach its bank once the lookups stop.
+  task automatic age_mark_phase();
+    logic [TageIdxWidth-1:0] marked_set;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned waited;
+    int unsigned ageings_before;
+    tage_entry_t ways[TageWays];
+    upd_record_t r;
+
+    marked_set = TageIdxWidth'(TageSets - 1 - BufferRows);
+    bank = int'(marked_set[0]);
+    row = int'(marked_set[TageIdxWidth-1:1]);
+    $display("agemark: sweep the TAGE tables, set %0d the only useful set of table 0", marked_set);
+    sweep_busy.tage = 1;
+    idle(4);
+    load_tage();
+    fill_useful(AgeingTable);
+    for (int b = 0; b < TageBanks; b++)
+      for (int k = 0; k < TageRows; k++)
+        for (int v = 0; v < TageWays; v++) begin
+          tage_entry_t entry = tage_mem[0][b][k][v*TageEntryBits+:TageEntryBits];
+          entry.useful = (b == bank && k == row) ? 2'd3 : 2'd0;
+          entry.valid = entry.valid || (b == bank && k == row);
+          tage_mem[0][b][k][v*TageEntryBits+:TageEntryBits] = entry;
+        end
+    tage_ref = tage_mem;
+    ref_failures = 0;
+    sweep_busy.tage = 0;
+    idle(2);
+
+    // Start the pass with the hold armed on the marked row's bank
+    mark_bank = bank;
+    mark_look_row = TageRowWidth'((TageSets - 1) >> 1);
+    mark_armed = 1;
+    allow_ageing = 1;
+    ageings_before = ref_ageings;
+    fail_allocations(AgeingTable);
+    if (ref_ageings == ageings_before)
+      fail("agemark: the failing allocations did not start ageing");
+
+    // Wait for the mark of the last set
+    waited = 0;
+    while (!mark_hold && waited < AgeDrainCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!mark_hold) fail("agemark: no row of table 0 was marked during the pass");
+    $display("agemark: row marked at age set %0d, record for set %0d", u_dut.age_set_q[0],
+             marked_set);
+
+    // Step the counter of way 0 in the marked row
+    for (int v = 0; v < TageWays; v++)
+      ways[v] = tage_ref[0][bank][row][v*TageEntryBits+:TageEntryBits];
+    r = '0;
+    r.start_pc = {window_pool[0][VaWidth-1:WindowLsb], 5'd0};
+    r.slot[0] = '{valid: 1, offset: 4'd9, kind: CFI_COND, rvc: 0, taken: 1};
+    r.pred_slot[0] = r.slot[0];
+    r.btb_hit = 1;
+    r.meta_valid = 1;
+    r.meta.btb.hit = 1;
+    r.meta.tage.bim_ctr[0] = 2'd3;
+    r.meta.tage.provider[0] = TageTableIdWidth'(1);
+    r.meta.tage.provider_ctr[0] = WeakTaken;
+    r.meta.tage.alt_taken[0] = 1'b1;
+    r.meta.tage.hit = TageTables'(1);
+    r.meta.tage.idx[0] = marked_set;
+    r.meta.tage.tag[0] = ways[0].tag;
+    send(r);
+
+    // Wait for every pass to end, then check that the mark outlived them
+    waited = 0;
+    while (u_dut.age_active_q != '0 && waited < AgeDrainCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_dut.age_active_q != '0) fail("agemark: ageing did not end");
+    if (!mark_seen) fail("agemark: the pass ended without a marked row in table 0");
+    $display("agemark: every pass ended, row of set %0d still marked: %0b, busy_o %0b", marked_set,
+             mark_seen, busy);
+
+    // Release the bank and check that the write-back reached the macro
+    idle(20);
+    mark_armed = 0;
+    idle(DrainCycles);
     allow_ageing = 0;
-    if (ref_ageings == 0) fail("ageing phase did not reach the failure threshold in the reference");
+    $display("agemark: row of set %0d written back %0b, macro row as expected %0b", marked_set,
+             !mark_seen, tage_mem[0][bank][row] === tage_ref[0][bank][row]);
+    if (mark_seen) fail("agemark: the marked row was never written back");
+    if (tage_mem[0][bank][row] !== tage_ref[0][bank][row]) begin
+      fail($sformatf(
+           "agemark: TAGE 0 bank %0d row %0d in the macro is %h, expected %h",
+           bank,
+           row,
+           tage_mem[0][bank][row],
+           tage_ref[0][bank][row]
+           ));
+    end
   endtask
 
   //--------------------------------------------------------------------------
@@ -1254,6 +1391,9 @@ module tb_sbp_upd #(
     gated_cycles = 0;
     allow_ageing = 0;
     hot_rows = 0;
+    mark_armed = 0;
+    mark_bank = 0;
+    mark_look_row = '0;
     record_valid = 1'b0;
     record = '0;
     sweep_busy = '0;
@@ -1295,8 +1435,8 @@ module tb_sbp_upd #(
     // outlives the record
     begin
       upd_record_t r = '0;
-      r.start_pc = {window_pool[1][VaWidth-1:WindowLsb], 5'd0};
-      r.slot[0] = '{valid: 1, offset: 4'd9, kind: CFI_JUMP, rvc: 0, taken: 1};
+      r.start_pc  = {window_pool[1][VaWidth-1:WindowLsb], 5'd0};
+      r.slot[0]   = '{valid: 1, offset: 4'd9, kind: CFI_JUMP, rvc: 0, taken: 1};
       r.target[0] = {16'h3a5c, 32'h0040_0000};
       set_busy(0, 100, 0, 0, 0);
       send(r);
@@ -1361,6 +1501,11 @@ module tb_sbp_upd #(
     expect_quiet("ageing");
     compare_tables("ageing");
 
+    // An ageing pass that ends before its mark is written back
+    age_mark_phase();
+    expect_quiet("agemark");
+    compare_tables("agemark");
+
     $display("phase final: 1000 mixed records");
     set_busy(30, 30, 30, 30, 30);
     stream(1000, 1, 0);
@@ -1398,8 +1543,8 @@ module tb_sbp_upd #(
     $display("summary: %0d records, %0d dropped, %0d discarded, %0d ageing sweeps", records_sent,
              records_dropped, records_discarded, ref_ageings);
     $display("summary: engine clock stopped in %0d cycles", gated_cycles);
-    $display("summary: %0d granted reads counted, longest drain %0d cycles (bound %0d)", reads_total,
-             longest_drain, DrainBound);
+    $display("summary: %0d granted reads counted, longest drain %0d cycles (bound %0d)",
+             reads_total, longest_drain, DrainBound);
     if (reads_total == 0) fail("no granted read was counted");
     if (gated_cycles == 0) fail("the engine clock never stopped, so busy_o was not exercised");
     if (errors == 0) $display("PASS: tb_sbp_upd");
