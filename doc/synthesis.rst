@@ -370,7 +370,9 @@ Layout figures
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
-``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue. The flow has since kept eight free tracks on each side of ``clk_i`` (``PRE_IO_PLACEMENT_TCL`` in `Layout flow`_), which the runs of ``sbp_tage`` and ``sbp_btb`` on ``b4abde4`` and ``18392c5`` used, and ``make pnr-ittage`` has not been run again.
+``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue. The flow has since kept eight free tracks on each side of ``clk_i`` (``PRE_IO_PLACEMENT_TCL`` in `Layout flow`_), which the runs of ``sbp_tage`` and ``sbp_btb`` on ``b4abde4`` and ``18392c5`` used.
+
+The third run of ``make pnr-ittage``, on commit ``771aeb0`` with the core clock latency of 270 ps and the free tracks at ``clk_i``, routed every net with no router DRC violation and meets setup with 1,517.2 ps at WC (1,675.7 ps at BC), but it misses hold at BC by 5.3 ps on the output ``meta_o[3]``, and it is listed as a known issue. The path runs from the flop ``meta_o[3]`` through an inverter and the output buffer to the port. The unit's tree reaches that flop 79.7 ps after the clock pin at BC, against the 270 ps of ``clk_core``, so the output needs 190 ps of hold delay that a neighbour with the unit's own tree would not ask for (see `Layout flow`_). The hold repair of CTS inserted 125 buffers and that of the global route 26 more, both with the flow's 20 ps margin, and the detailed route then took the margin of this path below zero. The run took 18 s for synthesis, 36 s for the floorplan, 225 s for placement, 83 s for CTS, 1,194 s for routing and 99 s for the finish on four cores, with a peak of 4.2 GB, and the unit has 6,128 cells and 3 macros.
 
 The earlier run on commit ``3d44577``, with the ports timed against the ideal clock, failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later, which the port delays, referred to the ideal clock, do not cover. A rerun of CTS on the placed design, stopped before the repair, gives these worst hold paths at BC.
 
@@ -454,3 +456,5 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``18392c5``, ``make pnr-tage``, Pass, "825.2 setup at WC, 18.3 hold at BC", "Core clock latency 270 ps"
    ``18392c5``, ``make pnr-btb``, Fail in global routing, "34 overflowed edges, then ``GRT-0232``", "Table macro 2 um from the pin edge"
    ``18392c5``, ``make pnr-pwr``, Not finished, "779 router violations after the second iteration", "Stopped in detailed routing"
+   ``771aeb0``, ``make pnr-ittage``, Fail, "1,517.2 setup at WC, -5.3 hold at BC, 0 DRC", "Output ``meta_o[3]`` against ``clk_core``, tree 79.7 ps"
+   ``8901bc8``, ``make synth-vp``, Pass, "290.8, then 290.8", "Queue head through the landing decision to the queue level"

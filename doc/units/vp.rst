@@ -469,7 +469,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level, and it is listed as a known issue. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been synthesized alone since, and it has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. The confident-first pick and the pattern table index described above have not been synthesized. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
+* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level, and it is listed as a known issue. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. ``make synth-vp`` on commit ``8901bc8``, with the confident-first pick and the folded pattern table index, passes with 290.8 ps of setup slack as synthesized and after the floorplan repair, 16,071 registers, 12 macros and a largest flop array of 3,168 bits. Its worst path is the same class as on ``578edf2``, from the queue's head entry through the store's landing decision into the queue level (69 cells). The landing's update of the pattern table is the worst path of class ``unit_u_pattern`` (417.5 ps), and the pick is on none of the reported paths. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
 * Dropped confidence resets are counted but have no mark.
 * A drop mark is freed only by the next accepted training of its load or by a sweep. A mark of a load that stops running stays, so four such loads use up the marks, and every later drop then loses its mark and holds its set.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
@@ -479,5 +479,7 @@ Known limitations
 * Two loads of one window whose values are both wide share the single wide way. The one that holds it keeps it, and the other is not predicted while no more than three of its trainings come between two trainings of the first.
 * Trainings offered while the reset sweep runs are discarded and counted by ``perf_train_drop_o``. ``top_value_two_per_cycle`` therefore starts fetch after the sweep, and it counts no drop.
 * At most two loads of a block are picked, so a block with three confident loads leaves the one with the highest offset unpredicted, and a block with two confident loads and a third that is still learning gives the third no record slot, so it stays uncounted while those blocks are in flight.
-* The pattern table folds the 256 patterns of one load onto 16 entries (see Pattern table), so a load whose values do not follow a cycle of up to four distinct values can share an entry between patterns that name different slots.
+* The pattern table folds the 256 patterns of one load onto 16 entries (see Pattern table). The earlier index gave every pattern of a load its own entry, so a load whose values do not follow a cycle of up to four distinct values can now lose a context that it used to predict. A load that repeats 10, 20, 10, 20, 30 from a new entry puts its values in slots 0, 3, 0, 3, 2, and the patterns ``8'he3`` (followed by slot 0) and ``8'h33`` (followed by slot 2) then share an entry, so that load never reaches full confidence through the context component with no instance in flight. Which patterns share an entry depends on the slots that the values took, and so on the load's history.
+* A load whose pick changes from one block of its window to the next is uncounted until the blocks already in flight retire, because their records hold no slot for it. When one load of a window with three loads falls below full confidence and climbs back, the picks move away from it and back, and each move costs the load that gains the pick one drain of the blocks in flight. With many blocks in flight, a load whose stride breaks often can therefore be released less often than under a pick in plain offset order.
+* When the redirect of the S3 cycle names the S3 block itself, the picks are made on the whole candidate range before the record is cut to the redirect offset. A confident pick above the cut then takes a place that a load below the cut could have used, and that load stays uncounted while the record lives. Only coverage is lost.
 * A lost drop mark holds its whole set. When the hold ends by a training of another load, the load whose training was lost can release wrong values until its own training or confidence reset lands, which costs value flushes (see Holds). While the queue keeps dropping, a set stays held until one of its trainings is accepted and lands, so a hold has no bound in cycles. The longest in the overflow scenario lasted 309 cycles.
