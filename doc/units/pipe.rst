@@ -350,4 +350,4 @@ Verification status
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
      - Every miss in a window seen at S3 reads only the tables its kinds need, and every table when the BTB holds no entry for the window (0.330 of the ungated reads with seeds 1 and 2)
 
-The testbench has no reference model of the micro-BTB contents and replacement, so the S1 answer on a hit is checked only through the override rule. It sends a redirect only for an entry that is still live in its own model of the FTQ, as the FTQ does.
+This testbench has no model of the micro-BTB contents and replacement, so here the S1 answer on a hit is checked only through the override rule. ``make test-unit_ubtb`` checks the micro-BTB alone against a model of its chapter. It sends a redirect only for an entry that is still live in its own model of the FTQ, as the FTQ does.

@@ -124,7 +124,7 @@ Replacement
 
 Replacement is a binary tree pseudo-LRU of 63 bits. Node 0 is the root, and node *n* has children 2\ *n* + 1 (left, lower entries) and 2\ *n* + 2 (right). A node bit of 1 points right. The victim is found by following the bits from the root. Touching entry *e* sets every node on its path to point away from it, taking the entry index from its most significant bit at the root.
 
-An entry is touched when it hits for a lookup that fires (``lookup_i.valid``) and when a training writes it. Both touches in one cycle are applied, the lookup first. All tree bits are 0 after reset.
+An entry is touched when it hits for a lookup that fires (``lookup_i.valid``) and when a training writes it. Both touches in one cycle are applied, the lookup first. An allocation takes the victim that the tree names at the start of the cycle, before either touch. A lookup of a disabled unit touches nothing. All tree bits are 0 after reset.
 
 Kept hints
 ~~~~~~~~~~
@@ -183,3 +183,45 @@ Ports
      - Training and window hints from S3, entry drop in a redirect cycle.
 
 The unit asserts that at most one entry matches a lookup and a training, that it never hits while disabled, that its answer is known whenever a lookup fires, that a drop never comes with a training, that a taken hit never has its CFI before the start offset, and that the end offset and push bits of every training follow from the stored fields. ``make test-unit_pipe`` exercises the unit together with the pipeline (see the pipeline chapter).
+
+Verification
+------------
+
+``make test-unit_ubtb`` builds ``sbp_ubtb`` with its testbench (``dv/unit/ubtb/tb_sbp_ubtb.sv``) and runs it on seeds 1 and 2 from random flop contents, with assertions on. The testbench holds two copies of the unit on the same ports, one at the package size (64 entries, 1,024 hint windows) and one with 4 entries and 256 hint windows. Its model, written from this chapter, keeps the entries, the replacement tree and the window hint array of each copy. In every cycle out of reset the whole answer of both copies is compared with the model, whether or not the lookup fires, and the run stops at the first difference with the cycle, the scenario and both answers. The directed scenarios below come first and are followed by 60,000 cycles of random traffic, in which a small pipeline model trains each block from S3 two cycles after its lookup. A cycle watchdog fails a run that passes 100,000 cycles (``+watchdog=N`` lowers the limit). A seed runs in about one second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Scenario
+     - Case
+     - Checked
+   * - power_on
+     - Reset with random values on every port, then a lookup that fires and a training in the first cycle after reset
+     - The lookup misses and answers the next window with every hint set, and the training is allocated to entry 0.
+   * - fill_replace
+     - 64 blocks trained in order, then 128 replacements, then hits and trainings in one cycle
+     - Allocation to the lowest free entry, then victims in bit-reversed order (0, 32, 16, 48 and so on), twice. A hit that fires protects its entry, while a lookup that does not fire or that a disabled unit sees does not. A hit of entry 8 and a rewrite of entry 40 in one cycle leave the next victim below 32. An allocation in the cycle of a hit of the victim still replaces the victim.
+   * - invalidate
+     - Drops of held and absent blocks, and taken blocks whose target leaves the 1 MiB region
+     - A dropped block misses, holes are filled lowest first, and a far-target block is invalidated and never allocated.
+   * - hint_keep
+     - Rewrites with and without hint bits, then a drop and a new allocation
+     - A rewrite ORs its hints in, and an allocation starts from the training's hints.
+   * - window_hints
+     - Window writes with and without a training, reads at other offsets and 16 KiB, 32 KiB and 512 KiB away, and the enable cleared over a held block
+     - All ones after reset. A write is read back by its own window and by the window 512 KiB away. The window 32 KiB away reads all ones until it writes the entry itself. A training without ``hint_valid`` writes nothing. A disabled unit answers the next window with the window's hints.
+   * - shapes
+     - 12 predictions with 2- and 4-byte CFIs of every kind before and at offset 15, pushes of 0 to 2 bits, and not-taken blocks with and without a straddle
+     - End offset, straddle, push bits, target and CFI fields as Entry gives them.
+   * - alias
+     - Two start PCs that share the tag of a held taken block, one in its region and one in another
+     - Both hit its entry, each target takes the lookup's address bits 47 to 20, and a training of the alias rewrites the shared entry.
+   * - zero_bubble
+     - A ring of 8 blocks with a straddling not-taken block and a fall-through block that is not held, with S1 loading the answer of its own cycle
+     - One block a cycle, and every next PC equals the program's (198 taken blocks in 256 cycles).
+   * - random
+     - 112 blocks (tag aliases, windows 32 KiB and 512 KiB apart, far targets). Lookups fire in 85% of cycles, S3 trainings bring overrides, predecode drops come in 1.5% of cycles, the enable is cleared for 300 of every 4,000 cycles, and four resets come in mid-traffic, some asserted between clock edges
+     - Every answer of both copies, and a training in the first cycle after each reset allocated to entry 0.
+
+With seed 1 the run compares 121,834 answers over 38,890 lookups, 23,312 hits, 3,686 replacements (18,080 in the 4-entry copy), 16,710 rewrites, 12,862 S3 overrides, 630 drops and 12 resets. It fails when any of its minimum counts is not reached. The reset value of the tree and whether an invalidation touches its entry cannot be seen at the ports, and they are not checked. The testbench trains a block that is not taken only in the form S3 gives it, and it never drives a drop together with ``hint_valid``.
