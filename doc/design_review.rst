@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written, and so was a proposed second wide way in the value store (DR-22 to DR-26), which was rejected. Each row gives the failing case that was shown on the plan, its severity, the fix in the design as it stands, what covers the case and the status of that cover.
+The plan was reviewed before design by reviewers who had no part in it, and read a second time later against the requirements. The gating scheme that replaced the tagged-table mask (DR-17 to DR-21) was reviewed in the same way before its RTL was written, and so was a proposed second wide way in the value store (DR-22 to DR-26), which was rejected. The confident-first pick and the folded pattern table index of the value predictor (DR-27 to DR-31) were reviewed against the value predictor chapter while their RTL was written. Each row gives the failing case that was shown on the plan, its severity, the fix in the design as it stands, what covers the case and the status of that cover.
 
 Tests are named as ``make list-tests`` prints them, and you run one with ``make test-<name>``. Proofs are named as ``make formal`` prints them, and you run one with ``make formal-<name>``. Every named test runs in CI in ``make test``, and every named proof in ``make formal``. ``make synth`` is the whole-design synthesis, which runs outside CI. A test is named only when it checks the case, and a test that merely runs through the case is said to do so.
 
@@ -145,7 +145,7 @@ The statuses come from the CI run of commit ``578edf2`` (``bash .ci/run``), whic
      - low
      - Both units export ``busy_o`` from their own state, and every group is clocked while it has work or had it in the cycle before. ``sbp_top`` asserts that a stopped group has no work.
      - ``unit_vp`` (``busy_o`` must fall after every scenario and stay low), ``unit_upd`` (the engine is clocked only by records, sweeps and ``busy_o``, and a bank request with the clock stopped fails), ``unit_pwr``, proof ``upd_drain``, ``PipeStoppedBusy_A`` to ``VpvStoppedBusy_A`` in every top-level test
-     - Passes in CI, with a known issue. ``RowsNeedWork_A`` is false, because an ageing pass that ends with a row still marked for eviction lets ``busy_o`` fall while the row requests its bank. The power unit clocks the engine for every bank request, so the write-back is done. No test reaches the case, and ``upd_drain`` proves the drain at a queue of 2 only.
+     - Passes in CI. ``busy_o`` covers every buffer row that reads, waits or writes back (``RowsNeedWork_A``, proved by ``upd_drain``), and the agemark phase of ``unit_upd`` ends an ageing pass with a marked row under a clock that follows ``busy_o`` alone. ``upd_drain`` proves the drain at a queue of 2 only.
    * - DR-20
      - The filter is exact only if the update engine's install pulse comes in the cycle in which the buffered row changes. One cycle later, a lookup in S1 of that cycle skips a table whose buffered row it would hit in S2.
      - check
@@ -188,3 +188,33 @@ The statuses come from the CI run of commit ``578edf2`` (``bash .ci/run``), whic
      - A lost mark holds releases for its set only, from a flop per set, until a training of that set accepted after the loss lands. No sweep is started. The residual risk, one wrong stride value caught by validation after the hold ends, is stated in the value predictor chapter.
      - ``unit_vp`` (``overflow`` and ``holdpipe`` scenarios, in which every hold must end and no sweep may start, ``overflow`` must keep the entries present at its first lost mark, and ``ReleaseHeld_A`` stops a release of a held set), ``top_value_mark_burst`` (in the reference model every hold ends in the cycle after its awaited landing, no held set releases and no sweep starts, and a confident quiet entry survives the burst)
      - Passes in CI, with known issues. A hold has no bound in cycles (620 cycles in ``top_value_mark_burst``). The test needs one hold that starts with an eligible pick of its set in S4 or S5 and found two.
+   * - DR-27
+     - A window holds a confident load at offset 2, a stride load at offset 5 whose stride breaks every 90 to 150 instances, and a confident load at offset 9, with many blocks in flight. Each time the middle load falls below full confidence the picks move to the outer loads, and each time it climbs back they move to it again. Older records hold no slot for the load that gains the pick, so it stays uncounted until they retire, and with 48 blocks in flight the middle load is released far less often than under a pick in offset order.
+     - medium
+     - Accepted. The pick stays as the chapter gives it, because a third load that is confident is otherwise never predicted. Counting every candidate of a record instead of its picks would remove the cost at the price of a 16-bit candidate mask per record on the S3 count path. The cost is stated in the value predictor chapter.
+     - ``unit_vp`` (``third`` scenario), ``test-top_value_pick``, ``test-top_value_accuracy`` (coverage per program)
+     - Known issue. No test measures the cost of a pick that moves.
+   * - DR-28
+     - The index folds the 256 patterns of one load onto 16 entries. A load that repeats 10, 20, 10, 20, 30 from a new entry gets the patterns ``8'he3`` and ``8'h33``, which share an entry but are followed by different slots, so the load never reaches full confidence through the context component. The earlier index gave every pattern of one load its own entry.
+     - medium
+     - Accepted, because two loads of one window can only be kept apart in 256 entries by giving each offset its own 16 entries. Every rotation of a cycle of up to four distinct values keeps its own entry. The loss is stated in the value predictor chapter.
+     - ``unit_vp`` (``cycles`` scenario, two loads whose old indices collide), ``test-top_value_cycle3``, ``test-top_value_ring``, ``test-top_value_stride_cycle``, ``test-top_value_cycle_cross``
+     - Known issue. No test has a load whose contexts share an entry.
+   * - DR-29
+     - The README and the workloads chapter still gave the old pick and index as the reason for the coverage of ``bump_list`` and ``hot_chain``, and the chapter had changed before the RTL, the reference model and the tests.
+     - medium
+     - The chapter, the RTL, the reference model, the unit scenarios, the top-level test and the documents land together.
+     - ``unit_vp``, ``test-top_value_pick``, ``test-top_power_reads_ref`` (the three-load blocks of ``bump_list`` in lockstep)
+     - Passes in CI.
+   * - DR-30
+     - The redirect of the S3 cycle names the S3 block at offset 6, where loads at offsets 5 and 9 are confident and a learning load sits at offset 2. The picks are the loads at 5 and 9, the record is cut to offset 6, and the load at offset 2 gets no slot although one is free, so it stays uncounted while the record lives.
+     - low
+     - None. Only coverage is lost, and the chapter states that the picks are made before the cut.
+     - None
+     - Known issue.
+   * - DR-31
+     - Two windows 2 MiB apart share set and tag. A confident load of the first is now picked in the second window in every case where the offset-order pick took it, so the stale slot that no commit clears is left more often, and the stride value of the load in the first window is one stride high until the record is cleared.
+     - low
+     - None. Validation catches every such value and requests its flush, which the port model checks in every top-level test.
+     - Every top-level test (the port model's value flush check)
+     - Partly covered. No test has two windows that share set and tag.

@@ -389,6 +389,9 @@ Tests
    * - ``test-top_value_pause``
      - Program ``stride_one`` at full fetch. ``CTRL.VP_EN`` is cleared over APB eight times, about 1,300 loads apart, and set again after 2 or 3 cycles (2 cycles is the shortest pause that two back-to-back writes give). Each pause starts when an eligible pick at full confidence is in S4 or S5. ``STATUS.VP_SWEEP`` must read clear before every pause. After every pause in which a committed load read its record while ``VP_EN`` was clear, it must read set within four reads after the write that sets ``VP_EN`` and clear again within 272 cycles of that write, and in the reference model nothing may be released from the third cycle after the discard until the sweep ends. No used value may be wrong. The load must be used for at least half of its instances before the first pause and after every sweep, each time counted from 500 instances after the sweep ended.
      - 3 pauses with a discarded training, 3 of them with a confident pick held in S4 or S5
+   * - ``test-top_value_pick``
+     - A program that the test builds itself: a one-block loop at full fetch, 6,000 iterations, with two loads of random narrow values at offsets 0 and 2 that never become confident, ahead of a next-pointer load at offset 4 that walks a list in steps of 56 bytes. After 500 instances of the pointer load, at least 90% of its committed instances must use a prediction, which needs the confident load to be picked ahead of loads at lower offsets. The learning loads must never be used, and no used value may be wrong. The used share is printed every 4,000 cycles, and in lockstep the model counts the blocks that pick the pointer load at full confidence beside the first learning load.
+     - 1 pointer load instance after the warm-up
    * - ``test-top_value_rename_early``
      - Program ``stride`` (30,000 instructions) at full fetch. Half of the loads are renamed 1 to 6 cycles after their block's transfer as well as at the usual time, 8 to 12 cycles after it. The reference model's release cycle of each load tells the loads renamed before and after their release apart. The port model must accept a miss before the release followed by a hit, and hold every later answer to that hit. An answer may change only with a release of the load between the two requests.
      - 1 load renamed before and after its release, 1 of them answered differently
@@ -646,7 +649,7 @@ A point is identified by its file, line, column and arm, and its count is summed
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The other three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst`` and ``top_value_pause`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_pause`` and ``top_value_pick`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1

@@ -195,12 +195,12 @@ A block killed in S3 releases nothing. A block in S4 or S5 is dropped by ``kill_
 In-flight count
 ---------------
 
-Every block that reaches the end of S3 has a record in its FTQ entry until it retires or is squashed. The record holds the set, the tag, the range (start and end offsets) and up to two *slots*, one for each pick, with its offset. A record is written at S3 when S3 is valid and not killed, and also when the redirect of that cycle names the S3 block itself. Then its end is cut to the redirect offset and picks above it get no slot.
+Every block that reaches the end of S3 has a record in its FTQ entry until it retires or is squashed. The record holds the set, the tag, the range (start and end offsets) and up to two *slots*, one for each pick, with its offset. A record is written at S3 when S3 is valid and not killed, and also when the redirect of that cycle names the S3 block itself. Then its end is set to the redirect offset, also when that lies past the end of the S3 range, and picks above it get no slot.
 
 The commit lanes and the retire input are registered when they arrive. In the next cycle the *registered* lanes read the records, and the record of an FTQ entry changes in this order within a cycle:
 
 #. Every registered committed load clears the slot with its offset. Every registered lane sets the start to its offset plus one. A lane with ``last`` set, or at offset 15, clears the record.
-#. A redirect clears every record younger than its entry (by age from ``ftq_head_i``). In its own entry it clears slots above the redirect offset and cuts the end to it.
+#. A redirect clears every record younger than its entry (by age from ``ftq_head_i``). In its own entry it clears slots above the redirect offset and sets the end to it. The end can move up, because the block runs on to the redirect offset when that lies past its predicted end, and a load between the two ends must then stay uncounted.
 #. A registered retire clears the record.
 #. The S3 write.
 

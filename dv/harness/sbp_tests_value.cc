@@ -3,9 +3,13 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <filesystem>
 #include <iterator>
 #include <map>
 #include <memory>
+#include <random>
+
+#include <unistd.h>
 
 #include "ref_top.h"
 #include "sbp_apb.h"
@@ -807,6 +811,196 @@ void add_vp_pause(TestSpec &spec) {
   });
   spec.apb_step = [watch](uint64_t, ApbMaster &apb, const CoreStats &core) { pause_step(*watch, apb, core); };
 }
+
+// A confident pointer load behind two learning loads
+
+// Loop window of the pick program, its loads and the list it walks
+constexpr uint64_t kPickBoot = 0x80000000;
+constexpr uint64_t kPickLoop = kPickBoot + 0x200;
+constexpr uint64_t kPickList = 0x3fc0001000ull;
+constexpr uint64_t kPickStep = 56;
+constexpr uint32_t kPickIterations = 6000;
+
+// Print the running figures every this many cycles
+constexpr uint64_t kPickReport = 4000;
+
+// Least share of the pointer load's instances after the warm-up that must use a prediction
+constexpr double kPickCoverage = 0.90;
+
+struct PickProgram {
+  Trace trace;
+  uint64_t first = 0;    // learning loads at offsets 0 and 2
+  uint64_t second = 0;
+  uint64_t pointer = 0;  // next-pointer load at offset 4
+};
+
+// Each iteration loads two random narrow values and then the next node of a
+// list whose nodes lie kPickStep bytes apart
+PickProgram make_pick_program() {
+  PickProgram program;
+  Trace &trace = program.trace;
+  trace.name = "value_pick";
+  std::mt19937_64 rng(75);
+  uint64_t pc = kPickBoot;
+  auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
+    Inst inst;
+    inst.pc = pc;
+    inst.size = size;
+    inst.kind = kind;
+    inst.taken = target != 0;
+    inst.target = target;
+    inst.is_load = is_load;
+    inst.value = value;
+    trace.insts.push_back(inst);
+    pc = inst.next_pc();
+  };
+  auto narrow = [&rng] { return static_cast<uint64_t>(static_cast<int64_t>(rng() % 60001) - 30000); };
+
+  put(4, Kind::None, 0, false, 0);
+  put(4, Kind::Jump, kPickLoop, false, 0);
+  program.first = kPickLoop;
+  program.second = kPickLoop + 4;
+  program.pointer = kPickLoop + 8;
+  for (uint32_t i = 0; i < kPickIterations; i++) {
+    put(4, Kind::None, 0, true, narrow());
+    put(4, Kind::None, 0, true, narrow());
+    put(4, Kind::None, 0, true, kPickList + kPickStep * (i + 1));
+    put(4, Kind::None, 0, false, 0);
+    put(2, Kind::None, 0, false, 0);
+    put(2, Kind::Cond, i + 1 < kPickIterations ? kPickLoop : 0, false, 0);
+  }
+  trace.build_static();
+  return program;
+}
+
+// Used share of a load's instances from the warm-up up to a commit position
+struct PickProgress {
+  uint64_t committed = 0;
+  uint64_t used = 0;
+  size_t position = 0;
+};
+
+void pick_progress(PickProgress &progress, const Trace &trace, uint64_t pc, const CoreStats &core) {
+  const size_t end = std::min<size_t>(core.committed, std::min(trace.insts.size(), core.value_use.size()));
+  for (; progress.position < end; progress.position++) {
+    const size_t pos = progress.position;
+    if (trace.insts[pos].pc != pc || trace.instance[pos] < kWarmup) continue;
+    progress.committed++;
+    progress.used += core.value_use[pos] != kValueUnused ? 1 : 0;
+  }
+}
+
+struct PickWatch {
+  bool model = false;
+  LoadId first;
+  LoadId second;
+  LoadId pointer;
+  uint8_t pointer_conf = 0;
+  int pointer_way = -1;
+  uint64_t confident_picks = 0;  // blocks that picked the pointer load at full confidence
+  uint64_t beside_first = 0;     // of those, with the first learning load as the other pick
+  uint64_t released = 0;
+  uint64_t first_released = 0;   // releases of either learning load
+  std::vector<ref::FtqIdx> shown;  // blocks with picks in S4 or S5 in the last cycle
+  PickProgress progress;
+};
+
+void pick_watch(PickWatch &watch, const Trace &, const ref::RefTop &top, uint64_t) {
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+  watch.pointer_way = way_of(vp, watch.pointer);
+  watch.pointer_conf =
+      watch.pointer_way >= 0 ? vp.entry(watch.pointer.set, static_cast<unsigned>(watch.pointer_way)).meta.conf : 0;
+
+  // Follow the picks of each block once, in the first cycle it shows them
+  std::map<ref::FtqIdx, std::pair<bool, bool>> blocks;  // pointer load at full confidence, first load
+  for (const ref::VpStagePick &pick : vp.late_picks()) {
+    if (pick.set != watch.pointer.set || pick.tag != watch.pointer.tag) continue;
+    auto &[pointer, first] = blocks[pick.ftq_idx];
+    pointer = pointer || (pick.offset == watch.pointer.offset && pick.conf == ref::VpConfMax);
+    first = first || pick.offset == watch.first.offset;
+  }
+  std::vector<ref::FtqIdx> shown;
+  for (const auto &[idx, seen] : blocks) {
+    shown.push_back(idx);
+    if (std::find(watch.shown.begin(), watch.shown.end(), idx) != watch.shown.end()) continue;
+    watch.confident_picks += seen.first ? 1 : 0;
+    watch.beside_first += seen.first && seen.second ? 1 : 0;
+  }
+  watch.shown = shown;
+
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (!release.valid) continue;
+    if (watch.pointer.is(release)) watch.released++;
+    if (watch.first.is(release) || watch.second.is(release)) watch.first_released++;
+  }
+}
+
+void add_value_pick(TestSpec &spec) {
+  auto program = std::make_shared<PickProgram>(make_pick_program());
+  auto watch = add_watched<PickWatch>(spec, "", 75, pick_watch, [program](const PickWatch &watch, const Trace &trace,
+                                                                         const PhaseResult &run, const Fail &fail) {
+    const CoreStats &core = run.core;
+    printf("  TRAIN_DROP %.0f\n", counter_of(run, "train_drop"));
+    for (uint64_t pc : {program->first, program->second, program->pointer}) {
+      LoadFigures whole = load_figures(trace, core, pc, 0, ~0u);
+      printf("  load %s: %" PRIu64 " committed, %" PRIu64 " used, %" PRIu64 " wrong\n", hex(pc).c_str(),
+             whole.committed, whole.used, whole.wrong);
+      if (whole.wrong > 0) fail("load " + hex(pc) + " used a wrong value");
+    }
+
+    // The learning loads must stay unconfident, else the pick rule is not exercised
+    for (uint64_t pc : {program->first, program->second}) {
+      if (coverage_of(trace, core, "learning load", pc, 0, ~0u) != 0) fail("learning load " + hex(pc) + " was used");
+    }
+    const double coverage = coverage_of(trace, core, "pointer load", program->pointer, kWarmup, ~0u);
+    printf("  pointer load coverage after %u instances: %.2f%% (at least %.0f%%)\n", kWarmup, 100.0 * coverage,
+           100.0 * kPickCoverage);
+    if (coverage < kPickCoverage) {
+      fail("the pointer load behind two learning loads was used for less than 90% of its instances after the warm-up");
+    }
+
+    if (!watch.model) {
+      printf("  reference model off (+no_ref), picks not followed\n");
+      return;
+    }
+    printf("  model: pointer load picked at full confidence in %" PRIu64 " blocks, %" PRIu64
+           " of them beside the first learning load, released %" PRIu64 " times; learning loads released %" PRIu64
+           " times\n",
+           watch.confident_picks, watch.beside_first, watch.released, watch.first_released);
+  });
+
+  // Write the program to a trace file of its own and remove it after the check. The bench
+  // takes a program only by the name of a synthetic program or as a trace file.
+  const std::filesystem::path folder =
+      std::filesystem::temp_directory_path() / ("sbp_value_pick_" + std::to_string(getpid()));
+  std::filesystem::create_directories(folder);
+  const std::string path = (folder / "value_pick.trace").string();
+  if (!program->trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
+  spec.programs = {path};
+  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
+    std::error_code ignored;
+    std::filesystem::remove_all(folder, ignored);
+  });
+
+  watch->first = load_id(program->first);
+  watch->second = load_id(program->second);
+  watch->pointer = load_id(program->pointer);
+  spec.apb_step = [watch, program](uint64_t cycle, ApbMaster &, const CoreStats &core) {
+    if (cycle == 0 || cycle % kPickReport != 0) return;
+    pick_progress(watch->progress, program->trace, program->pointer, core);
+    const PickProgress &progress = watch->progress;
+    printf("  cycle %" PRIu64 ": pointer load %" PRIu64 " used of %" PRIu64 " committed after the warm-up (%s)",
+           cycle, progress.used, progress.committed,
+           percent(static_cast<double>(progress.used), static_cast<double>(progress.committed)).c_str());
+    if (watch->model) {
+      printf(", model: entry in way %d at conf %u, %" PRIu64 " confident picks, %" PRIu64 " beside the first load",
+             watch->pointer_way, watch->pointer_conf, watch->confident_picks, watch->beside_first);
+    }
+    printf("\n");
+    fflush(stdout);
+  };
+}
 }  // namespace
 
 bool find_value_test(const std::string &name, TestSpec &spec) {
@@ -826,11 +1020,15 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
     add_vp_pause(spec);
     return true;
   }
+  if (name == "top_value_pick") {
+    add_value_pick(spec);
+    return true;
+  }
   return false;
 }
 
 std::vector<std::string> value_test_names() {
-  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause"};
+  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause", "top_value_pick"};
 }
 
 }  // namespace sbp

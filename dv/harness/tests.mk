@@ -29,6 +29,7 @@ HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top
                  top_idle top_idle_forced top_sweep top_tage_useful top_random_1 top_random_2 top_random_3 top_random_4 \
                  top_redirect_race
 HARNESS_TESTS += top_value_wide_swap top_value_wide_pair top_value_mark_burst top_value_pause
+HARNESS_TESTS += top_value_pick
 HARNESS_TESTS += top_value_rename_early
 
 # The tests that measure a stated target judge the design alone, so that a

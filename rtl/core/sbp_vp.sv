@@ -272,7 +272,7 @@ module sbp_vp
     record_new.tag = s3_tag_q;
     record_new.start_off = s3_start;
     record_new.end_off = s3_end;
-    if (redirect_here && redirect_i.offset < s3_end) begin
+    if (redirect_here) begin
       record_new.end_off = redirect_i.offset;
     end
     for (int l = 0; l < VpLoadsPerBlock; l++) begin

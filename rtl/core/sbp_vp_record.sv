@@ -174,9 +174,8 @@ module sbp_vp_record
               rec_d[e].slot_valid[s] = 1'b0;
             end
           end
-          if (rec_q[e].end_off > redirect_off_i) begin
-            rec_d[e].end_off = redirect_off_i;
-          end
+          // The block runs on to the redirect, which can lie past its predicted end
+          rec_d[e].end_off = redirect_off_i;
         end
       end
 

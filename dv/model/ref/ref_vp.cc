@@ -252,7 +252,7 @@ RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
   const Offset start = offset_of(in.s3_block.start_pc);
   const Offset end = in.s3_block.end_off;
 
-  // Order the candidates by offset
+  // Order the candidates, confident ones first, each group by offset
   std::array<unsigned, VpWays> order{};
   unsigned candidates = 0;
   for (unsigned way = 0; way < VpWays; way++) {
@@ -262,10 +262,21 @@ RefVp::ValueStage RefVp::form_picks(const VpIn &in) const {
     }
   }
   std::stable_sort(order.begin(), order.begin() + candidates, [&](unsigned a, unsigned b) {
+    const VpMeta first = way_entry(row, a).meta;
+    const VpMeta second = way_entry(row, b).meta;
+    const bool first_confident = first.conf == VpConfMax;
+    const bool second_confident = second.conf == VpConfMax;
+    if (first_confident != second_confident) return first_confident;
+    return first.offset < second.offset;
+  });
+
+  // Keep the first two in offset order for the slots and lanes
+  const unsigned picks = std::min<unsigned>(candidates, VpLoadsPerBlock);
+  std::stable_sort(order.begin(), order.begin() + picks, [&](unsigned a, unsigned b) {
     return way_entry(row, a).meta.offset < way_entry(row, b).meta.offset;
   });
 
-  for (unsigned lane = 0; lane < std::min<unsigned>(candidates, VpLoadsPerBlock); lane++) {
+  for (unsigned lane = 0; lane < picks; lane++) {
     Pick &pick = stage.pick[lane];
     pick.valid = true;
     pick.entry = way_entry(row, order[lane]);

@@ -20,6 +20,10 @@ bool same_load(const VpTrain &train, VpSetIdx set, VpTag tag, Offset offset) {
   return train.set == set && train.tag == tag && train.offset == offset;
 }
 
+// Multiply a slot number by the GF(4) elements 2 and 3
+unsigned gf4_mul2(unsigned x) { return ((x >> 1 ^ x) & 1) << 1 | (x >> 1 & 1); }
+unsigned gf4_mul3(unsigned x) { return (x & 1) << 1 | ((x >> 1 ^ x) & 1); }
+
 }  // namespace
 
 // Read entries and fields
@@ -68,8 +72,13 @@ uint16_t RefVp::lfsr_next(uint16_t lfsr) {
 }
 
 uint8_t RefVp::pattern_index(VpSetIdx set, VpTag tag, Offset offset, uint8_t pattern) {
-  const uint32_t key = uint32_t{tag} << (VpSetWidth + OffsetWidth) | uint32_t{set} << OffsetWidth | offset;
-  return static_cast<uint8_t>((key & 0xFF) ^ (key >> 8 & 0xFF) ^ (key >> 16 & 0xF) ^ pattern);
+  const unsigned fold = (set & 0xFF) ^ (unsigned{tag} << 2 | (set >> 8 & 3));
+  const unsigned s0 = pattern & 3;
+  const unsigned s1 = pattern >> 2 & 3;
+  const unsigned s2 = pattern >> 4 & 3;
+  const unsigned s3 = pattern >> 6 & 3;
+  const unsigned code = s1 ^ gf4_mul2(s2) ^ gf4_mul3(s3);
+  return static_cast<uint8_t>((fold ^ (unsigned{offset} << 4 | s0 << 2 | code)) & 0xFF);
 }
 
 int RefVp::named_slot(const PatternEntry &entry) {
