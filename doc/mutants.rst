@@ -14,6 +14,8 @@ CI runs this target last, after the tests, the coverage check and the proofs, an
 
 ``make test-mutant_<id>`` runs one mutant through ``dv/mutants/run.py``. The script copies the files that git tracks or does not ignore into ``build/infra/mutants/<id>/`` (under ``BUILD_DIR``), replaces the line that matches the row's old text, and runs ``make test-<test>`` inside the copy, so the test builds from the copy's ``rtl/``. It stops with an error when the old text is found other than once in its file.
 
+A mutant whose test is a top-level test (``top_*``) needs the harness and the workload traces. The script links ``build/traces`` of the project into the copy, builds the harness in the copy with ``make harness-sim``, and then runs the test. The build and the test share the test limit. A harness that does not build is an error, never a kill.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 20 40
@@ -51,7 +53,11 @@ When a test was added for a survivor, ``dv/mutants/added_tests.tsv`` names it an
 Drawing the lines
 -----------------
 
-``dv/mutants/draw.py --seed <text> --control <n> --data <n>`` reads the unit files of ``rtl/core`` that its own table maps to a unit test (every ``sbp_*.sv`` there except ``sbp_top.sv``, ``sbp_top_sva.sv``, ``sbp_ftq_pkg.sv``, ``sbp_pwr_filter.sv`` and ``sbp_vp_pattern.sv``, which therefore never receive a mutant) from the working tree and appends rows to ``dv/mutants/mutants.tsv``, under a comment that names the seed and the ``git describe --dirty`` state of the tree. A line is a candidate when it is an ``if`` condition or a one-line assignment that one of the operators below can change. Port lists, declarations, assertion macros, code under ```ifdef``, lines with a trailing comment and lines that occur twice in their file are skipped. So are the data flops of an ``if (!rst_ni)`` branch, because no logic may rely on a data flop's reset value, and lines already in the table.
+``dv/mutants/draw.py --seed <text> --control <n> --data <n>`` reads every file of ``rtl/sbp.f`` and appends rows to ``dv/mutants/mutants.tsv``, under a comment that names the seed and the tree the lines came from. By default the files are read from the working tree, and the comment gives its ``git describe --dirty`` state. With ``--commit <rev>`` the files of that commit are read instead, so the rows point at committed lines while the working tree is being edited.
+
+Each file is mapped to the unit and the test that must catch its mutants (see the file map below). The draw stops with an error when a file of the list has no entry, so a new RTL file cannot be passed over. The files of ``rtl/sva/`` and ``sbp_top_sva.sv`` are never drawn from. Each of them is compiled only under ``SBP_ASSERT_ON`` or ``SBP_PROPS_ON`` and contains properties and the counters that feed them, so a fault there changes no logic of the design and could only make a check fire falsely or never.
+
+A line is a candidate when it is an ``if`` condition or a one-line assignment that one of the operators below can change. Port lists, declarations, assertion macros, code under ```ifdef`` (with its ```else`` branch), lines with a trailing comment and lines that occur twice in their file are skipped. So are the data flops of an ``if (!rst_ni)`` branch, because no logic may rely on a data flop's reset value, and lines already in the table.
 
 A line is *control* when it is an ``if`` condition or when the name it assigns contains a control word (``valid``, ``ready``, ``fire``, ``kill``, ``full``, ``en``, ``ptr``, ``head``, ``tail``, ``count``, ``state``, ``pending``, ``hit`` and similar). Every other line is *data*.
 
@@ -86,12 +92,74 @@ The control and data candidates are each ordered with GNU ``shuf --random-source
 
 The operators that apply to a line are rotated by a SHA-256 hash of the file name and line text, and the first one whose mutant elaborates in slang is taken. The table is committed before any mutant runs. A row leaves the table only when its mutant does not build or its line is gone, and a later draw only appends rows.
 
+With ``--new-files`` the draw is weighted to the files that have no row in the table. The files that have candidates and no row are ordered with ``shuf`` and the same source, and the candidates of each file in turn are ordered the same way. The first line of the file whose class still needs rows and whose mutant elaborates is taken, and the draw moves on to the next file. Each file therefore receives at most one row, and the classes are filled as before. A file whose rows all left the table counts as a file with no row.
+
+File map
+~~~~~~~~
+
+A file is mapped to its own unit testbench where one exists. The packages ``sbp_pkg`` and ``sbp_hash_pkg`` are mapped to ``top_random_1`` instead, because several unit testbenches call the same functions in their models (the FTQ, pipeline, RAS and update engine testbenches use the helpers of ``sbp_pkg``, and the update engine and filter testbenches the table hashes), so a fault in a function would change the design and the model alike. The lockstep comparison against the C++ reference model of the harness does not share that code. ``top_random_1`` runs the ``random`` program with stalls, redirects, replays, two resets and APB traffic, and compares every fetch block, rename answer, value flush, APB answer and update record with the model. The reset synchronizer is instantiated only by ``sbp_top`` and goes to ``top_reset``, which resets three times in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 15 40
+
+   * - Files
+     - Unit
+     - Test
+   * - ``pkg/sbp_pkg.sv``, ``pkg/sbp_hash_pkg.sv``
+     - pkg
+     - ``top_random_1``
+   * - ``core/sbp_top.sv``
+     - top
+     - ``top_random_1``
+   * - ``prim/sbp_reset_sync.sv``
+     - top
+     - ``top_reset``
+   * - ``core/sbp_pipe.sv``
+     - pipe
+     - ``unit_pipe``
+   * - ``core/sbp_ubtb.sv``, ``core/sbp_ubtb_hints.sv``
+     - ubtb
+     - ``unit_ubtb``
+   * - ``core/sbp_hist.sv``
+     - hist
+     - ``unit_hist``
+   * - ``core/sbp_ras.sv``
+     - ras
+     - ``unit_ras``
+   * - ``core/sbp_ftq.sv``, ``core/sbp_ftq_pkg.sv``, ``core/sbp_ftq_retire.sv``, ``core/sbp_ftq_redirect.sv``, ``prim/sbp_rf_1r1w.sv``
+     - ftq
+     - ``unit_ftq``
+   * - ``core/sbp_btb.sv``, ``core/sbp_bank_port.sv``, ``prim/sbp_sram_sp.sv``
+     - btb
+     - ``unit_btb``
+   * - ``core/sbp_tage.sv``
+     - tage
+     - ``unit_tage``
+   * - ``core/sbp_ittage.sv``
+     - ittage
+     - ``unit_ittage``
+   * - ``core/sbp_upd.sv``, ``core/sbp_upd_pkg.sv``, ``core/sbp_upd_wbb.sv``, ``core/sbp_upd_decode.sv``, ``core/sbp_upd_queue.sv``
+     - upd
+     - ``unit_upd``
+   * - ``pkg/sbp_vp_pkg.sv``, ``core/sbp_vp.sv``, ``core/sbp_vp_pattern.sv``, ``core/sbp_vp_record.sv``, ``core/sbp_vp_store.sv``, ``core/sbp_vp_trainq.sv``
+     - vp
+     - ``unit_vp``
+   * - ``core/sbp_vpv.sv``
+     - vpv
+     - ``unit_vp``
+   * - ``core/sbp_pwr.sv``, ``core/sbp_pwr_pkg.sv``, ``core/sbp_pwr_filter.sv``, ``prim/sbp_clock_gate.sv``
+     - pwr
+     - ``unit_pwr``
+
+Four mapped files have no candidate line, so they cannot receive a mutant under the rules above. ``sbp_ftq_pkg.sv`` contains only types. The simulation models of ``sbp_sram_sp.sv``, ``sbp_rf_1r1w.sv`` and ``sbp_clock_gate.sv`` sit in the ```else`` branch of ``SBP_ASAP7_MACROS``, which the ASAP7 flow defines to place the macros and the clock-gating cell instead.
+
 Rows 01 to 32 were drawn by an earlier version of the script, which also checked ``return`` statements and continuation lines, marked a line inside a port list or typedef by its braces, and gave every unit one line before filling the classes. The current script finds every one of those rows again with the same class and new text, except row 24, whose line is the continuation of an ``if`` condition.
 
 Results
 -------
 
-The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one run of ``make mutants`` within the CI run on commit ``fcb22b5``, which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. The run of ``make mutants`` within the CI run of commit ``578edf2``, which the verification chapter describes, ended the same way, but the kind of each kill in that run is not recorded here, so the Result column is that of the run on ``fcb22b5``. Mutants 09, 10 and 15 ran their added test and mutant 37 its proof. Old and new text are shown without their indentation.
+The first table holds rows 01 to 37 with their result from one run of ``make mutants`` within the CI run on commit ``fcb22b5``, which ended with ``29 passed, 0 failed`` and reported mutant 30 as a known failure. Mutant 22 was among them and has since left the table (see Removed rows). The run of ``make mutants`` within the CI run of commit ``578edf2``, which the verification chapter describes, ended the same way, but the kind of each kill in that run is not recorded here, so the Result column is that of the run on ``fcb22b5``. Mutants 09, 10 and 15 ran their added test and mutant 37 its proof. Old and new text are shown without their indentation.
 
 .. list-table::
    :header-rows: 1
@@ -268,15 +336,6 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - ``cand[NumSlots+i].valid = 1'b1;``
      - unit_upd
      - killed
-   * - 22
-     - vp
-     - ``sbp_vp.sv:173``
-     - control
-     - swap_and_or
-     - ``if (s3_candidate[v] && s3_way_off[v] < s3_way_off[w]) begin``
-     - ``if (s3_candidate[v] || s3_way_off[v] < s3_way_off[w]) begin``
-     - unit_vp
-     - killed
    * - 24
      - vp
      - ``sbp_vp.sv:337``
@@ -378,6 +437,135 @@ The table holds every row of ``dv/mutants/mutants.tsv`` with its result from one
      - equivalent
 
 
+Rows 38 to 48 were drawn with ``--new-files`` and seed ``starboard-mutants-9`` from the files of commit ``f44665f``, six control lines and five data lines, so that the table holds 20 rows of each class after mutant 22 left it. The 15 files with candidates and no row were ordered by ``shuf``, and the first eleven that gave a line of an open class received one row each. ``sbp_reset_sync.sv``, ``sbp_ftq_redirect.sv``, ``sbp_upd_wbb.sv`` and ``sbp_top.sv`` still have no row. In ``sbp_vp_pkg.sv`` the only operator of line 508 (``reset_value``) did not elaborate, and line 548 was taken. A trial of the same seed with five control lines on commit ``e22b549``, made before the draw, gave the same first ten rows.
+
+Each of these mutants was run alone with ``make BUILD_DIR=build/mutants-work test-mutant_<id>`` in a checkout of ``f44665f`` that held the present ``dv/mutants`` files, at most four at a time on six cores. Mutant 39 ran with the micro-BTB testbench of commit ``5599281``, whose RTL is that of ``f44665f``, and ``unit_ubtb`` passed there without the mutant. On the same checkout ``unit_btb``, ``unit_pwr``, ``unit_upd``, ``unit_vp`` and ``unit_vp_record`` passed without a mutant, but ``top_random_1`` failed (the rename answer of lane 1 in cycle 4,537), because the reference model of the new pick came only with commit ``b407caf``. Mutants 38, 41, 42, 46 and 48 were therefore run again on ``b407caf``, where ``top_random_1`` passed without a mutant and every row's old text occurs once, and the table gives those runs. The Time column gives the seconds that ``run.py`` reported for the run behind the result. The unit builds found most of their objects in the compiler cache, because the same testbenches had been built just before, and the ``top_random_1`` run of mutant 38 includes a build of the whole harness (168 s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 18 18 8 8 5
+
+   * - Id
+     - Unit
+     - Line at draw
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Time (s)
+   * - 38
+     - pkg
+     - ``sbp_hash_pkg.sv:145``
+     - data
+     - reset_value
+     - ``high   = tage_idx_t'({high, high} >> (table_id % TageIdxWidth));``
+     - ``high   = '0;``
+     - top_random_1
+     - killed
+     - 168
+   * - 39
+     - ubtb
+     - ``sbp_ubtb_hints.sv:38``
+     - control
+     - reset_value
+     - ``assign read_hints_o = tag_q[read_index] == read_pc_i[TagLsb+:TagWidth] ? hints_q[read_index] : '1;``
+     - ``assign read_hints_o = '0;``
+     - unit_ubtb
+     - killed
+     - 46
+   * - 40
+     - btb
+     - ``sbp_bank_port.sv:44``
+     - data
+     - reset_value
+     - ``addr = lookup_row_i;``
+     - ``addr = '0;``
+     - unit_btb
+     - killed
+     - 49
+   * - 41
+     - vp
+     - ``sbp_vp_record.sv:155``
+     - control
+     - flip_constant_bit
+     - ``rec_d[e].slot_valid[s] = 1'b0;``
+     - ``rec_d[e].slot_valid[s] = 1'b1;``
+     - unit_vp_record
+     - killed
+     - 9
+   * - 42
+     - pkg
+     - ``sbp_pkg.sv:730``
+     - data
+     - drop_increment
+     - ``diff = diff + (FtqIdxWidth + 1)'(FtqDepth);``
+     - ``diff = diff + (FtqIdxWidth)'(FtqDepth);``
+     - proof
+     - equivalent
+     - 0
+   * - 43
+     - pwr
+     - ``sbp_pwr_pkg.sv:134``
+     - data
+     - reset_value
+     - ``result = old_value;``
+     - ``result = '0;``
+     - unit_pwr
+     - killed
+     - 18
+   * - 44
+     - pwr
+     - ``sbp_pwr.sv:249``
+     - control
+     - reset_value
+     - ``assign clear_all  = write_done && is_cmd && cmd_word[CmdClearBit];``
+     - ``assign clear_all  = '0;``
+     - unit_pwr
+     - killed
+     - 18
+   * - 45
+     - upd
+     - ``sbp_upd_queue.sv:116``
+     - control
+     - swap_d_q
+     - ``assign valid_o      = lane_valid_q;``
+     - ``assign valid_o      = lane_valid_d;``
+     - unit_upd
+     - killed (assertion)
+     - 66
+   * - 46
+     - vp
+     - ``sbp_vp_pkg.sv:548``
+     - data
+     - reset_value
+     - ``victim = VpWayWidth'(i);``
+     - ``victim = '0;``
+     - unit_vp
+     - killed
+     - 16
+   * - 47
+     - pwr
+     - ``sbp_pwr_filter.sv:110``
+     - control
+     - flip_constant_bit
+     - ``buffer_may_hit[t] = 1'b0;``
+     - ``buffer_may_hit[t] = 1'b1;``
+     - unit_pwr
+     - killed
+     - 9
+   * - 48
+     - vp
+     - ``sbp_vp_pattern.sv:50``
+     - control
+     - negate_condition
+     - ``if (clear_i) begin``
+     - ``if (!(clear_i)) begin``
+     - unit_vp
+     - killed
+     - 13
+
 Survivors
 ---------
 
@@ -392,6 +580,10 @@ Mutant 37 sets the default of ``known_slot`` in the update engine's decode to al
 Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past a redirect offset, and mutant 32 clears the S1 size of the predicted CFI in the micro-BTB answer. Both survived earlier runs. In this run ``unit_vp`` killed mutant 24 and ``unit_pipe`` killed mutant 32, so they are no longer listed as known failures.
 
 Mutant 33 takes the age of a value-stage block as zero when a redirect kills blocks in ``sbp_pipe``. It survived while the pipe testbench did not check the S4 and S5 kills. The testbench now models both stages and checks their kills in every cycle, and its ``value_kills`` test redirects to the entries in S2 to S5, to older entries and to the tail of a full queue. It kills the mutant.
+
+Mutant 41 sets a record slot valid, instead of clearing it, when a load at its offset commits. The committed instance then stays in the in-flight count of its record until the block's last instruction commits, on top of its commit stage lane or queue training, and a slot that was never picked becomes valid. ``unit_vp`` passed on it (84 s). The lockstep comparison of ``top_value_stride``, ``top_value_inflight``, ``top_value_dr7``, ``top_value_cycle3``, ``top_value_ring`` and ``top_value_stride_cycle`` fails on it within cycles 400 to 7,635 on a rename answer, and each of them passes without it, but a top-level mutant needs a harness build of about three minutes, so a unit test was added. The test ``unit_vp_record`` (``dv/mutants/tb_sbp_vp_record.sv``) drives ``sbp_vp_record`` alone for 20,000 cycles on each of seeds 1 and 2 with random writes, commits in program order, redirects at an offset above every committed one and retires, kept within the record's assertions, and compares ``query_count_o``, ``query_uncounted_o``, ``train_valid_o``, ``train_o`` and ``busy_o`` in every cycle with a model of the update order in the Value Predictor chapter (section In-flight count). It fails when no query met a slot that a commit had cleared, or when no training was owned, or every one was. It kills the mutant in cycle 4.
+
+Mutant 42 casts ``FtqDepth`` to ``FtqIdxWidth`` bits instead of ``FtqIdxWidth + 1`` in ``ftq_age``. The depth is 48 and fits in 6 bits, and the sum is zero-extended to 7 bits as before, so every caller sees the same function. The proof runs on ``sbp_ftq_age_probe`` (``dv/mutants/sbp_ftq_age_probe.sv``), which only returns ``ftq_age`` of its two inputs, and proves the output equal with no signal left unmatched (1 s). The same proof fails with 6 unproven cells when the constant is changed to ``FtqDepth - 1``. Its drawn test ``top_random_1`` passed on it (167 s).
 
 Mutant 30 is waived. It resets ``pending_off_q`` to all ones. The flop is read only while ``pending_q`` is set, and ``pending_q`` is set only in the cycle that loads a new ``pending_off_d``, so the reset value is never seen. ``equiv_induct`` cannot prove this because the two copies of the flop are unmatched state.
 
@@ -414,10 +606,13 @@ Mutant 13 (``sbp_pwr.sv``, ``reset_value``, ``increment[CNT_MISPREDICT_RET] = in
 
 The bank-port selection of the BTB, TAGE and ITTAGE units now sits in ``sbp_bank_port``, and the bank-port mapping of the update engine's lanes in ``sbp_upd_wbb``. No row was on a line that moved, and every row of those units still applies to its file. The split of the update engine moved the lines of rows 18 and 20 within ``sbp_upd.sv`` (now lines 112 and 457). Both are found by their text, as before.
 
+Mutant 22 (``sbp_vp.sv:173``, ``swap_and_or``, ``if (s3_candidate[v] && s3_way_off[v] < s3_way_off[w]) begin``) was killed by the coverage floor of ``unit_vp``. Its line is gone since the S3 pick takes the confident loads first, so the row was removed. On commit ``f44665f`` the old text of every other row occurs exactly once in its file. Most of them are no longer at their drawn line and are found by their text.
+
 Known limitations
 -----------------
 
-* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench.
+* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench. Rows 38 to 48 have not yet run within ``make mutants``. A mutant of a top-level test builds the whole harness in its copy. On ``b407caf`` the build took 168 s of the 168 s run of mutant 38 and 161 s of the 167 s run of the drawn test of mutant 42, with a third harness build beside them.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 6 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 1 from the coverage floor of ``unit_vp`` (22).
+* 7 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31, 45), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 2 from the coverage floor and a cover check of ``unit_vp`` (46, 48).
+* Mutant 38 is killed in cycle 89 of ``top_random_1``, on the TAGE indexes of the update record. On ``f44665f`` the same mutant also failed ``top_tage_useful``, ``top_history`` and ``top_override`` (cycles 74, 31 and 33 on the same field), which passed without it, so the kill does not rest on one test.

@@ -12,19 +12,28 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 
-# Unit of each RTL file and the test that must catch its mutants
+# Unit of each RTL file of rtl/sbp.f and the test that must catch its mutants.
+# The packages and the top level go to a top-level test, because the unit
+# testbenches reuse the package functions in their own models.
 UNITS = {
-    "sbp_pipe": ("pipe", "unit_pipe"), "sbp_ubtb": ("ubtb", "unit_pipe"), "sbp_ubtb_hints": ("ubtb", "unit_pipe"),
+    "sbp_pkg": ("pkg", "top_random_1"), "sbp_hash_pkg": ("pkg", "top_random_1"), "sbp_top": ("top", "top_random_1"),
+    "sbp_reset_sync": ("top", "top_reset"), "sbp_clock_gate": ("pwr", "unit_pwr"),
+    "sbp_sram_sp": ("btb", "unit_btb"), "sbp_rf_1r1w": ("ftq", "unit_ftq"),
+    "sbp_pipe": ("pipe", "unit_pipe"), "sbp_ubtb": ("ubtb", "unit_ubtb"), "sbp_ubtb_hints": ("ubtb", "unit_ubtb"),
     "sbp_btb": ("btb", "unit_btb"), "sbp_tage": ("tage", "unit_tage"), "sbp_ittage": ("ittage", "unit_ittage"),
     "sbp_bank_port": ("btb", "unit_btb"), "sbp_ras": ("ras", "unit_ras"), "sbp_hist": ("hist", "unit_hist"),
-    "sbp_ftq": ("ftq", "unit_ftq"), "sbp_ftq_retire": ("ftq", "unit_ftq"), "sbp_ftq_redirect": ("ftq", "unit_ftq"),
-    "sbp_upd": ("upd", "unit_upd"),
-    "sbp_upd_pkg": ("upd", "unit_upd"), "sbp_upd_wbb": ("upd", "unit_upd"),
+    "sbp_ftq": ("ftq", "unit_ftq"), "sbp_ftq_pkg": ("ftq", "unit_ftq"), "sbp_ftq_retire": ("ftq", "unit_ftq"),
+    "sbp_ftq_redirect": ("ftq", "unit_ftq"),
+    "sbp_upd": ("upd", "unit_upd"), "sbp_upd_pkg": ("upd", "unit_upd"), "sbp_upd_wbb": ("upd", "unit_upd"),
     "sbp_upd_decode": ("upd", "unit_upd"), "sbp_upd_queue": ("upd", "unit_upd"),
-    "sbp_vp": ("vp", "unit_vp"), "sbp_vp_record": ("vp", "unit_vp"), "sbp_vp_store": ("vp", "unit_vp"),
-    "sbp_vp_trainq": ("vp", "unit_vp"), "sbp_vpv": ("vpv", "unit_vp"), "sbp_pwr": ("pwr", "unit_pwr"),
-    "sbp_pwr_pkg": ("pwr", "unit_pwr"),
+    "sbp_vp": ("vp", "unit_vp"), "sbp_vp_pkg": ("vp", "unit_vp"), "sbp_vp_pattern": ("vp", "unit_vp"),
+    "sbp_vp_record": ("vp", "unit_vp"), "sbp_vp_store": ("vp", "unit_vp"), "sbp_vp_trainq": ("vp", "unit_vp"),
+    "sbp_vpv": ("vpv", "unit_vp"),
+    "sbp_pwr": ("pwr", "unit_pwr"), "sbp_pwr_pkg": ("pwr", "unit_pwr"), "sbp_pwr_filter": ("pwr", "unit_pwr"),
 }
+
+# Files of rtl/sbp.f that hold only assertions and are never drawn from
+ASSERTION_ONLY = re.compile(r"rtl/sva/.*\.sv|rtl/core/sbp_top_sva\.sv")
 
 # Name parts that make an assignment control logic
 CONTROL_WORDS = set("valid ready fire kill full empty en enable gnt grant req ptr head tail count cnt state busy "
@@ -133,19 +142,19 @@ def classify(code):
     return "control" if set(name.split("_")) & CONTROL_WORDS else "data"
 
 
-def builds(path, number, new):
+def builds(tree, path, number, new):
     """True when slang elaborates the design with the mutated line."""
     lines = path.read_text().split("\n")
     lines[number - 1] = new
     with tempfile.NamedTemporaryFile("w", suffix=".sv") as copy:
         copy.write("\n".join(lines))
         copy.flush()
-        files = [copy.name if name == path else name for name in filelist()]
-        return subprocess.run(["slang", "-q", "--top", "sbp_top", "-I", str(ROOT / "rtl" / "include"), *map(str, files)],
+        files = [copy.name if name == path else name for name in filelist(tree / "rtl" / "sbp.f")]
+        return subprocess.run(["slang", "-q", "--top", "sbp_top", "-I", str(tree / "rtl" / "include"), *map(str, files)],
                               capture_output=True).returncode == 0
 
 
-def filelist(name=ROOT / "rtl" / "sbp.f"):
+def filelist(name):
     files = []
     for entry in name.read_text().split():
         if entry.endswith(".f"):
@@ -155,61 +164,117 @@ def filelist(name=ROOT / "rtl" / "sbp.f"):
     return files
 
 
+def shuffle(keys, source):
+    """Keys in the order that shuf gives with the seeded random source."""
+    if not keys:
+        return []
+    return subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(keys) + "\n",
+                          capture_output=True, text=True, check=True).stdout.split("\n")[:-1]
+
+
+def source_tree(commit, folder):
+    """Root of the RTL to draw from: the working tree, or the files of a commit."""
+    if commit is None:
+        state = subprocess.run(["git", "describe", "--always", "--dirty"], cwd=ROOT, capture_output=True,
+                               text=True, check=True).stdout.strip()
+        return ROOT, state
+    state = subprocess.run(["git", "rev-parse", "--short", commit], cwd=ROOT, capture_output=True,
+                           text=True, check=True).stdout.strip()
+    archive = subprocess.run(["git", "archive", commit, "rtl"], cwd=ROOT, capture_output=True, check=True).stdout
+    subprocess.run(["tar", "-x", "-C", folder], input=archive, check=True)
+    return Path(folder), state
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", required=True, help="text that the random source is made from")
     parser.add_argument("--control", type=int, default=0)
     parser.add_argument("--data", type=int, default=0)
+    parser.add_argument("--commit", help="draw from the RTL of this commit instead of the working tree")
+    parser.add_argument("--new-files", action="store_true",
+                        help="draw the files first from those with no row, then one line in each")
     args = parser.parse_args()
     table = TABLE.read_text()
     if f"seed {args.seed}\n" in table:
         sys.exit(f"draw: seed {args.seed} was drawn already")
-    taken = {(fields[2], fields[6]) for fields in (row.split("\t") for row in table.splitlines()) if len(fields) > 6}
+    fields = [row.split("\t") for row in table.splitlines() if row[:1].isdigit()]
+    taken = {(row[2], row[6]) for row in fields}
+    rowed = {row[2] for row in fields}
+    work = tempfile.TemporaryDirectory()
+    tree, state = source_tree(args.commit, work.name)
+    print(f"draw: reading the RTL of {state}")
 
-    # Collect the candidates of each class
-    pools = {"control": [], "data": []}
-    for path in sorted((ROOT / "rtl" / "core").glob("sbp_*.sv")):
-        name = str(path.relative_to(ROOT))
-        for number, line, kind, found in candidates(path) if path.stem in UNITS else []:
-            if (name, line) not in taken:
-                pools[kind].append(f"{name}\t{number}\t{kind}")
-    print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data candidate lines")
+    # Check that every file of the file list has a test or holds only assertions
+    paths = sorted(filelist(tree / "rtl" / "sbp.f"))
+    names = {path: str(path.relative_to(tree)) for path in paths}
+    unmapped = [name for path, name in names.items() if path.stem not in UNITS and not ASSERTION_ONLY.fullmatch(name)]
+    if unmapped:
+        sys.exit(f"draw: FAILED, no unit or test for {' '.join(unmapped)}")
 
-    # Order them with shuf and a source made from the seed
+    # Collect the candidates of each file
+    lines = {}
+    for path in paths:
+        if ASSERTION_ONLY.fullmatch(names[path]):
+            continue
+        lines[path] = [(number, line, kind) for number, line, kind, _ in candidates(path)
+                       if (names[path], line) not in taken]
+    count = {kind: sum(kind == line[2] for found in lines.values() for line in found) for kind in ("control", "data")}
+    print(f"draw: {count['control']} control and {count['data']} data candidate lines in {len(lines)} files")
+
+    # Take the first fault that builds, rotating the operators by the line text
+    next_id = max(int(row[0]) for row in fields) + 1
+    rows = []
+
+    def pick(path, number, kind):
+        name = names[path]
+        line = path.read_text().split("\n")[number - 1]
+        found = mutations(line, path.read_text())
+        shift = int(hashlib.sha256(f"{name}:{line}".encode()).hexdigest(), 16) % len(found)
+        for operator, new in found[shift:] + found[:shift]:
+            if builds(tree, path, number, new):
+                unit, test = UNITS[path.stem]
+                rows.append([f"{next_id + len(rows):02d}", unit, name, str(number), kind, operator, line, new, test])
+                print(f"draw: {kind} {name}:{number} {operator}")
+                return True
+            print(f"draw: {name}:{number} {operator} does not elaborate, trying the next operator")
+        return False
+
+    def wanted(kind):
+        return sum(row[4] == kind for row in rows) < {"control": args.control, "data": args.data}[kind]
+
+    # Order with shuf and a source made from the seed
     with tempfile.NamedTemporaryFile() as source:
         source.write(b"".join(hashlib.sha256(f"{args.seed}:{i}".encode()).digest() for i in range(32768)))
         source.flush()
-        order = {kind: subprocess.run(["shuf", f"--random-source={source.name}"], input="\n".join(pool) + "\n",
-                                      capture_output=True, text=True, check=True).stdout.split("\n")[:-1]
-                 for kind, pool in pools.items()}
-
-    # Take the first fault that builds, rotating the operators by the line text
-    rows = []
-    next_id = max(int(row.split("\t")[0]) for row in table.splitlines() if row[:1].isdigit()) + 1
-    for kind, wanted in (("control", args.control), ("data", args.data)):
-        for key in order[kind]:
-            if sum(row[4] == kind for row in rows) == wanted:
-                break
-            name, number, _ = key.split("\t")
-            path = ROOT / name
-            line = path.read_text().split("\n")[int(number) - 1]
-            found = mutations(line, path.read_text())
-            shift = int(hashlib.sha256(f"{name}:{line}".encode()).hexdigest(), 16) % len(found)
-            for operator, new in found[shift:] + found[:shift]:
-                if builds(path, int(number), new):
-                    unit, test = UNITS[path.stem]
-                    rows.append([f"{next_id + len(rows):02d}", unit, name, number, kind, operator, line, new, test])
-                    print(f"draw: {kind} {name}:{number} {operator}")
+        if args.new_files:
+            # Draw the files with no row, then the lines of each until one builds in a class still open
+            fresh = [names[path] for path, found in lines.items() if found and names[path] not in rowed]
+            print(f"draw: {len(fresh)} files with candidates and no row")
+            for name in shuffle(fresh, source.name):
+                if not (wanted("control") or wanted("data")):
                     break
-                print(f"draw: {name}:{number} {operator} does not elaborate, trying the next operator")
+                path = tree / name
+                keys = [f"{number}\t{kind}" for number, _, kind in lines[path]]
+                for key in shuffle(keys, source.name):
+                    number, kind = key.split("\t")
+                    if wanted(kind) and pick(path, int(number), kind):
+                        break
+        else:
+            for kind in ("control", "data"):
+                keys = [f"{names[path]}\t{number}" for path, found in lines.items() for number, _, what in found
+                        if what == kind]
+                for key in shuffle(keys, source.name):
+                    if not wanted(kind):
+                        break
+                    name, number = key.split("\t")
+                    pick(tree / name, int(number), kind)
     if len(rows) != args.control + args.data:
         sys.exit(f"draw: FAILED, only {len(rows)} rows could be drawn")
 
     # Append the draw to the table
-    commit = subprocess.run(["git", "describe", "--always", "--dirty"], cwd=ROOT, capture_output=True,
-                            text=True, check=True).stdout.strip()
     with open(TABLE, "a") as out:
-        out.write(f"# draw of {len(rows)} rows from {commit} with seed {args.seed}\n")
+        where = " in files with no row" if args.new_files else ""
+        out.write(f"# draw of {len(rows)} rows{where} from {state} with seed {args.seed}\n")
         out.writelines("\t".join(row) + "\n" for row in rows)
     print(f"draw: wrote {len(rows)} rows to {TABLE.relative_to(ROOT)}")
     return 0

@@ -79,6 +79,25 @@ def judge(copy, code, log, limit):
     return "error", f"test exited with {code} without a check message"
 
 
+def run_top(copy, test, build_log, log, limit):
+    """Build the harness in the copy, then run the top-level test within what is left of the limit."""
+    (copy / "build").mkdir(exist_ok=True)
+    (copy / "build" / "traces").symlink_to(ROOT / "build" / "traces")
+
+    # Build first, so that a compile error is never taken for a check
+    print(f"  building the harness in the copy, limit {limit} s", flush=True)
+    start = time.monotonic()
+    code = run(["make", "-s", "harness-sim", "MUTANT_COPY=1"], copy, build_log, limit)
+    if code is None:
+        return "error", f"wall-clock limit of {limit} s while building the harness"
+    if code != 0:
+        return "error", "does not build"
+    left = max(1, int(limit - (time.monotonic() - start)))
+    print(f"  running {test} on the copy, {left} s left", flush=True)
+    code = run(["make", "-s", f"test-{test}", "MUTANT_COPY=1"], copy, log, left)
+    return judge(copy, code, log, limit)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("id")
@@ -125,6 +144,8 @@ def main():
         test = "proof"
         print(f"mutant {args.id}: proving {top} equivalent, limit {args.proof_limit} s", flush=True)
         result, reason = prove(copy, top, sources.split(), unmatched.split(), log, args.proof_limit)
+    elif test.startswith("top_"):
+        result, reason = run_top(copy, test, work / f"{args.id}.build.log", log, args.test_limit)
     else:
         print(f"mutant {args.id}: running {test} on the copy, limit {args.test_limit} s", flush=True)
         code = run(["make", "-s", f"test-{test}", "MUTANT_COPY=1"], copy, log, args.test_limit)

@@ -13,10 +13,11 @@ $(error no mutants read from $(MUTANT_TABLE))
 endif
 
 # Start the mutants of the longest tests first, in the order of MUTANT_SLOW_TESTS,
-# so that none of them is left running alone at the end. The pipeline testbench
-# takes the longest to build. The proofs and the other mutants follow in table
-# order.
-MUTANT_SLOW_TESTS := unit_pipe unit_vp unit_upd
+# so that none of them is left running alone at the end. A top-level mutant
+# builds the whole harness in its copy, which takes the longest, and the pipeline
+# testbench is the slowest unit build. The proofs and the other mutants follow
+# in table order.
+MUTANT_SLOW_TESTS := top_random_1 top_reset unit_pipe unit_vp unit_upd
 MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(shell awk -F'\t' '/^[0-9]/ {print $$1}' dv/mutants/equivalent.tsv))
 MUTANT_SLOW   := $(filter-out $(MUTANT_PROOFS),$(foreach test,$(MUTANT_SLOW_TESTS),\
                    $(shell awk -F'\t' '/^[0-9]/ && $$9 == "$(test)" {print $$1}' $(MUTANT_TABLE))))
@@ -76,4 +77,24 @@ test-unit_tage_fwd:
 	@for seed in 1 2; do \
 	  echo "unit_tage_fwd: seed $$seed"; \
 	  $(TAGE_FWD_DIR)/Vtb_sbp_tage_fwd +verilator+rand+reset+2 $(call cov_file,unit_tage_fwd.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
+
+# Value in-flight record against a model of its update rules
+VP_RECORD_DIR  := build/mutants/unit_vp_record$(COV_SUFFIX)
+VP_RECORD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_vp_pkg.sv rtl/core/sbp_vp_record.sv dv/mutants/tb_sbp_vp_record.sv
+
+TESTS += unit_vp_record
+
+.PHONY: test-unit_vp_record
+test-unit_vp_record:
+	@echo "unit_vp_record: building in $(VP_RECORD_DIR)"
+	@mkdir -p $(VP_RECORD_DIR)
+	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
+	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
+	  -Irtl/include lint/sbp.vlt $(VP_RECORD_SRCS) --top-module tb_sbp_vp_record \
+	  --Mdir $(VP_RECORD_DIR) -o Vtb_sbp_vp_record > $(VP_RECORD_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(VP_RECORD_DIR)/build.log; exit 1; }
+	@for seed in 1 2; do \
+	  echo "unit_vp_record: seed $$seed"; \
+	  $(VP_RECORD_DIR)/Vtb_sbp_vp_record +verilator+rand+reset+2 $(call cov_file,unit_vp_record.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done
