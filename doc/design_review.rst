@@ -20,7 +20,7 @@ Tests are named as ``make list-tests`` prints them, and you run one with ``make 
    * - Known issue
      - A limit that the README lists under known issues, given with its reason.
 
-The statuses come from the CI run of commit ``578edf2`` (``bash .ci/run``), which ended with ``212 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The CI run of the release's tests and scripts (``af10d54``) ended the same way. The figures of the top-level tests named below come from the earlier runs that the rows give, on the RTL before the value predictor's changes of ``578edf2``, unless a row says otherwise. ``make synth`` ran on ``578edf2``, and its slacks below are after the floorplan repair (see :doc:`synthesis`).
+The statuses come from the CI run of commit ``f980b86`` (``bash .ci/run``), which ended with ``226 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the top-level tests named below come from the earlier runs that the rows give, on the RTL before the value predictor's changes of ``578edf2``, unless a row says otherwise. ``make synth`` ran on ``578edf2``, and its slacks below are after the floorplan repair (see :doc:`synthesis`).
 
 .. list-table::
    :header-rows: 1

@@ -255,7 +255,7 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``578edf2`` passed. Later commits change the RTL only in the training queue, by a comment and by a helper function that builds a drop mark (``af10d54``). A Yosys equivalence check of the queue before and after that change, at its package size (``equiv_make``, ``equiv_struct`` and ``equiv_simple`` after ``async2sync``), proved all 3,150 compared signals equal. The check was run by hand and is not part of the project. The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
+``make synth`` on commit ``578edf2`` passed. Later commits change the RTL only in the training queue, by a comment and by a helper function that builds a drop mark (``af10d54``). A Yosys equivalence check of the queue before and after that change, at its package size (``equiv_make``, ``equiv_struct`` and ``equiv_simple`` after ``async2sync``), proved all 3,150 compared signals equal. The check was run by hand and is not part of the project. The commits after ``af10d54`` change the value predictor's pick, its pattern table index and its record end, and the update engine's busy flag, and the whole design has not been synthesized on them. ``make synth-vp`` ran on ``8901bc8``, which has the new pick and index (see `Runs`_). The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
 
 .. csv-table:: Worst path of each class, ``make synth`` on ``578edf2``, after the floorplan repair
    :header-rows: 1
@@ -369,6 +369,7 @@ Layout figures
    ``sbp_pwr``, ``18392c5``, Not reached, Not reached, Not reached, Not reached, Not reached, "Not finished, detailed routing stopped"
    ``sbp_ittage``, ``771aeb0``, "6,128", "1,517.2", -5.3, 0, 0, "Fail, hold at the output ``meta_o[3]``"
    ``sbp_ras``, ``f44665f``, "30,133", 526.1, 9.1, 0, 0, Pass
+   ``sbp_pwr``, ``5599281``, "17,096", "1,064.9", 35.5, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -394,7 +395,7 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 
 ``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 35 minutes into routing and 42 minutes after the run started, to free the machine. It is the unit's first attempt.
 
-The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
+The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
 Netlist
 ~~~~~~~
@@ -461,3 +462,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``771aeb0``, ``make pnr-ittage``, Fail, "1,517.2 setup at WC, -5.3 hold at BC, 0 DRC", "Output ``meta_o[3]`` against ``clk_core``, tree 79.7 ps"
    ``8901bc8``, ``make synth-vp``, Pass, "290.8, then 290.8", "Queue head through the landing decision to the queue level"
    ``f44665f``, ``make pnr-ras``, Pass, "526.1 setup at WC, 9.1 hold at BC", "30,133 cells, 11.5 GB"
+   ``5599281``, ``make pnr-pwr``, Pass, "1,064.9 setup at WC, 35.5 hold at BC", "17,096 cells, 7.3 GB"

@@ -625,7 +625,7 @@ The checkers of these proofs are compiled into the update engine's unit testbenc
 Results
 -------
 
-The run of ``make test`` within the CI run of commit ``af10d54`` (the lockstep comparison on, except for the five target tests, which judge the design alone) passed all 66 tests: the unit tests, the storage count, the workload purpose check, the harness self-test, the 47 top-level tests and their three lockstep twins. Every lockstep run finished with no difference, and ``dv/known_failures.txt`` lists no test. The figures of the targets, each from its own test, are given in the README's table of measured results.
+The run of ``make test`` within the CI run of commit ``f980b86`` (the lockstep comparison on, except for the five target tests, which judge the design alone) passed all 70 tests: the unit tests, the storage count, the workload purpose check, the harness self-test, the 49 top-level tests and their three lockstep twins. Every lockstep run finished with no difference, and ``dv/known_failures.txt`` lists no test. The figures of the targets, each from its own test, are given in the README's table of measured results.
 
 Coverage
 --------
@@ -666,7 +666,7 @@ The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test t
 
 CI runs the tests once, with coverage on, and uses their results for both the test and the coverage step. A coverage run costs more than a plain one but much less than two runs: on commit ``b094e32`` the coverage harness took 11.1 minutes of CPU time to build against 6.6 without coverage, and ``test-top_override`` took 26.0 s of CPU time against 19.9 s. Both were measured on a shared machine while other jobs ran.
 
-The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``af10d54``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
+The figures below were measured by ``make coverage-report`` after the test step of one ``bash .ci/run`` on a clean clone of commit ``f980b86``, in which every test passed and every cover point was reached. The check passed (``106 passed, 0 failed``), including the check that every unit reaches 90% of its line and branch points. The three constant functions of ``sbp_hist`` that run only during elaboration (``out_position``, ``out_positions`` and ``fold_mask``) are excluded by line range in ``dv/coverage/exclusions.tsv``, so the ranges must follow any edit above them.
 
 .. list-table::
    :header-rows: 1
@@ -721,13 +721,13 @@ The figures below were measured by ``make coverage-report`` after the test step 
      - 150 of 150 (100%)
      - 137 of 138 (99.3%)
    * - ``sbp_vp`` and its submodules
-     - 154 of 154 (100%)
+     - 156 of 156 (100%)
      - 198 of 200 (99.0%)
    * - ``sbp_vpv``
      - 56 of 56 (100%)
      - 39 of 40 (97.5%)
    * - Whole design
-     - 610 of 611 (99.8%)
+     - 612 of 613 (99.8%)
      - 769 of 774 (99.4%)
 
 Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
@@ -741,9 +741,9 @@ Every point not reached is listed below, from ``build/infra/coverage/gaps.txt``.
    * - ``sbp_ubtb``
      - The ``else if (taken)`` arm of ``end_of`` (lines 125 to 127), a taken 4-byte CFI that ends before the last halfword.
    * - ``sbp_upd``
-     - The ``else`` at line 188 of ``rtl/sva/sbp_upd_drain_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
+     - The ``else`` at line 189 of ``rtl/sva/sbp_upd_drain_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
    * - ``sbp_vp``
-     - The ``cond_then`` arm of the conditional at line 606 of ``sbp_vp.sv``, a drop backlog that overflows its count. The ``cond_then`` arm at line 370 of ``sbp_vp_store.sv``, a queue head that is still waiting when its wait count already stands at 8.
+     - The ``cond_then`` arm of the conditional at line 623 of ``sbp_vp.sv``, a drop backlog that overflows its count. The ``cond_then`` arm at line 370 of ``sbp_vp_store.sv``, a queue head that is still waiting when its wait count already stands at 8.
    * - ``sbp_vpv``
      - The ``if`` at line 224 of ``rtl/sva/sbp_vpv_props.sv``, a checker compiled for simulation and proofs only, outside an ``ifdef SBP_ASSERT_ON`` block.
 
@@ -780,7 +780,7 @@ Continuous integration
 
 The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
-One run of ``bash .ci/run`` on a clean clone of commit ``af10d54`` with an empty HOME, on two cores (``taskset -c 0,1``) of a machine that ran a layout on four others, took 2,888 s (48.1 minutes, 2,884 s of them in the steps) and ended with ``212 passed, 0 failed``. The steps took 21 s (lint), 28 s (elab), 1,574 s (test, 66 passed), 2 s (coverage, 106 passed), 489 s (formal, 9 passed) and 770 s (mutants, 29 passed, with the waived mutant 30 reported as known). The later commits change only documents.
+One run of ``bash .ci/run`` on a clean clone of commit ``f980b86`` with an empty HOME, on two cores (``taskset -c 0,1``) of an 8-core machine that ran a layout on four others, took 2,519 s (42.0 minutes, 2,516 s of them in the steps) and ended with ``226 passed, 0 failed``. The steps took 22 s (lint), 22 s (elab), 1,275 s (test, 70 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 347 s (formal, 9 passed) and 849 s (mutants, 39 passed, with the waived mutant 30 reported as known). The later commits change only documents.
 
 Known issues
 ------------
@@ -793,4 +793,6 @@ The per-program read ratio is reported but no longer checked, because the requir
 
 ``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a wide-way takeover at the fourth training of a resident below full confidence. ``unit_vp`` covers the takeover at the bound.
 
-The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check.
+The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check. The micro-BTB testbench (``unit_ubtb``) and its model were written from the micro-BTB chapter and the unit's port list, and the unit's body was read only afterwards, to plant the faults that showed each check can fail.
+
+The lockstep comparison sees the value predictor's pattern table index only where two loads train or read one entry, because an index that maps every load to other entries gives the same predictions until loads meet. A count of the pattern table writes that hit an entry last written by another load, made with the reference model on a copy of the harness that is not part of the project, found 246 in ``top_value_stride`` and 1,773 in a whole run of the ``random`` program, and none in ``top_value_cycle3``, ``top_value_ring``, ``top_value_stride_cycle``, ``top_value_cycle_cross`` and ``top_value_pick``. No top-level test is aimed at the index, and the ``cycles`` scenario of ``unit_vp`` checks one collision of the earlier index.

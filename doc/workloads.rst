@@ -153,12 +153,12 @@ The instruction counts were measured by ``make traces``. A fetch block here foll
 Pointer chases
 ~~~~~~~~~~~~~~
 
-``pointer_chase``, ``bump_list`` and ``hot_chain`` stand for the pointer-chasing server code of the requirements. The next pointers of ``pointer_chase`` follow neither a stride nor a short cycle, so no prediction is expected there. The next pointers of ``bump_list`` keep one stride, and the pointers that ``hot_chain`` loads repeat with a period of three. In ``make test-top_value_accuracy`` the predictor still uses almost none of these pointer values. It uses 199 of the 35,471 committed loads of ``bump_list``, and the 31.2% coverage of ``hot_chain`` comes from the two narrow loads of its request loop.
+``pointer_chase``, ``bump_list`` and ``hot_chain`` stand for the pointer-chasing server code of the requirements. The next pointers of ``pointer_chase`` follow neither a stride nor a short cycle, so no prediction is expected there. The next pointers of ``bump_list`` keep one stride, and the pointers that ``hot_chain`` loads repeat with a period of three. In ``make test-top_value_accuracy`` the predictor uses 10,989 of the 35,471 committed loads of ``bump_list`` (31.0%) and 7,678 of the 16,398 of ``hot_chain`` (46.8%), with no wrong value in either.
 
-* In ``bump_list`` GCC places the next-pointer load at offset 14 of its window, behind the state load (offset 3) and the retry load (offset 11). A block that holds all three loads picks only the first two, and its record without a slot for the pointer load makes that load uncounted for every instance in flight (see the In-flight count section of :doc:`units/vp`). The pointer load is therefore predicted only in the rare stretches where no open session is in flight.
-* In ``hot_chain`` the bucket load and the chain load are both wide and lie in one window, so they share its single wide way. The bucket load keeps it, and the chain load never gets an entry. The bucket load's context component never reaches full confidence, because the key load of the same window, which turns over six values in four slots, keeps resetting the counters of one of the three pattern table entries that the bucket load's cycle needs. The table index mixes the offset of the load into the same bits as the newest value slots of the pattern, so two loads of one window share an entry whenever their patterns differ by the XOR of their offsets.
+* In ``bump_list`` GCC places the next-pointer load at offset 14 of its window, behind the state load (offset 3) and the retry load (offset 11), whose values follow no stride or short cycle. The S3 pick takes the confident pointer load ahead of them (see the Lookup and prediction section of :doc:`units/vp`). The pointer load is 13,120 of the program's loads, so the 10,989 used values are at most 84% of its instances. Each pass over the list ends with a null pointer, which breaks the stride and resets the confidence, and the load is not released again until its confidence has climbed back to 7.
+* In ``hot_chain`` the bucket load and the chain load are both wide and lie in one window, so they share its single wide way. The bucket load keeps it, and the chain load never gets an entry. The key load of the same window turns over six values, more than the four that an entry holds, so it is not predicted. Coverage rose from 31.2% to 46.8% when the pattern table started to give every offset of a window its own entries, so that the bucket load no longer shares entries with the key load. The two narrow loads of the request loop and the bucket load are 49.4% of the program's loads, which bounds the coverage while the chain load has no entry.
 
-Both causes were traced with the reference model, on a copy of the testbench that reports the landings and picks of every load. They are properties of the value predictor as specified, not differences between the design and the model.
+The causes were found from the traces and the rules of the value predictor chapter. The test reports coverage per program, not per load.
 
 Tests on the traces
 -------------------
@@ -183,7 +183,7 @@ Three top-level tests run the whole set, and each checks one requirement over it
 Value coverage
 --------------
 
-The coverage of a program is the share of its committed loads whose predicted value was used, and its accuracy the share of used values that were correct. ``make test-top_value_accuracy`` prints both for every program. The figures below come from its run within the CI run of commit ``af10d54``, with gating on.
+The coverage of a program is the share of its committed loads whose predicted value was used, and its accuracy the share of used values that were correct. ``make test-top_value_accuracy`` prints both for every program. The figures below come from its run within the CI run of commit ``f980b86``, with gating on.
 
 .. list-table::
    :header-rows: 1
@@ -205,15 +205,18 @@ The coverage of a program is the share of its committed loads whose predicted va
      - 54.0%
      - 99.67%
    * - ``hot_chain``
-     - 31.2%
+     - 46.8%
+     - 100%
+   * - ``bump_list``
+     - 31.0%
      - 100%
    * - ``jump_table``
-     - 9.5%
-     - 99.85%
-   * - ``bump_list``
-     - 0.56%
-     - 100%
-   * - ``hash_probe``, ``many_functions``, ``recursion``
+     - 12.1%
+     - 99.88%
+   * - ``recursion``
+     - 1.2%
+     - 87.76%
+   * - ``hash_probe``, ``many_functions``
      - under 0.6%
      - 88.0% to 100%
    * - ``pointer_chase``, ``ubtb_loop``

@@ -37,7 +37,7 @@ Starboard-BPU is the branch- and value-prediction subsystem of an 8-wide RV64GC 
 - 4,096-entry 4-way BTB with two branch slots per entry, TAGE with a 16K-entry bimodal base and eight tagged tables over histories of 5 to 640 bits, and a 512-entry three-table ITTAGE.
 - 32-entry committed return stack with a 48-entry speculative queue, and history with 16 folded registers, both repaired exactly on a redirect.
 - 48-entry FTQ and a commit-time update engine with a 16-entry queue and per-table write-back buffers.
-- Load value predictor with 3,072 narrow and 1,024 wide entries, stride and context components and a 3-bit probabilistic confidence, and a 64-entry tracker that validates the released values.
+- Load value predictor with 3,072 narrow and 1,024 wide entries, stride and context components, a 3-bit probabilistic confidence and up to two loads a block, confident ones first, and a 64-entry tracker that validates the released values.
 - APB4 registers with per-component enables and 64-bit counters of every SRAM read enable by class.
 - Read gating by kind hints and a presence filter, and clock gating of five unit groups.
 
@@ -62,57 +62,56 @@ Spike, which the requirements name for the commit logs, is not served by any pac
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit (outside CI) |
 | `make netlist-test` | Simulates the netlist of `make synth` (outside CI) |
 
-`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `af10d54` and two cores it took 2,888 s (48.1 minutes, against the aim of 60) and ended with `212 passed, 0 failed` (see `doc/verification.rst`, Continuous integration).
+`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `f980b86` and two cores it took 2,519 s (42.0 minutes, against the aim of 60) and ended with `226 passed, 0 failed` (see `doc/verification.rst`, Continuous integration).
 
 ## Measured results
 
-The test figures come from the CI run of `af10d54` above, with fixed seeds and the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run with gating on and off.
+The test figures come from the CI run of `f980b86` above, with fixed seeds and the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run with gating on and off.
 
 | Target | Limit | Measured | Make target |
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
 | Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM reads per 1,000 instructions, gating on over off | at most 50% | 41.0% over the whole set (3,421.9 against 8,337.1), with the update engine's and the FTQ's reads, and 29.7% to 51.8% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.41% over the whole set (20,211 against 20,129) | `make test-top_power_mispredict` |
+| SRAM reads per 1,000 instructions, gating on over off | at most 50% | 41.1% over the whole set (3,421.3 against 8,330.5), with the update engine's and the FTQ's reads, and 29.7% to 51.8% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.40% over the whole set (20,171 against 20,090) | `make test-top_power_mispredict` |
 | Value storage against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.868% of 59,077 validated predictions | `make test-top_value_accuracy` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.862% of 73,732 validated predictions | `make test-top_value_accuracy` |
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.08 | `make test-top_power_reads` |
-| Setup at 333 MHz, whole design, before placement | slack not negative | Worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint | `make synth` on `578edf2` |
+| Setup at 333 MHz, before placement | slack not negative | Whole design: worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint. Value predictor alone with its new pick and index: 290.8 ps | `make synth` on `578edf2`, `make synth-vp` on `8901bc8` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits | `make synth` on `578edf2` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC) and `sbp_tage` (825.2 ps setup slack at WC, 18.3 ps hold slack at BC) pass, the design as a whole does not | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps) and `sbp_pwr` (1,064.9 ps, 35.5 ps) pass, the design as a whole does not | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis and layout run in `doc/synthesis.rst`, Runs.
 
 ## Release 1.0
 
-Release 1.0 is the RTL, tests and scripts of commit `af10d54`, and later commits change only documents. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 66 tests, 9 proofs, 30 mutants and 106 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, the tests in the CI run of `af10d54` and `make synth` on `578edf2`, whose RTL differs only by a comment and a helper function that a Yosys equivalence check proved equal. The release falls short of the specification's sign-off in three places, each a known issue:
+Release 1.0 is the RTL, tests and scripts of commit `f980b86`, and later commits change only documents. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 70 tests, 9 proofs, 40 mutants and 106 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, the tests in the CI run of `f980b86` and `make synth` on `578edf2`. The whole design has not been synthesized since the value predictor's pick, its pattern table index and its record end and the update engine's busy flag changed. `make synth-vp` ran on `8901bc8`, which has the new pick and index. The release falls short of the specification's sign-off in four places, each a known issue:
 
 - `make pnr` does not pass as a whole.
 - The gate-level lockstep test (`make netlist-harness`) has no result.
 - One class of `make synth` keeps 256.4 ps before placement, under the 300 ps aimed at.
+- `make synth` has not been run on the release's RTL.
 
 No known issue corrupts data or hangs the block.
 
 ## Known issues
 
-- In `make synth` the class `unit_u_vp` keeps 256.4 ps before placement, under the 300 ps aimed at, after two restructures (see `doc/synthesis.rst`, Failing and at-risk paths).
-- `make pnr` passes for `sbp_pipe` and `sbp_tage` only, and the one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- `make synth` has not been run on the release's RTL. On `578edf2` the value predictor's landing class keeps 256.4 ps before placement, under the 300 ps aimed at, after two restructures, and `make synth-vp` on `8901bc8` gives the same class 290.8 ps (see `doc/synthesis.rst`, Failing and at-risk paths).
+- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras` and `sbp_pwr` only. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the units at reduced size have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried (see `doc/synthesis.rst`, Netlist).
-- `RowsNeedWork_A` of the update engine is false: when an ageing pass ends with a row still marked for eviction, `busy_o` can fall while the row requests its bank. The power unit keeps the update engine's clock on for every bank request, so the write-back is done, but `busy_o` alone does not cover it. The assertion stays in simulation, where no test reaches the case (see `doc/units/upd.rst`).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
-- Only the first two loads of a block are predicted, so the next-pointer load of `bump_list`, the third load of its block, is almost never used (0.56% coverage). The pattern table index lets two loads of one window share an entry when their patterns differ in the bits of their offsets, and in `hot_chain` the bucket load never reaches confidence for this reason. Both are listed in `doc/units/vp.rst`.
-- The training queue head's wait bound and the hold of releases after a discarded training are reached by few tests, and no mutant lies on them (see `doc/units/vp.rst`, Verification).
-- The port model of the harness fails a run when a second rename request for the same load answers differently from the first, which the interface allows when the first came before the release. The harness renames late enough that this has not been hit.
+- A load that gains the value pick stays uncounted until the blocks in flight retire, so a pick that moves between the loads of a window costs releases. The pattern table gives each load 16 entries, so some value sequences that are not cycles of up to four distinct values lose a context that the earlier index kept (see `doc/units/vp.rst`, Known limitations, and `doc/design_review.rst`, DR-27 to DR-31).
+- The training queue head's wait bound and the hold of releases after a discarded training are reached by few tests, and no mutant lies on them, on the drop marks or on the run limit yet (see `doc/units/vp.rst`, Verification, and `doc/mutants.rst`).
 - `top_value_mark_burst` starts only two holds with a confident pick in S4 or S5, and two wide-way cases have no top-level test (see `doc/verification.rst`, Known issues).
+- The lockstep comparison sees the pattern table index only where two loads meet on one entry, so no top-level test pins the index on its own (see `doc/verification.rst`, Known issues).
 - The whole-set misprediction rise with gating depends on the workload seeds (see `doc/units/pwr.rst`, Choice of scheme).
-- The mutant draw (`dv/mutants/draw.py`) reads only the files its own table maps to a unit test, so `sbp_pwr_filter.sv`, `sbp_vp_pattern.sv` and `sbp_ftq_pkg.sv` can never receive a mutant. The table was drawn before those files existed and later draws only add rows, and none has been made since.
+- The mutant draw reads every RTL file, but `sbp_reset_sync`, `sbp_ftq_redirect`, `sbp_upd_wbb` and `sbp_top` have no row yet, and the assertion files, `sbp_ftq_pkg` and the macro models have no line a mutant can take (see `doc/mutants.rst`).
 - Mutant 30 is waived (see `doc/mutants.rst`, Survivors), and the move onto `sbp_bank_port` was not proved equivalent (see `doc/units/btb.rst`, Bank ports).
 - The coverage exclusions of `sbp_hist` name line ranges (see `doc/verification.rst`, Coverage).
-- The micro-BTB has no unit testbench of its own; `unit_pipe` and the top-level tests exercise it.
 - The macro models in `dv/netlist/models` were generated once and are kept as source (see `doc/synthesis.rst`, Netlist simulation).
-- The unit testbenches are not independent of the RTL, unlike the top-level harness and reference model (see `doc/verification.rst`, Known issues).
+- The unit testbenches are not independent of the RTL, unlike the top-level harness and reference model. The micro-BTB's testbench was written from its chapter, but its faults were planted after reading the unit's body (see `doc/verification.rst`, Known issues).
 
 ## Documents
 
