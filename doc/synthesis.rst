@@ -221,7 +221,7 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the mask port keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. None has been laid out yet. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. Of these copies only the micro-BTB has been laid out, at 32,232 ASAP7 cells. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
@@ -370,6 +370,7 @@ Layout figures
    ``sbp_ittage``, ``771aeb0``, "6,128", "1,517.2", -5.3, 0, 0, "Fail, hold at the output ``meta_o[3]``"
    ``sbp_ras``, ``f44665f``, "30,133", 526.1, 9.1, 0, 0, Pass
    ``sbp_pwr``, ``5599281``, "17,096", "1,064.9", 35.5, 0, 0, Pass
+   "``sbp_ubtb``, ``HintWindows 256``", ``f980b86``, "32,232", 205.9, 45.7, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -395,7 +396,7 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 
 ``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 35 minutes into routing and 42 minutes after the run started, to free the machine. It is the unit's first attempt.
 
-The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
+The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. ``make pnr-ubtb``, the first layout at a reduced size (256 hint windows, see `Unit by unit and at reduced size`_), passes on commit ``f980b86``. It routed every net with no router DRC violation, and its worst slacks are 205.9 ps setup at WC (from ``lookup_i[30]`` to ``rsp_o[55]``, the S1 loop from port to port, with 600 ps of each budget outside the unit), 45.7 ps hold at BC, 493.8 ps recovery at WC and 252.2 ps removal at BC. It has 32,232 cells against the estimate of about 23,100 in `Unit by unit and at reduced size`_. The run took 41 s for synthesis, 46 s for the floorplan, 204 s for placement, 77 s for CTS, 1,448 s for routing and 153 s for the finish on four cores, with a peak of 12.5 GB. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
 Netlist
 ~~~~~~~
@@ -463,3 +464,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``8901bc8``, ``make synth-vp``, Pass, "290.8, then 290.8", "Queue head through the landing decision to the queue level"
    ``f44665f``, ``make pnr-ras``, Pass, "526.1 setup at WC, 9.1 hold at BC", "30,133 cells, 11.5 GB"
    ``5599281``, ``make pnr-pwr``, Pass, "1,064.9 setup at WC, 35.5 hold at BC", "17,096 cells, 7.3 GB"
+   ``f980b86``, ``make pnr-ubtb``, Pass, "205.9 setup at WC, 45.7 hold at BC", "``HintWindows 256``, 32,232 cells, 12.5 GB"

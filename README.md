@@ -79,7 +79,7 @@ The test figures come from the CI run of `f980b86` above, with fixed seeds and t
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.08 | `make test-top_power_reads` |
 | Setup at 333 MHz, before placement | slack not negative | Whole design: worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint. Value predictor alone with its new pick and index: 290.8 ps | `make synth` on `578edf2`, `make synth-vp` on `8901bc8` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits | `make synth` on `578edf2` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps) and `sbp_pwr` (1,064.9 ps, 35.5 ps) pass, the design as a whole does not | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps) and `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) pass, the design as a whole does not | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis and layout run in `doc/synthesis.rst`, Runs.
@@ -98,7 +98,7 @@ No known issue corrupts data or hangs the block.
 ## Known issues
 
 - `make synth` has not been run on the release's RTL. On `578edf2` the value predictor's landing class keeps 256.4 ps before placement, under the 300 ps aimed at, after two restructures, and `make synth-vp` on `8901bc8` gives the same class 290.8 ps (see `doc/synthesis.rst`, Failing and at-risk paths).
-- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras` and `sbp_pwr` only. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the units at reduced size have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb` only. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the other units at reduced size have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried (see `doc/synthesis.rst`, Netlist).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
