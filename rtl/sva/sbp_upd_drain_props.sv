@@ -326,9 +326,10 @@ module sbp_upd_drain_props
     end
   end
 
-  // Check that busy_o covers every row that reads, waits or writes back, and that a row reads or
-  // waits only for queued work or an ageing pass
+  // Check that busy_o covers every row that reads, waits or writes back
   `SBP_PROP(RowsNeedWork_A, rows_busy_i == '0 || busy_i)
+
+  // Check that a row reads or waits only for queued work or an ageing pass
   `SBP_PROP(RowsFillForWork_A, (lane_fill & ~lane_valid_i & ~lane_ageing) == '0)
 
   // Check that a filling row holds the key of the lane's current, next or ageing operation, and
