@@ -86,7 +86,7 @@ Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and ever
 
 ## Release 1.0
 
-Release 1.0 is the RTL, tests and scripts of commit `f980b86`, and later commits change only documents. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 70 tests, 9 proofs, 40 mutants and 106 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, the tests in the CI run of `f980b86` and `make synth` on `578edf2`. The whole design has not been synthesized since the value predictor's pick, its pattern table index and its record end and the update engine's busy flag changed. `make synth-vp` ran on `8901bc8`, which has the new pick and index. The release falls short of the specification's sign-off in four places, each a known issue:
+Release 1.0 is the RTL, tests and scripts of commit `f980b86`. Later commits change only documents and one comment in an assertion file. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 70 tests, 9 proofs, 40 mutants and 106 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, the tests in the CI run of `f980b86` and `make synth` on `578edf2`. The whole design has not been synthesized since the value predictor's pick, its pattern table index and its record end and the update engine's busy flag changed. `make synth-vp` ran on `8901bc8`, which has the new pick and index. The release falls short of the specification's sign-off in four places, each a known issue:
 
 - `make pnr` does not pass as a whole.
 - The gate-level lockstep test (`make netlist-harness`) has no result.
