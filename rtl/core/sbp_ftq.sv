@@ -264,7 +264,7 @@ module sbp_ftq
   assign transfer = fetch_valid_o && fetch_ready_i;
 
   // The block fields select on the queue state alone. An S3 override or a redirect only clears
-  // the valid, so the late override decision does not reach the wide field multiplexer; the
+  // the valid, so the late override decision does not reach the wide field multiplexer. The
   // fields are meaningful only while the valid is set.
   always_comb begin
     fetch_block_o.ftq_idx = issue_q;

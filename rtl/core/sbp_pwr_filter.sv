@@ -125,7 +125,7 @@ module sbp_pwr_filter
   // lookup's check, so its table is read in that cycle
   assign present_o = set_may_hit | buffer_may_hit | (install_i.valid ? install_i.set_mask[Tables-1:0] : '0);
 
-  // Only the update engine writes a macro outside a sweep
+  // Check the write decode
   for (genvar t = 0; t < Tables; t++) begin : g_assert
     for (genvar b = 0; b < TageBanks; b++) begin : g_bank
       `SBP_ASSERT_KNOWN(WriteKnown_A, write_en[t][b])

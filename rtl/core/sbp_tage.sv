@@ -41,7 +41,7 @@ module sbp_tage
   localparam bim_ctr_t BimWeakNotTaken = 2'b01;
   localparam logic [BimLineBits-1:0] BimSweepLine = {(BimLineBits / BimCtrWidth) {BimWeakNotTaken}};
 
-  // Only the kill bits of the stage control and the TAGE enable matter here
+  // Only the kill bits, the TAGE enable and the BTB slot offsets are used here
   logic unused_inputs;
   assign unused_inputs = ^{ctrl_i, lookup_i.ftq_idx, cfg_i, btb_rsp_i, fwd_i.btb, fwd_i.itt};
 

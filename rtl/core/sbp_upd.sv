@@ -596,7 +596,7 @@ module sbp_upd
   // Assertions
   //--------------------------------------------------------------------------
 
-  // Lanes answer hits through op_done, so the hit flags only feed the mask port
+  // Only the TAGE hits feed the mask port, and the fill flags feed the drain checker alone
   logic unused_hits;
   assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_fill};
 

@@ -43,7 +43,7 @@ module sbp_upd_wbb
     output logic [Entries-1:0][ KeyWidth-1:0] fwd_key_o,
     output logic [Entries-1:0][DataWidth-1:0] fwd_line_o,
 
-    // Rows that read or wait for their data, and any row that does or writes back
+    // Rows that read or wait for their data, and whether any row reads, waits or writes back
     output logic [Entries-1:0] fill_o,
     output logic               busy_o
 );
@@ -261,7 +261,7 @@ module sbp_upd_wbb
       end
     end
 
-    // Apply in place; a change in the write-back cycle keeps the row dirty
+    // Apply in place, and keep the row dirty when the write-back cycle changes it
     for (int unsigned e = 0; e < Entries; e++) begin
       if (op_done_o && row_hit[e]) begin
         line_d[e] = op_line_i;

@@ -96,7 +96,7 @@ module sbp_vp_record
   end
 
   // Add the bits of an entry mask in pairs, level by level, so the adder depth grows with the
-  // logarithm of the queue depth rather than with the depth itself
+  // logarithm of the record count rather than with the count itself
   function automatic vp_count_t count_entries(logic [Depth-1:0] mask);
     vp_count_t partial[Depth];
     for (int e = 0; e < Depth; e++) begin

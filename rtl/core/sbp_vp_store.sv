@@ -604,7 +604,7 @@ module sbp_vp_store
   assign s3_row_o = s3_from_wbb_q ? wbb_row(s3_slot_q) : s3_macro_q;
   assign sweep_busy_o = sweep_busy_q;
   assign sweep_next_o = sweep_busy_d;
-  // Register the read count to keep the commit port out of the counter adders
+  // Register the read count to keep the late lookup valid out of the counter adders
   assign perf_sram_rd_d = (s1_read ? 3'd3 : 3'd0) + (fill_read ? 3'd3 : 3'd0);
   assign perf_sram_rd_o = perf_sram_rd_q;
 

@@ -343,7 +343,7 @@ package sbp_vp_pkg;
     return {found, slot};
   endfunction
 
-  // Residue of a count plus one modulo three, by sums of base-4 digits
+  // Residue modulo three, from sums of base-4 digits
   function automatic logic [1:0] vp_mod3(logic [VpCountWidth:0] count);
     logic [3:0] sum;
     logic [2:0] fold;

@@ -45,7 +45,7 @@ module sbp_rf_1r1w #(
     $error("sbp_rf_1r1w: no shipped register file of %0dx%0d", Depth, Width);
   end
 `else
-  // Behavioural model: registered read, write visible to a later read
+  // Behavioural model with a registered read, which sees a write from the next cycle on
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 

@@ -68,7 +68,7 @@ module sbp_sram_sp #(
     $error("sbp_sram_sp: no shipped macro of %0dx%0d", Depth, Width);
   end
 `else
-  // Behavioural model; contents start from whatever the simulator randomizes
+  // Behavioural model, whose contents start as the simulator randomizes them
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 
