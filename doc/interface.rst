@@ -103,7 +103,7 @@ Ports
      - ``apb_rsp_t`` (34)
      - APB4 completer signals.
 
-Only the fetch port and the APB port have a handshake. The predecode, backend, rename, writeback and commit inputs are taken in every cycle out of reset in which their valid bit is set, and each valid cycle is one request. The fields of a request are ignored while its valid bit is clear. No output depends combinationally on an input of the same cycle, except ``apb_rsp_o``, which follows ``psel`` and ``penable``, and ``fetch_block_o.start_pc`` in the first cycle after reset, which is ``boot_addr_i``.
+Only the fetch port and the APB port have a handshake. The predecode, backend, rename, writeback and commit inputs are taken in every cycle out of reset in which their valid bit is set, and each valid cycle is one request. The fields of a request are ignored while its valid bit is clear. No output depends combinationally on an input of the same cycle, except ``apb_rsp_o``, which follows ``psel`` and ``penable``, ``fetch_block_o.start_pc`` in the first cycle after reset, which is ``boot_addr_i``, and every valid output, which falls as soon as ``rst_ni`` is asserted. In the packed array ports (``rename_req_i``, ``rename_rsp_o``, ``load_wb_i`` and ``commit_i``), lane 0 is in the least significant bits.
 
 CFI kinds
 ~~~~~~~~~
@@ -171,9 +171,9 @@ Fetch port
      - 3
      - Kind of that CFI.
 
-When ``taken`` is clear, ``cfi_off`` and ``cfi_kind`` are 0 and ``CFI_NONE``, except in a block that a redirect corrected, where they are the offset and kind of the redirect in the form that the FTQ applies (see the FTQ chapter), for example 15 and ``CFI_NONE`` after a predecode correction without a CFI.
+When ``taken`` is clear, ``cfi_off`` and ``cfi_kind`` are 0 and ``CFI_NONE``, except in a block that a redirect corrected, where they are the offset and kind of the redirect in the form that the FTQ applies (see the FTQ chapter), for example 15 and ``CFI_NONE`` after a predecode correction without a CFI. A block that is not taken ends at offset 15, unless a backend redirect that is not taken (a not-taken branch, an instruction that is not a CFI, or a replay) corrected it. Such a block then ends at the redirect's instruction, and it reaches the fetch port only when the redirect names the block that waits there.
 
-A block is transferred in a cycle in which ``fetch_valid_o`` and ``fetch_ready_i`` are both set. ``fetch_valid_o`` and ``fetch_block_o`` do not depend on ``fetch_ready_i``, and the fields of ``fetch_block_o`` are defined only while ``fetch_valid_o`` is set. Blocks are offered in increasing index order modulo 48, and after an override flush the port goes back to the overridden block. A block that is offered stays on the port unchanged until it is transferred or a fetch flush voids it. The one exception is a redirect that names the block waiting on the port. From the cycle in which the redirect is applied, the port shows the same index with the corrected range, and the flush of that redirect starts at the next index.
+A block is transferred in a cycle in which ``fetch_valid_o`` and ``fetch_ready_i`` are both set. ``fetch_valid_o`` and ``fetch_block_o`` do not depend on ``fetch_ready_i``, and the fields of ``fetch_block_o`` are defined only while ``fetch_valid_o`` is set. You may hold ``fetch_ready_i`` low for any number of cycles. The FTQ then fills, and prediction stops (``STATUS.IDLE``) until blocks are taken and retire. Blocks are offered in increasing index order modulo 48, and after an override flush the port goes back to the overridden block. A block that is offered stays on the port unchanged until it is transferred or a fetch flush voids it. The one exception is a redirect that names the block waiting on the port. From the cycle in which the redirect is applied, the port shows the same index with the corrected range, and the flush of that redirect starts at the next index.
 
 The next block in FTQ order starts at the next PC of the block before it. That is the target of the taken CFI, or the window end (plus 2 when the block straddles) for a block that is not taken. For a block that a redirect corrected, it is the redirect's target. A 4-byte instruction at offset 15 that is not a CFI belongs to the block in which it starts, and the block is not marked as straddling. The next block then starts at the window end, inside that instruction, and the fetch unit takes the instruction's second half from there.
 
@@ -196,6 +196,8 @@ The next block in FTQ order starts at the next PC of the block before it. That i
 An S3 override of a block that has not yet been on the port raises no flush. When a redirect and an override fall in the same cycle, only the redirect's flush is raised. On a flush, the fetch unit must drop block *f* and every younger block that it has taken, including a block transferred in the flush cycle. The one exception is a redirect of the youngest block of a full queue. Its flush index is then the index of the oldest block in flight, and nothing is dropped.
 
 After a redirect (backend or predecode) presented in cycle *t* and applied, the first block of the corrected path is on the fetch port no later than cycle *t* + 2, provided that the redirected block has been transferred. This also holds for a redirect to the youngest entry of a full FTQ. A second redirect to the youngest entry before any block retires waits for a retire. Its corrected block is then on the fetch port no later than two cycles after the cycle in which the last instruction of the oldest block commits (retire in the next cycle, allocation and transfer in the cycle after), or two cycles after the redirect if that is later, unless a value flush request holds the oldest block.
+
+These bounds count the cycle in which the block is first offered, whether ``fetch_ready_i`` is set or not, and the block then waits on the port like any other. When the redirected block itself waits on the port in *t* + 1 (it was never taken, or an S3 override sent it again), it shows its corrected range there, the first block of the corrected path follows it, and the bound moves by one cycle for every cycle in which it waits.
 
 Predecode correction
 --------------------
@@ -264,7 +266,7 @@ A redirect presented in cycle *t* is applied in cycle *t* + 1 when its index was
 
 An applied redirect ends its block at the instruction. ``end_off`` becomes ``offset`` for a 2-byte instruction and ``offset`` + 1 for a 4-byte one, except at offset 15, where ``end_off`` is 15 and ``straddle`` is set only for a CFI. Every younger block is squashed, and the next block starts at ``target``. The instruction at ``offset`` is then the last instruction of the block. When the block has committed an instruction at or after ``offset``, it is complete at once and retires in order, because its remaining instructions were squashed. An applied backend redirect counts in ``REDIRECT_BACKEND``. It is a misprediction when it names a CFI and differs from the block's prediction, with a different direction at that offset or taken with a different target. A misprediction counts in ``MISPREDICT_COND`` for ``CFI_COND``, in ``MISPREDICT_IND`` for ``CFI_IND`` and ``CFI_ICALL``, and in ``MISPREDICT_RET`` for ``CFI_RET``. Direct jumps and calls have no misprediction counter.
 
-A redirect never names an instruction older than one that had already committed before the redirect's cycle, because committed instructions cannot be squashed. An assertion in the FTQ flags a violation.
+A redirect presented in cycle *t* must not name an instruction older than one committed in *t* or earlier, because committed instructions cannot be squashed, and from *t* + 1 on no commit lane may carry an instruction that it squashes. An assertion in the FTQ flags a redirect below a committed instruction.
 
 Commit port
 -----------
@@ -304,12 +306,14 @@ Each lane carries one committed instruction of interest, in program order across
      - The instruction is a load.
    * - ``value``
      - 64
-     - Architectural value of a load, sign-extended for narrow loads as the core writes the register.
+     - Architectural value of a load, sign-extended for narrow loads as the core writes the register. Ignored when ``is_load`` is clear.
    * - ``last``
      - 1
      - The instruction is the last of its block.
 
-The commit port has no ready. It accepts every lane in every cycle out of reset, and the lanes of one cycle are applied from lane 0 up. A block is complete when its last instruction commits or when a redirect completes it. A complete block retires at the earliest in the next cycle, one block per cycle in FTQ order, unless a value flush request holds it (see `Value flush`_). A block keeps at most two committed CFIs for training, and a third replaces the second. A commit for an index that is not in flight is a protocol error and is flagged by an assertion.
+The commit port has no ready. It accepts every lane in every cycle out of reset, and the lanes of one cycle are applied from lane 0 up. A block is complete when its last instruction commits or when a redirect completes it. A complete block retires at the earliest in the next cycle, one block per cycle in FTQ order, unless a value flush request holds it (see `Value flush`_). A block keeps at most two committed CFIs for training, and a third replaces the second. A commit for an index that is not in flight is a protocol error and is flagged by an assertion. After a block's last instruction has committed, or a redirect has completed the block, no lane may name it again. ``commit_count_i`` must not be less than the number of valid lanes.
+
+Two rules tie the commit of a load to the value port. A load whose predicted value the core used must not commit before the cycle of its writeback, so that a mismatch holds its block before the block can retire (see `Value flush`_). No load may commit earlier than four cycles after the first cycle in which its block was offered on the fetch port. The block can release predictions until then, and a prediction released in or after the cycle in which its block retires is not freed with the block, so it stays in the tracker under an index that is no longer in flight.
 
 Rename port
 -----------
@@ -337,7 +341,7 @@ Rename port
      - 6
      - Tracker tag of the prediction. Defined only with ``hit``.
 
-The answer to a request in cycle *t* is on ``rename_rsp_o`` in cycle *t* + 1. It hits when the 64-entry tracker holds a prediction for that index and offset at the start of *t*, and neither the redirect applied in *t* squashes the load nor its block retires in *t*. A prediction is released in the block's S5 stage, four cycles after its S1 cycle, and is held from the next cycle until its writeback, the squash of its load or the retire of its block. A release that finds the tracker full is dropped. Because a block is first on the fetch port no earlier than its S1 cycle, a request made five or more cycles after the block first appeared on the port finds any prediction that was released for the load. An earlier request can miss where a later one hits. The count starts in the first cycle in which the block's index is offered after its allocation, and an S3 override that offers the block again does not restart it. A load is released at most once, so after a request that misses five or more cycles after that cycle, and after the cycle of the load's writeback, every request for the load misses. While a prediction is held, every request for the load hits with the same value and tag. The core may use a value only when ``hit`` is set, and must then validate it with exactly one writeback that carries that tag. ``VP_USED`` counts the hits.
+The answer to a request in cycle *t* is on ``rename_rsp_o`` in cycle *t* + 1. It hits when the 64-entry tracker holds a prediction for that index and offset at the start of *t*, and neither the redirect applied in *t* squashes the load nor its block retires in *t*. A prediction is released in the block's S5 stage, four cycles after its S1 cycle, and is held from the next cycle until its writeback, the squash of its load or the retire of its block. A release that finds the tracker full is dropped. Because a block is first on the fetch port no earlier than its S1 cycle, a request made five or more cycles after the block first appeared on the port finds any prediction that was released for the load. An earlier request can miss where a later one hits. The count starts in the first cycle in which the block's index is offered after its allocation, and an S3 override that offers the block again does not restart it. A load is released at most once, so after a request that misses five or more cycles after that cycle, and after the cycle of the load's writeback, every request for the load misses. While a prediction is held, every request for the load hits with the same value and tag. The core may use a value only when ``hit`` is set, and must then validate it with exactly one writeback that carries that tag. A hit that the core does not use needs no writeback, and its entry is freed when the load is squashed or its block retires. ``VP_USED`` counts the hits.
 
 Load writeback
 --------------
@@ -361,6 +365,8 @@ Load writeback
 
 A writeback to a tag that the tracker holds frees the entry and compares all 64 bits with the prediction. A match completes the entry, and ``VP_CORRECT`` counts it one cycle later unless the redirect presented in the writeback cycle squashes the load. A mismatch raises ``vflush_valid_o`` exactly one cycle after the writeback, unless the load is squashed by the redirect applied in that cycle (the one presented in the cycle of the writeback). When several writebacks of one cycle mismatch, the request names the oldest load, and the others wait for the resulting redirect, which squashes them. A writeback whose tag no entry holds is ignored. The three ports never carry the same tag in one cycle. The core may send the writeback of a load in the cycle in which it presents the redirect that squashes the load, and never later.
 
+A tag is free from the cycle after its writeback. A release in that cycle can take it, and the new load then holds the tag from the next cycle, so a second writeback with the same tag is a protocol error. In the cycle after the first writeback it is ignored, and later it can validate the other load.
+
 Value flush
 ~~~~~~~~~~~
 
@@ -381,7 +387,7 @@ Value flush
      - 64
      - The value that the writeback carried, which is the correct one.
 
-``vflush_valid_o`` is a one-cycle pulse with no handshake, and ``VP_FLUSH`` counts it. A request is raised for every cycle with a mismatch that is not squashed, also while an older request is outstanding. The core answers every request with a backend redirect with ``replay`` set at that load, unless it has already presented a redirect that squashes the load. The core must not commit any instruction younger than a load whose predicted value it used until two cycles after the load's writeback, which is the cycle after the one in which its request would be raised. When the request is raised, those instructions wait for the replay, which squashes them.
+``vflush_valid_o`` is a one-cycle pulse with no handshake, and ``VP_FLUSH`` counts it. A request is raised for every cycle with a mismatch that is not squashed, also while an older request is outstanding. The core answers every request with a backend redirect with ``replay`` set at that load, unless it has already presented a redirect that squashes the load. An assertion in the FTQ fails when a complete block stays held for 2,048 cycles, which bounds the time that the core may take to send the replay. The core must not commit any instruction younger than a load whose predicted value it used until two cycles after the load's writeback, which is the cycle after the one in which its request would be raised. When the request is raised, those instructions wait for the replay, which squashes them.
 
 From the cycle in which a request is raised, the block of the oldest requested load is held from retiring. The hold ends one cycle after a redirect is applied whose block is older than the held load's block, or that names the held block at or below the load's offset (the replay). A redirect presented in the writeback cycle ends the hold only when it squashes the load. A younger request never takes over the hold of an older one. A request that a redirect drops still holds its block in the one cycle in which it would have been raised.
 
@@ -431,13 +437,13 @@ The port follows the APB4 protocol. Its wait states, error responses and the reg
 Requests that meet
 ------------------
 
-The table gives the outcome wherever two requests meet on one block, load, tracker entry or register in the same cycle. Cycle *t* is the cycle in which a redirect is presented, and *t* + 1 the cycle in which it is applied.
+The table gives the outcome wherever two requests meet on one block, load, tracker entry or register, in the same cycle or while the first is still being carried out. Cycle *t* is the cycle in which a redirect is presented, and *t* + 1 the cycle in which it is applied.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
-   * - Requests in one cycle
+   * - Requests
      - Outcome
    * - Backend redirect and predecode correction, whatever their indexes
      - The backend redirect is kept. The correction is dropped and is not counted.
@@ -447,8 +453,10 @@ The table gives the outcome wherever two requests meet on one block, load, track
      - The squash proceeds. The redirect is ignored and counted.
    * - Redirect in *t* whose block retires in *t* or *t* + 1
      - The retire happens, and the redirect is ignored and counted.
-   * - Redirect applied in *t* + 1 and commit lanes of its block in *t* + 1
-     - The lanes are applied first, then the redirect. When the block has then committed an instruction at or after the redirect's offset, it is complete at once.
+   * - Redirect presented in *t* and commit lanes of its block in *t* or *t* + 1
+     - The lanes of both cycles are applied first, then the redirect. When the block has then committed an instruction at or after the redirect's offset, it is complete at once.
+   * - Redirects presented in consecutive cycles
+     - Each is judged on its own. A later redirect whose block the earlier one squashes is ignored and counted. Otherwise the later one is applied one cycle after the earlier one, its flush voids the first block of the earlier corrected path when that is on the port or taken, and only the later bound applies.
    * - Redirect applied in *t* + 1 and S3 override
      - The redirect wins. The override and its flush are dropped.
    * - Redirect applied while its block is in S3
@@ -456,9 +464,11 @@ The table gives the outcome wherever two requests meet on one block, load, track
    * - Redirect applied to the block that waits on the fetch port
      - The port shows the corrected range of that block in the same cycle, and the flush starts at the next index.
    * - Predecode correction presented in the cycle in which S3 overrides the same block
-     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t* + 3). Each cycle in which the block sent again waits on a stalled fetch port moves that bound by one cycle. The bound of a backend redirect is unaffected.
+     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t* + 3). Each cycle in which the block sent again waits on a stalled fetch port moves that bound by one cycle. The bound of a backend redirect is unaffected. When the FTQ holds 48 blocks, the correction names the youngest entry of a full queue, so it also waits for a retire and is held to the later of this bound and the bound of a second redirect to the youngest entry (see `Fetch port`_).
    * - Fetch flush and a transfer
      - A block transferred in the flush cycle is dropped like any other when it is block *f* or younger.
+   * - Redirect while ``fetch_ready_i`` is low
+     - A waiting block younger than the redirected one is voided by the flush. A redirected block that waits shows its corrected range and stays, and the corrected path follows it (see `Fetch port`_).
    * - Several commit lanes of one block
      - Lane 0 first. The highest committed offset is that of the last of them.
    * - Two rename lanes for the same load
@@ -469,6 +479,10 @@ The table gives the outcome wherever two requests meet on one block, load, track
      - The request misses.
    * - Rename request and the writeback of the same load
      - The request hits with the tag that the writeback frees. The core must not send a second writeback with it.
+   * - Rename request for a load in the cycle of its flush request, or in any later cycle
+     - The request misses, because the writeback freed the entry.
+   * - Two writebacks with one tag
+     - A protocol error. In one cycle an assertion in the tracker flags it. A second writeback in the cycle after the first is ignored, and a later one can validate another load (see `Load writeback`_).
    * - Writeback whose tag no tracker entry holds
      - Ignored. No request and no training.
    * - Writeback and squash of its load by a redirect presented in the same cycle
@@ -479,12 +493,18 @@ The table gives the outcome wherever two requests meet on one block, load, track
      - The request names the oldest load.
    * - Mismatching writeback while an older request is outstanding
      - A request is raised for the new load too. The hold stays on the older load.
+   * - Redirect younger than a load whose flush request is outstanding (a younger block, or the held block above the load's offset)
+     - The redirect is applied as usual, and the hold stays until the replay or an older redirect.
    * - Writeback and commit of the same load
      - The writeback is judged as usual. On a mismatch the hold starts in the next cycle, which is the earliest retire cycle of the block, so the block does not retire before the redirect that ends the hold.
    * - Release into a full tracker
      - The release is dropped, and requests for that load miss.
-   * - APB writes that meet blocks in flight, counter events, sweeps, a reset or each other, and accesses to an unmapped address
-     - See the requests that meet in :doc:`registers`.
+   * - Write that clears ``CTRL.VP_EN``, or ``CMD.SWEEP``, while predictions are held
+     - The tracker keeps its predictions, answers rename with them and validates them as usual, because it follows neither the enables nor the sweeps.
+   * - Reset in the middle of traffic
+     - Everything in flight is dropped without notice (see `Reset`_).
+   * - APB accesses that meet blocks in flight, counter events, sweeps, a reset or each other, and accesses to an unmapped address
+     - See APB transfers and the requests that meet in :doc:`registers`.
 
 Reset
 -----
@@ -504,7 +524,11 @@ Reset
    * - Every other field
      - Not defined, because its valid bit is low.
 
-The block is in reset from the assertion of ``rst_ni`` until the second rising edge at which ``rst_ni`` is high. Every input is ignored in that time, and an APB transfer in progress is lost (see :doc:`registers`). ``boot_addr_i`` is read in the first cycle after the reset is released and must hold its value from the assertion of ``rst_ni`` to the end of that cycle. The first block after reset starts at ``boot_addr_i`` and is on the fetch port in that first cycle. In that cycle nothing is in flight, so a redirect or correction is ignored and counted, a rename request misses and a writeback is ignored. The tables are then cleared by a sweep of one row per bank per cycle, which takes 256 cycles. Until a table's sweep ends, its lookups miss and its updates are discarded and counted.
+The block is in reset from the assertion of ``rst_ni`` until the second rising edge at which ``rst_ni`` is high. Every input is ignored in that time, and an APB transfer in progress is lost (see :doc:`registers`). ``boot_addr_i`` is read in the first cycle after the reset is released and must hold its value from the assertion of ``rst_ni`` to the end of that cycle. The first block after reset has index 0, starts at ``boot_addr_i`` and is on the fetch port in that first cycle. The micro-BTB is empty after reset, so that block runs to its window end and is not taken. In that cycle nothing is in flight, so a redirect or correction is ignored and counted, a rename request misses and a writeback is ignored. The tables are then cleared by a sweep of one row per bank per cycle, which takes 256 cycles. Until a table's sweep ends, its lookups miss and its updates are discarded and counted.
+
+A reset in the middle of traffic drops every block in flight, every held prediction, every outstanding value flush request and its hold, and every redirect that is not yet applied. No fetch flush or value flush marks this, so you must forget every FTQ index and tracker tag handed out before the reset and send no commit, writeback or replay for them afterwards. The registers return to their reset values and the counters to zero (see :doc:`registers`).
+
+A simulator that starts the flops at random values and applies an asynchronous reset only on an edge of the synchronized reset can show active outputs in the first cycle of the power-on reset. Give the block one rising edge of ``clk_i`` in reset before you check the values above.
 
 Registers
 ---------
