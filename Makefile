@@ -61,6 +61,29 @@ export CCACHE_DIR        ?= $(CURDIR)/$(BUILD_DIR)/ccache
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# Unit testbench build and seed run. unit_tb takes the test name, top module,
+# sources, seeds, extra Verilator flags and seed arguments, and builds in
+# build/<unit>/<test>, where <unit> is the word after unit_ in the test name.
+unit_tb_dir = build/$(word 2,$(subst _, ,$(1)))/$(1)$(COV_SUFFIX)
+
+define unit_tb_build
+$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
+  --x-initial unique --x-assign unique $(TB_BUILD) $(4) \
+  -Irtl/include lint/sbp.vlt $(3) --top-module $(2) \
+  --Mdir $(1) -o V$(2) > $(1)/build.log 2>&1 \
+  || { tail -n 40 $(1)/build.log; exit 1; }
+endef
+
+define unit_tb
+@echo "$(1): building in $(call unit_tb_dir,$(1))"
+@mkdir -p $(call unit_tb_dir,$(1))
+$(call unit_tb_build,$(call unit_tb_dir,$(1)),$(2),$(3),$(COV_FLAGS) $(5))
+@for seed in $(4); do \
+  echo "$(1): seed $$seed"; \
+  $(call unit_tb_dir,$(1))/V$(2) +verilator+rand+reset+2 $(call cov_file,$(1).seed$${seed}) $(6) || exit 1; \
+done
+endef
+
 include $(sort $(wildcard dv/*/tests.mk dv/unit/*/tests.mk))
 include syn/synth.mk
 include dv/formal/formal.mk

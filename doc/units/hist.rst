@@ -148,6 +148,6 @@ With ``SBP_ASSERT_ON`` defined, ``FoldsMatchRecompute_A`` compares the sixteen f
 Testbench
 ---------
 
-``make test-unit_hist`` builds the unit with its testbench in ``build/fe3/unit_hist`` and runs it with seeds 1, 2 and 3 for 20,000 cycles each, starting from random flop contents. The testbench drives random S1 pushes, overrides of the block in S3 and redirects to random in-flight blocks with random corrected pushes, taken flags and replay flags. It holds up to 47 blocks in flight and retires slowly in alternate phases of 1,000 cycles, so the queue fills. A reset is applied in mid-traffic at cycle 10,000.
+``make test-unit_hist`` builds the unit with its testbench in ``build/hist/unit_hist`` and runs it with seeds 1, 2 and 3 for 20,000 cycles each, starting from random flop contents. The testbench drives random S1 pushes, overrides of the block in S3 and redirects to random in-flight blocks with random corrected pushes, taken flags and replay flags. It holds up to 47 blocks in flight and retires slowly in alternate phases of 1,000 cycles, so the queue fills. A reset is applied in mid-traffic at cycle 10,000.
 
 The model in the testbench keeps each history as a shift register, newest bit first, and a copy of both per in-flight block. Every cycle it compares ``folds_o`` with the folds computed from the definition above and ``path_hist_o`` with its newest 64 path bits. After each redirect it also checks that the positions equal the checkpoint plus the push count and the path advance. The run fails if any check fails, if an assertion fires, or if it saw no override, redirect, taken block, two-bit push or full queue.

@@ -144,7 +144,7 @@ Synthesis
 Verification
 ------------
 
-``make test-unit_ras`` builds ``dv/unit/ras`` in ``build/ftq/unit_ras`` and runs four seeds, with assertions on. The testbench keeps the 32-level stack above, stores a copy of it with each in-flight block (at most 47), and compares ``top_o`` in every cycle and ``redirect_top_o`` on every redirect. Wrong-path blocks are never retired, as in the core.
+``make test-unit_ras`` builds ``dv/unit/ras`` in ``build/ras/unit_ras`` and runs four seeds, with assertions on. The testbench keeps the 32-level stack above, stores a copy of it with each in-flight block (at most 47), and compares ``top_o`` in every cycle and ``redirect_top_o`` on every redirect. Wrong-path blocks are never retired, as in the core.
 
 The random part runs 60,000 cycles in phases: balanced calls and returns, recursion deeper than 32 levels, unwinding below the bottom of the stack, many redirects with a full queue, a reset in mid-traffic and a phase with the stack disabled. It fails when it reaches no underflow, no push past 32 levels, no redirect or no retire.
 

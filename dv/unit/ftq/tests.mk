@@ -1,6 +1,6 @@
 # FTQ unit testbench
 
-FTQ_TB_DIR    := build/ftq/unit_ftq$(COV_SUFFIX)
+FTQ_TB_DIR    := $(call unit_tb_dir,unit_ftq)
 FTQ_TB_SEEDS  := 1 2 3 4
 FTQ_TB_DEPTHS := package 6
 FTQ_TB_SRCS   := rtl/pkg/sbp_pkg.sv rtl/prim/sbp_rf_1r1w.sv rtl/core/sbp_ftq_pkg.sv \
@@ -20,11 +20,7 @@ test-unit_ftq:
 	  if [ $$depth != package ]; then params="-GDepth=$$depth -Wno-WIDTHTRUNC"; fi; \
 	  echo "unit_ftq: building depth $$depth in $(FTQ_TB_DIR)/depth$$depth"; \
 	  mkdir -p $(FTQ_TB_DIR)/depth$$depth; \
-	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
-	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) $$params \
-	    -Irtl/include lint/sbp.vlt $(FTQ_TB_SRCS) --top-module tb_sbp_ftq \
-	    --Mdir $(FTQ_TB_DIR)/depth$$depth -o Vtb_sbp_ftq > $(FTQ_TB_DIR)/depth$$depth/build.log 2>&1 \
-	    || { tail -n 40 $(FTQ_TB_DIR)/depth$$depth/build.log; exit 1; }; \
+	  $(call unit_tb_build,$(FTQ_TB_DIR)/depth$$depth,tb_sbp_ftq,$(FTQ_TB_SRCS),--timescale 1ns/1ps $$params); \
 	  for seed in $(FTQ_TB_SEEDS); do \
 	    echo "unit_ftq: depth $$depth seed $$seed"; \
 	    $(FTQ_TB_DIR)/depth$$depth/Vtb_sbp_ftq +verilator+rand+reset+2 $(call cov_file,unit_ftq.seed$${seed}) \

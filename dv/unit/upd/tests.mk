@@ -1,6 +1,5 @@
 # Update engine unit testbench
 
-UPD_TB_DIR   := build/upd/unit_upd$(COV_SUFFIX)
 UPD_TB_SEEDS ?= 1 2 3 4 5 6
 UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_gate.sv rtl/core/sbp_upd_pkg.sv \
                 rtl/core/sbp_upd_wbb.sv rtl/core/sbp_upd_decode.sv rtl/core/sbp_upd_queue.sv \
@@ -14,23 +13,13 @@ UPD_TB_SRCS  := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_clock_ga
 # does not have.
 UPD_TB_SMALL_SIZES ?= 4x4x8 2x4x8 2x2x8 4x2x4
 UPD_TB_SMALL_SEEDS ?= 1 2
-UPD_TB_SMALL_DIR   := build/upd/unit_upd_depths$(COV_SUFFIX)
+UPD_TB_SMALL_DIR   := $(call unit_tb_dir,unit_upd_depths)
 
 TESTS += unit_upd unit_upd_depths
 
 .PHONY: test-unit_upd test-unit_upd_depths
 test-unit_upd:
-	@echo "unit_upd: building in $(UPD_TB_DIR)"
-	@mkdir -p $(UPD_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal \
-	  -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
-	  --Mdir $(UPD_TB_DIR) -o Vtb_sbp_upd > $(UPD_TB_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(UPD_TB_DIR)/build.log; exit 1; }
-	@for seed in $(UPD_TB_SEEDS); do \
-	  echo "unit_upd: seed $$seed"; \
-	  $(UPD_TB_DIR)/Vtb_sbp_upd +verilator+rand+reset+2 $(call cov_file,unit_upd.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
-	done
+	$(call unit_tb,unit_upd,tb_sbp_upd,$(UPD_TB_SRCS),$(UPD_TB_SEEDS),--timescale 1ns/1ps -Wno-fatal,+verilator+seed+$$seed +seed=$$seed)
 
 test-unit_upd_depths:
 	@for size in $(UPD_TB_SMALL_SIZES); do \
@@ -41,11 +30,7 @@ test-unit_upd_depths:
 	  if [ $$rows -eq 4 ] && [ $$lanes -eq 8 ]; then params="$$params $(COV_FLAGS)"; counted=yes; fi; \
 	  echo "unit_upd_depths: building with a queue of $$depth, $$rows buffer rows and $$lanes TAGE lanes in $$dir"; \
 	  mkdir -p $$dir; \
-	  $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
-	    --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) -Wno-fatal $$params \
-	    -Irtl/include lint/sbp.vlt $(UPD_TB_SRCS) --top-module tb_sbp_upd \
-	    --Mdir $$dir -o Vtb_sbp_upd > $$dir/build.log 2>&1 \
-	    || { tail -n 40 $$dir/build.log; exit 1; }; \
+	  $(call unit_tb_build,$$dir,tb_sbp_upd,$(UPD_TB_SRCS),--timescale 1ns/1ps -Wno-fatal $$params); \
 	  for seed in $(UPD_TB_SMALL_SEEDS); do \
 	    echo "unit_upd_depths: size $$size, seed $$seed"; \
 	    coverage=; \

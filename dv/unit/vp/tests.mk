@@ -1,6 +1,6 @@
 # Value predictor unit testbench
 
-VP_TB_DIR       ?= build/vp/unit_vp$(COV_SUFFIX)
+VP_TB_DIR       ?= $(call unit_tb_dir,unit_vp)
 VP_TB_SEEDS     := 1 2
 VP_TB_SCENARIOS := counter landing flush twin cross multiset hammer hammerpair tracker context switch widen dual cut reuse \
                    overflow holdpipe wideswap twowide pairs runlimit pause third cycles
@@ -15,11 +15,7 @@ TESTS += unit_vp vp_storage
 test-unit_vp:
 	@echo "unit_vp: building in $(VP_TB_DIR)"
 	@mkdir -p $(VP_TB_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
-	  -Irtl/include lint/sbp.vlt $(VP_TB_SRCS) --top-module tb_sbp_vp \
-	  --Mdir $(VP_TB_DIR) -o Vtb_sbp_vp > $(VP_TB_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(VP_TB_DIR)/build.log; exit 1; }
+	$(call unit_tb_build,$(VP_TB_DIR),tb_sbp_vp,$(VP_TB_SRCS),$(COV_FLAGS) -Wno-fatal)
 	@for seed in $(VP_TB_SEEDS); do \
 	  for scenario in $(VP_TB_SCENARIOS); do \
 	    echo "unit_vp: scenario $$scenario, seed $$seed"; \
