@@ -395,6 +395,9 @@ Tests
    * - ``test-top_value_rename_early``
      - Program ``stride`` (30,000 instructions) at full fetch. Half of the loads are renamed 1 to 6 cycles after their block's transfer as well as at the usual time, 8 to 12 cycles after it. The reference model's release cycle of each load tells the loads renamed before and after their release apart. The port model must accept a miss before the release followed by a hit, and hold every later answer to that hit. An answer may change only with a release of the load between the two requests.
      - 1 load renamed before and after its release, 1 of them answered differently
+   * - ``test-top_value_index``
+     - A program that the test builds itself: seven windows in a ring at full fetch, 3,000 iterations, with eight loads that cycle through two or three narrow values with no common stride. Under the index of :doc:`units/vp` (Pattern table), four of them share entries in pairs, and each shared entry is trained towards two different slots. A1 and B1 lie in windows of different set and tag with the same fold, and A2 and B2 lie at offsets 6 and 3 in windows whose folds differ by ``0x5e``. The four control loads share no entry, because E1 and E2 lie in one window and the folds of U and T differ by ``0x04``. A shared entry never names a slot, so the colliding loads must never be used, and each control load must be used for at least half of its instances from its 500th on. No used value may be wrong. In lockstep the run follows every pattern table update by the specified index. Each colliding load must meet another load on at least 500 updates, no control load may meet one, no colliding load may be released and no training may be dropped by a full queue. The figures are printed every 10,000 cycles.
+     - 500 meetings of each colliding load
    * - ``test-top_value_dr7``
      - Program ``breaks``, a loop of two blocks whose first block ends with a load and whose second block starts with one. Replays are delayed by up to 150 cycles, redirects are sent at a mispredicted load in the cycle of its writeback, and younger blocks are redirected while a replay is pending.
      - 5 replays, 1 after a mid-block commit, 1 after the block's last commit, 3 redirect and writeback meetings, 3 redirects past a pending replay
@@ -649,7 +652,7 @@ A point is identified by its file, line, column and arm, and its count is summed
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The other three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_pause`` and ``top_value_pick`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_pause``, ``top_value_pick`` and ``top_value_index`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1
@@ -795,4 +798,4 @@ The per-program read ratio is reported but no longer checked, because the requir
 
 The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check. The micro-BTB testbench (``unit_ubtb``) and its model were written from the micro-BTB chapter and the unit's port list, and the unit's body was read only afterwards, to plant the faults that showed each check can fail.
 
-The lockstep comparison sees the value predictor's pattern table index only where two loads train or read one entry, because an index that maps every load to other entries gives the same predictions until loads meet. A count of the pattern table writes that hit an entry last written by another load, made with the reference model on a copy of the harness that is not part of the project, found 246 in ``top_value_stride`` and 1,773 in a whole run of the ``random`` program, and none in ``top_value_cycle3``, ``top_value_ring``, ``top_value_stride_cycle``, ``top_value_cycle_cross`` and ``top_value_pick``. No top-level test is aimed at the index, and the ``cycles`` scenario of ``unit_vp`` checks one collision of the earlier index.
+The lockstep comparison sees the value predictor's pattern table index only where two loads train or read one entry, because an index that maps every load to other entries gives the same predictions until loads meet. ``top_value_index`` places its loads so that they meet, but it pins the index only on the entries of its own eight loads. Four faults of the index were applied to a copy of the RTL outside the project, and each failed the test both in lockstep and with ``+no_ref``. They were the offset term dropped, the weights of ``mul2`` and ``mul3`` swapped, ``set[9:8]`` left out of the fold, and the index that the table used before the fold. A fault that leaves the meetings of those eight loads as they are would pass its checks, and only the lockstep comparison of other tests where loads meet would catch it. ``top_random_1`` failed in lockstep on all four faults, and ``top_value_cycle3``, ``top_value_ring``, ``top_value_stride`` and ``top_value_pick`` passed on all four.

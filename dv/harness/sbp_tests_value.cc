@@ -1,6 +1,7 @@
 // Value predictor tests on the wide way and the set holds
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <filesystem>
@@ -1001,6 +1002,286 @@ void add_value_pick(TestSpec &spec) {
     fflush(stdout);
   };
 }
+
+// Loads of different windows that meet on pattern table entries
+
+// Loop start and length of the index program
+constexpr uint64_t kIndexBoot = 0x80000000;
+constexpr uint32_t kIndexIterations = 3000;
+
+// Print the running figures every this many cycles
+constexpr uint64_t kIndexReport = 10000;
+
+// Least landings of a colliding load on an entry that another load wrote last
+constexpr uint64_t kIndexMeetings = 500;
+
+// Least share of a control load's instances after the warm-up that must use a prediction
+constexpr double kIndexCoverage = 0.5;
+
+// A cycle of three values takes the slots 0, 3, 2 and a cycle of two takes 0, 3.
+// A1 and B1 share the fold 0x05, so B1's pattern 8'h33 lands on A1's entry of
+// 8'he3, which A1 trains towards slot 2 and B1 towards slot 0. The folds of A2
+// and B2 differ by 0x5e, which cancels their offsets and puts two rotations of
+// each on the other's entries with other slots to follow. E1 and E2 share a
+// window and the folds of U and T differ by 0x04, so no control meets a load.
+struct IndexLoad {
+  const char *name;
+  uint16_t set;
+  uint8_t tag;
+  uint8_t offset;
+  bool collides;
+  std::vector<int64_t> values;
+};
+
+const IndexLoad kIndexLoads[] = {
+    {"A1", 0x011, 0x05, 2, true, {0x10, 0x2345, -300}},
+    {"B1", 0x283, 0x21, 2, true, {77, -1200}},
+    {"A2", 0x0a4, 0x0c, 6, true, {0x700, -2, 0x51}},
+    {"B2", 0x183, 0x12, 3, true, {5, 3000, -41}},
+    {"E1", 0x150, 0x1a, 0, false, {-7, 0x1234, 600}},
+    {"E2", 0x150, 0x1a, 8, false, {0x55, 0x3ff0}},
+    {"U", 0x0e6, 0x30, 4, false, {900, 17, -4}},
+    {"T", 0x33d, 0x07, 4, false, {-20000, 250, 0x7000}},
+};
+constexpr size_t kIndexLoadCount = std::size(kIndexLoads);
+
+uint64_t index_window(const IndexLoad &load) {
+  return kIndexBoot | uint64_t{load.tag} << 15 | uint64_t{load.set} << 5;
+}
+
+uint64_t index_pc(const IndexLoad &load) { return index_window(load) | uint64_t{load.offset} << 1; }
+
+// Pattern table entry of a load and pattern
+unsigned gf4_times2(unsigned x) { return ((x >> 1 ^ x) & 1) << 1 | (x >> 1 & 1); }
+unsigned gf4_times3(unsigned x) { return (x & 1) << 1 | ((x >> 1 ^ x) & 1); }
+
+uint8_t pattern_entry(unsigned set, unsigned tag, unsigned offset, uint8_t pattern) {
+  const unsigned fold = (set & 0xff) ^ (tag << 2 | (set >> 8 & 3));
+  const unsigned s0 = pattern & 3;
+  const unsigned s1 = pattern >> 2 & 3;
+  const unsigned s2 = pattern >> 4 & 3;
+  const unsigned s3 = pattern >> 6 & 3;
+  const unsigned code = s1 ^ gf4_times2(s2) ^ gf4_times3(s3);
+  return static_cast<uint8_t>((fold ^ (offset << 4 | s0 << 2 | code)) & 0xff);
+}
+
+struct IndexProgram {
+  Trace trace;
+  std::vector<uint64_t> pcs;  // in the order of kIndexLoads
+};
+
+// One window per set and tag, visited in a fixed ring. Every load takes the
+// next value of its own cycle in every iteration.
+IndexProgram make_index_program() {
+  IndexProgram program;
+  Trace &trace = program.trace;
+  trace.name = "value_index";
+  uint64_t pc = kIndexBoot;
+  auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
+    Inst inst;
+    inst.pc = pc;
+    inst.size = size;
+    inst.kind = kind;
+    inst.taken = target != 0;
+    inst.target = target;
+    inst.is_load = is_load;
+    inst.value = value;
+    trace.insts.push_back(inst);
+    pc = inst.next_pc();
+  };
+
+  // Group the loads by window, in table order
+  std::vector<std::vector<size_t>> windows;
+  for (size_t k = 0; k < kIndexLoadCount; k++) {
+    program.pcs.push_back(index_pc(kIndexLoads[k]));
+    auto same = [&](const std::vector<size_t> &window) {
+      return index_window(kIndexLoads[window.front()]) == index_window(kIndexLoads[k]);
+    };
+    auto found = std::find_if(windows.begin(), windows.end(), same);
+    if (found == windows.end()) {
+      windows.push_back({k});
+    } else {
+      found->push_back(k);
+    }
+  }
+
+  put(4, Kind::None, 0, false, 0);
+  put(4, Kind::Jump, index_window(kIndexLoads[windows.front().front()]), false, 0);
+  for (uint32_t i = 0; i < kIndexIterations; i++) {
+    for (size_t w = 0; w < windows.size(); w++) {
+      for (size_t k : windows[w]) {
+        const IndexLoad &load = kIndexLoads[k];
+
+        // Fill up to the load's offset, with a halfword for an odd one
+        while ((pc >> 1 & 0xf) + 2 <= load.offset) put(4, Kind::None, 0, false, 0);
+        if ((pc >> 1 & 0xf) < load.offset) put(2, Kind::None, 0, false, 0);
+        put(4, Kind::None, 0, true, static_cast<uint64_t>(load.values[i % load.values.size()]));
+      }
+      if (w + 1 < windows.size()) {
+        put(4, Kind::Jump, index_window(kIndexLoads[windows[w + 1].front()]), false, 0);
+      } else {
+        bool again = i + 1 < kIndexIterations;
+        put(4, Kind::Cond, again ? index_window(kIndexLoads[windows.front().front()]) : 0, false, 0);
+      }
+    }
+  }
+  trace.build_static();
+  return program;
+}
+
+struct IndexWatch {
+  bool model = false;
+  std::vector<LoadId> loads;
+  std::vector<uint8_t> pattern;     // of each load's entry after its last landing
+  std::array<int, 256> writer{};    // load that wrote each entry last, -1 for none
+  std::vector<uint64_t> updates;    // landings that updated the pattern table
+  std::vector<uint64_t> meetings;   // updates of an entry that another load wrote last, counted for both loads
+  std::vector<uint64_t> released;
+  uint64_t strays = 0;              // landings of a load that the program does not have
+  ref::VpTotals totals;
+  std::vector<PickProgress> progress;
+};
+
+int index_load_of(const IndexWatch &watch, ref::VpSetIdx set, ref::VpTag tag, ref::Offset offset) {
+  for (size_t k = 0; k < watch.loads.size(); k++) {
+    const LoadId &load = watch.loads[k];
+    if (load.set == set && load.tag == tag && load.offset == offset) return static_cast<int>(k);
+  }
+  return -1;
+}
+
+void index_watch(IndexWatch &watch, const Trace &, const ref::RefTop &top, uint64_t) {
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+  watch.totals = vp.totals();
+
+  // A sweep clears every counter
+  if (vp.sweep_busy()) watch.writer.fill(-1);
+
+  // Follow every update of the pattern table
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (note.op.op != ref::VpOp::Train) continue;
+    const int k = index_load_of(watch, note.op.set, note.op.tag, note.op.offset);
+    if (k < 0) {
+      watch.strays++;
+      continue;
+    }
+    if (note.hit) {
+      const uint8_t entry = pattern_entry(note.op.set, note.op.tag, note.op.offset, watch.pattern[k]);
+      const int last = watch.writer[entry];
+      watch.updates[k]++;
+      if (last >= 0 && last != k) {
+        watch.meetings[k]++;
+        watch.meetings[last]++;
+      }
+      watch.writer[entry] = k;
+    }
+    watch.pattern[k] = note.to_way >= 0 ? vp.entry(note.op.set, static_cast<unsigned>(note.to_way)).meta.pattern : 0;
+  }
+
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (!release.valid) continue;
+    const int k = index_load_of(watch, release.entry.set, release.entry.tag, release.offset);
+    if (k >= 0) watch.released[k]++;
+  }
+}
+
+void add_value_index(TestSpec &spec) {
+  auto program = std::make_shared<IndexProgram>(make_index_program());
+  auto watch = add_watched<IndexWatch>(spec, "", 76, index_watch, [program](const IndexWatch &watch,
+                                                                          const Trace &trace,
+                                                                          const PhaseResult &run,
+                                                                          const Fail &fail) {
+    const CoreStats &core = run.core;
+    printf("  TRAIN_DROP %.0f\n", counter_of(run, "train_drop"));
+    for (size_t k = 0; k < kIndexLoadCount; k++) {
+      const IndexLoad &load = kIndexLoads[k];
+      const uint64_t pc = program->pcs[k];
+      LoadFigures whole = load_figures(trace, core, pc, 0, ~0u);
+      LoadFigures late = load_figures(trace, core, pc, kWarmup, ~0u);
+      printf("  %s load %s %s: %" PRIu64 " committed, %" PRIu64 " used, %" PRIu64 " wrong, coverage %s after %u\n",
+             load.collides ? "colliding" : "control", load.name, hex(pc).c_str(), whole.committed, whole.used,
+             whole.wrong, percent(static_cast<double>(late.used), static_cast<double>(late.committed)).c_str(),
+             kWarmup);
+      if (whole.committed != kIndexIterations) fail(std::string("load ") + load.name + " did not run every iteration");
+      if (whole.wrong > 0) fail(std::string("load ") + load.name + " used a wrong value");
+
+      // A shared entry never names a slot, so the load never reaches full confidence
+      if (load.collides && whole.used > 0) fail(std::string("colliding load ") + load.name + " was used");
+      if (!load.collides && (late.committed == 0 || late.coverage() < kIndexCoverage)) {
+        fail(std::string("control load ") + load.name +
+             " was used for less than half of its instances after the warm-up");
+      }
+    }
+
+    if (!watch.model) {
+      printf("  reference model off (+no_ref), entry meetings not counted\n");
+      return;
+    }
+    for (size_t k = 0; k < kIndexLoadCount; k++) {
+      const IndexLoad &load = kIndexLoads[k];
+      printf("  model: %s %" PRIu64 " pattern table updates, %" PRIu64 " meetings with another load, %" PRIu64
+             " releases\n",
+             load.name, watch.updates[k], watch.meetings[k], watch.released[k]);
+      if (load.collides && watch.released[k] > 0) fail(std::string("colliding load ") + load.name + " was released");
+      if (load.collides && watch.meetings[k] < kIndexMeetings) {
+        fail(std::string("colliding load ") + load.name + " met another load on fewer than " +
+             std::to_string(kIndexMeetings) + " updates");
+      }
+      if (!load.collides && watch.meetings[k] > 0) {
+        fail(std::string("control load ") + load.name + " shared a pattern table entry");
+      }
+    }
+    if (watch.strays > 0) fail("the model landed trainings of loads that the program does not have");
+
+    // Every shared entry alternates between its loads only while no training is dropped
+    printf("  model: %" PRIu64 " trainings offered during a sweep, %" PRIu64 " dropped by a full queue\n",
+           watch.totals.sweep_losses, watch.totals.dropped);
+    if (watch.totals.dropped > 0) fail("the training queue dropped trainings");
+  });
+
+  // Write the program to a trace file of its own and remove it after the check
+  const std::filesystem::path folder =
+      std::filesystem::temp_directory_path() / ("sbp_value_index_" + std::to_string(getpid()));
+  std::filesystem::create_directories(folder);
+  const std::string path = (folder / "value_index.trace").string();
+  if (!program->trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
+  spec.programs = {path};
+  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
+    std::error_code ignored;
+    std::filesystem::remove_all(folder, ignored);
+  });
+
+  for (uint64_t pc : program->pcs) watch->loads.push_back(load_id(pc));
+  watch->pattern.assign(kIndexLoadCount, 0);
+  watch->writer.fill(-1);
+  watch->updates.assign(kIndexLoadCount, 0);
+  watch->meetings.assign(kIndexLoadCount, 0);
+  watch->released.assign(kIndexLoadCount, 0);
+  watch->progress.assign(kIndexLoadCount, PickProgress{});
+  spec.apb_step = [watch, program](uint64_t cycle, ApbMaster &, const CoreStats &core) {
+    if (cycle == 0 || cycle % kIndexReport != 0) return;
+    uint64_t used[2] = {}, committed[2] = {}, met[2] = {}, released[2] = {};
+    for (size_t k = 0; k < kIndexLoadCount; k++) {
+      const int group = kIndexLoads[k].collides ? 0 : 1;
+      pick_progress(watch->progress[k], program->trace, program->pcs[k], core);
+      used[group] += watch->progress[k].used;
+      committed[group] += watch->progress[k].committed;
+      met[group] += watch->meetings[k];
+      released[group] += watch->released[k];
+    }
+    printf("  cycle %" PRIu64 ": colliding loads %" PRIu64 " used of %" PRIu64
+           " after the warm-up, control loads %" PRIu64 " of %" PRIu64 " (%s)",
+           cycle, used[0], committed[0], used[1], committed[1],
+           percent(static_cast<double>(used[1]), static_cast<double>(committed[1])).c_str());
+    if (watch->model) {
+      printf(", model: meetings %" PRIu64 " and %" PRIu64 ", releases %" PRIu64 " and %" PRIu64, met[0], met[1],
+             released[0], released[1]);
+    }
+    printf("\n");
+    fflush(stdout);
+  };
+}
 }  // namespace
 
 bool find_value_test(const std::string &name, TestSpec &spec) {
@@ -1024,11 +1305,16 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
     add_value_pick(spec);
     return true;
   }
+  if (name == "top_value_index") {
+    add_value_index(spec);
+    return true;
+  }
   return false;
 }
 
 std::vector<std::string> value_test_names() {
-  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause", "top_value_pick"};
+  return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause", "top_value_pick",
+          "top_value_index"};
 }
 
 }  // namespace sbp

@@ -31,6 +31,7 @@ HARNESS_TESTS := top_zero_bubble top_override top_redirects top_latency_full top
 HARNESS_TESTS += top_value_wide_swap top_value_wide_pair top_value_mark_burst top_value_pause
 HARNESS_TESTS += top_value_pick
 HARNESS_TESTS += top_value_rename_early
+HARNESS_TESTS += top_value_index
 
 # The tests that measure a stated target judge the design alone, so that a
 # met target keeps failing CI on its own when it regresses. Each runs again in
