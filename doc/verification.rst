@@ -96,9 +96,10 @@ What the model checks
 The port model is exact for these rules:
 
 * indexes are transferred in order modulo 48, and an index is reused only after its block finished, with every older block finished first;
-* the shape of every block (end offset, taken CFI, straddle) and the fall-through start of the block after a not-taken block;
-* a fetch flush naming the redirected index plus one in the cycle after every accepted redirect, and an S3 override flush naming a transferred block, which is then sent again with the same start;
-* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block (one cycle later for every cycle in which the block sent again waits on a stalled fetch port, because it must move first), and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire. A correction that meets the override always names the youngest entry, because the override squashed every younger block, so with 48 blocks in flight it waits for that retire too and is held to the later of the two bounds;
+* the shape of every block (end offset, taken CFI, straddle) and the fall-through start of the block after a not-taken block. A not-taken block may end before the window end only when a not-taken backend redirect named it while it waited on the fetch port;
+* a fetch flush naming the redirected index plus one in the cycle after every accepted redirect, and an S3 override flush naming a transferred block, which is then sent again with the same start. A block transferred in the flush cycle of a redirect is dropped when it is the flush index or younger, and kept when it is the redirected block itself;
+* a redirect of the block that waits on the fetch port (never transferred, or sent again by an S3 override in the cycle of the redirect) is applied to that block, which shows exactly the corrected range and its own start from the apply cycle until it is transferred, and the corrected path follows it;
+* the first block of the corrected path on the fetch port by cycle *t+2* with the redirect target as its start, by *t+3* for a correction that met the S3 override of its block (one cycle later for every cycle in which the block sent again waits on a stalled fetch port, because it must move first), and for a second redirect to the youngest entry of a full FTQ (48 blocks in flight) no later than two cycles after the commit that completes the oldest block, which is the cycle in which the FTQ allocates after the first retire. A correction that meets the override always names the youngest entry, because the override squashed every younger block, so with 48 blocks in flight it waits for that retire too and is held to the later of the two bounds. When the redirected block itself waits on the port in the apply cycle, the bound moves by one cycle for every cycle in which it waits;
 * a predecode correction that met an S3 override is applied to the block sent again, and the fetch flush after it follows within two cycles;
 * an index counts as in flight from the cycle after its block was first offered on the fetch port, so a redirect in the first cycle of an offer, and in the first cycle after reset, must be ignored;
 * backend-over-predecode priority when both arrive in one cycle;
@@ -111,7 +112,10 @@ The port model is exact for these rules:
 * a 4-byte non-CFI at offset 15 stays in the block where it starts, that block is not marked as straddling, and the next block starts at the window end inside the instruction;
 * with every predictor disabled by ``CTRL``, every block is a next-line block and no SRAM read counter moves;
 * never more than 64 used predictions wait for their writeback (``test-top_value_tracker_full``);
+* no load commits earlier than four cycles after the first cycle in which its block was offered on the fetch port, and no load with a rename hit commits before the cycle of the writeback with that hit's tag. The ports do not show whether the core used a hit, so the model counts every hit as used, which holds for the harness core;
 * no output is active while the block is in reset, from the second cycle of the power-on reset on.
+
+No top-level test sends a redirect to a block that waits on the fetch port, because the harness core names only blocks that it has transferred. These rules are exercised by ``test-harness_selftest`` only.
 
 Every counter is read at the end of a run without resets and compared with its definition in :doc:`registers`. The run first drains for 200 cycles, so that the FTQ fills with blocks past the trace end and lookups stop. The harness then stops all port traffic (``fetch_ready_i`` low, no redirect, commit, rename or writeback), reads every counter, and reads the event counters a second time. A counter that moved between the two reads fails the run, because the comparison is exact only when every counter of it was read at a quiet point. ``CYCLE``, ``IDLE`` and the gated-cycle counters keep counting at that point and are not read twice.
 
@@ -279,7 +283,7 @@ Tests
      - What it runs and checks
      - Cover point
    * - ``test-harness_selftest``
-     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and three legal sequences that it must accept (a correction that met an override with the block sent again stalled, a rename that misses before the release and then hits, and a rename that misses after the writeback). The lockstep comparison must report a model whose fetch block, fetch valid, fetch flush, rename answer, value flush, ``pready``, update record valid or update record was changed in one cycle.
+     - The harness, the port model and the lockstep comparison against the reference model without RTL, broken port sequences that the port model must report, and legal sequences that it must accept: a correction that met an override with the block sent again stalled, renames that miss before the release and after the writeback, a not-taken backend redirect of a block waiting on the port and of a block sent again by an S3 override in the redirect's cycle (transferred in the flush cycle or stalled), a corrected path overridden in the cycle of its first offer, a redirect of a new block that follows a voided one with the same index and start, a younger block dropped in the flush cycle, and load commits at the limits of both commit rules. The lockstep comparison must report a model whose fetch block, fetch valid, fetch flush, rename answer, value flush, ``pready``, update record valid or update record was changed in one cycle.
      - every broken sequence caught, no false alarm
    * - ``test-top_zero_bubble``
      - A taken loop resident in the micro-BTB and the ``ubtb_loop`` workload trace, fetch never stalled, fast resolve. Each program must reach 0.95 committed blocks per unstalled cycle on its own.

@@ -29,9 +29,22 @@ int broken_sequences() {
     out.fetch.end_off = 15;
     return out;
   };
+  auto cut = [](int idx, uint64_t pc, int end, int cfi, Kind kind, bool taken) {
+    PortsOut out;
+    out.fetch_valid = true;
+    out.fetch.ftq_idx = idx;
+    out.fetch.start_pc = pc;
+    out.fetch.end_off = end;
+    out.fetch.taken = taken;
+    out.fetch.cfi_off = cfi;
+    out.fetch.cfi_kind = kind;
+    return out;
+  };
   PortsIn ready;
   ready.rst_n = true;
   ready.fetch_ready = true;
+  PortsIn stalled = ready;
+  stalled.fetch_ready = false;
 
   {
     Log log;
@@ -210,6 +223,205 @@ int broken_sequences() {
   expect_error("rename hits after the writeback", rename_run({once(3, hit), once(6, hit)}, 5));
   expect_error("two rename lanes of one cycle answered differently", rename_run({{3, miss, true, hit}}, 0));
 
+  // Not-taken backend redirect at offset 5 of block 1, a 2-byte branch, so the
+  // block ends at 5 and the corrected path starts at 0x102c
+  PortsIn not_taken = stalled;
+  not_taken.be_valid = true;
+  not_taken.be = BeRedirect{1, 5, Kind::Cond, true, false, false, 0x102c};
+  auto with_flush = [](PortsOut out, int idx) {
+    out.flush_valid = true;
+    out.flush_idx = idx;
+    return out;
+  };
+  const PortsOut block1_cut = cut(1, 0x1020, 5, 5, Kind::Cond, false);
+  const CommitLane last0{true, 0, 15, Kind::None, true, false, 0, false, 0, true};
+  PortsIn commit1 = ready;
+  commit1.commit[0] = last0;
+  commit1.commit[1] = CommitLane{true, 1, 5, Kind::Cond, true, false, 0, false, 0, true};
+  commit1.commit_count = 2;
+
+  // Block 1 waits on the port when the redirect names it. The port shows its
+  // corrected range from the apply cycle, stalled for wait_cycles, then the
+  // corrected path follows, and block 1 is committed.
+  auto waiting_run = [&](int wait_cycles, const PortsOut &shown, uint64_t next_at) {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, stalled, block(1, 0x1020));
+    model.step(3, not_taken, block(1, 0x1020));
+    uint64_t cycle = 4;
+    for (int wait = 0; wait < wait_cycles; wait++, cycle++) {
+      model.step(cycle, stalled, cycle == 4 ? with_flush(shown, 2) : shown);
+    }
+    model.step(cycle, ready, cycle == 4 ? with_flush(shown, 2) : shown);
+    for (cycle++; cycle < next_at; cycle++) model.step(cycle, ready, PortsOut{});
+    model.step(next_at, ready, block(2, 0x102c));
+    model.step(next_at + 1, commit1, PortsOut{});
+    return log.errors();
+  };
+  expect_clean("not-taken redirect of the waiting block, sent in the flush cycle and kept, corrected path at t+2",
+               waiting_run(0, block1_cut, 5));
+  expect_clean("the same with the cut block stalled one cycle, corrected path at t+3", waiting_run(1, block1_cut, 6));
+  expect_error("the same with the corrected path at t+3 without a stall", waiting_run(0, block1_cut, 6));
+  expect_error("waiting block shown without its correction", waiting_run(1, block(1, 0x1020), 6));
+  expect_error("waiting block shown with another end", waiting_run(1, cut(1, 0x1020, 6, 5, Kind::Cond, false), 6));
+
+  // Backend redirect of block 1 in the cycle of the S3 override of block 1. The block is
+  // sent again with the corrected range, kept in the flush cycle and committed later.
+  auto meet_backend = [&](bool stall_resend, uint64_t next_at, const PortsOut &shown) {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1020));
+    PortsIn redirect = not_taken;
+    redirect.fetch_ready = true;
+    model.step(3, redirect, with_flush(PortsOut{}, 1));
+    model.step(4, stall_resend ? stalled : ready, with_flush(shown, 2));
+    uint64_t cycle = 5;
+    if (stall_resend) model.step(cycle++, ready, shown);
+    for (; cycle < next_at; cycle++) model.step(cycle, ready, PortsOut{});
+    model.step(next_at, ready, block(2, 0x102c));
+    model.step(next_at + 1, commit1, PortsOut{});
+    return log.errors();
+  };
+  expect_clean("backend redirect meeting the override of its block, block sent again and kept, corrected path at t+2",
+               meet_backend(false, 5, block1_cut));
+  expect_clean("the same with the block sent again stalled one cycle, corrected path at t+3",
+               meet_backend(true, 6, block1_cut));
+  expect_error("backend redirect meeting the override of its block, corrected path at t+3 without a stall",
+               meet_backend(false, 6, block1_cut));
+  expect_error("backend redirect meeting the override of its block, block sent again uncut",
+               meet_backend(false, 5, block(1, 0x1020)));
+
+  // Block 1 sent again stalls two cycles, and block 2 is first on the port at the moved
+  // bound in the cycle in which S3 overrides it
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1020));
+    PortsIn redirect = not_taken;
+    redirect.fetch_ready = true;
+    model.step(3, redirect, with_flush(PortsOut{}, 1));
+    model.step(4, stalled, with_flush(block1_cut, 2));
+    model.step(5, stalled, block1_cut);
+    model.step(6, ready, block1_cut);
+    model.step(7, ready, with_flush(block(2, 0x102c), 2));
+    model.step(8, ready, block(2, 0x102c));
+    model.step(9, commit1, PortsOut{});
+    expect_clean("first block of the corrected path overridden in the cycle of its first offer", log.errors());
+  }
+
+  // The flush of a redirect of block 0 voids block 1 on the port, and a new block 1 with
+  // the same start follows. It is first offered in cycle 5, so a redirect then is ignored.
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, stalled, block(1, 0x1020));
+    PortsIn redirect = stalled;
+    redirect.be_valid = true;
+    redirect.be = BeRedirect{0, 15, Kind::Cond, true, false, false, 0x1020};
+    model.step(3, redirect, block(1, 0x1020));
+    model.step(4, stalled, with_flush(block(1, 0x1020), 1));
+    redirect.be = BeRedirect{1, 0, Kind::None, true, false, false, 0x1022};
+    model.step(5, redirect, block(1, 0x1020));
+    model.step(6, stalled, block(1, 0x1020));
+    model.step(7, ready, block(1, 0x1020));
+    expect_clean("redirect of a new block shown after a voided one with the same index and start is ignored",
+                 log.errors());
+  }
+
+  // A not-taken block that ends early anywhere else
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block1_cut);
+    expect_error("not-taken block ending before the window end without a redirect", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1020));
+    PortsIn redirect = not_taken;
+    redirect.fetch_ready = true;
+    model.step(3, redirect, PortsOut{});
+    model.step(4, ready, with_flush(block1_cut, 2));
+    expect_error("cut block sent again after a redirect of a transferred block", log.errors());
+  }
+  {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, stalled, block(1, 0x1020));
+    PortsIn redirect = stalled;
+    redirect.pd_valid = true;
+    redirect.pd.ftq_idx = 1;
+    model.step(3, redirect, block(1, 0x1020));
+    model.step(4, ready, with_flush(block1_cut, 2));
+    expect_error("cut not-taken block after a predecode correction of the waiting block", log.errors());
+  }
+
+  // A transfer in the flush cycle is still dropped when it is the flush index or younger
+  auto squashed_run = [&](bool commit_squashed) {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, ready, block(0, 0x1000));
+    model.step(2, ready, block(1, 0x1020));
+    PortsIn redirect = not_taken;
+    redirect.fetch_ready = true;
+    model.step(3, redirect, block(2, 0x1040));
+    model.step(4, ready, with_flush(block(3, 0x1060), 2));
+    model.step(5, ready, block(2, 0x102c));
+    PortsIn commit = ready;
+    commit.commit[0] = last0;
+    commit.commit[1] = CommitLane{true, commit_squashed ? 3 : 1, 5, Kind::Cond, true, false, 0, false, 0, true};
+    commit.commit_count = 2;
+    model.step(6, commit, PortsOut{});
+    return log.errors();
+  };
+  expect_clean("younger block transferred in the flush cycle is dropped", squashed_run(false));
+  expect_error("commit for the younger block dropped in the flush cycle", squashed_run(true));
+
+  // Load commits: block 0 is first offered in cycle 1 and transferred in cycle 3,
+  // and its load at offset 3 hits in cycle 3 and is written back in cycle 6
+  auto load_run = [&](uint64_t commit_at, bool hit) {
+    Log log;
+    log.max_printed = 0;
+    PortModel model(log);
+    model.step(1, stalled, block(0, 0x1000));
+    PortsIn rename = ready;
+    rename.rename[0] = RenameReq{true, 0, 3};
+    model.step(2, stalled, block(0, 0x1000));
+    model.step(3, rename, block(0, 0x1000));
+    PortsOut answer;
+    if (hit) answer.rename[0] = RenameRsp{true, 5, 9};
+    for (uint64_t cycle = 4; cycle <= std::max<uint64_t>(commit_at, 6); cycle++) {
+      PortsIn in = ready;
+      if (hit && cycle == 6) in.wb[0] = LoadWb{true, 9, 5};
+      if (cycle == commit_at) {
+        in.commit[0] = CommitLane{true, 0, 3, Kind::None, true, false, 0, true, 5, true};
+        in.commit_count = 1;
+      }
+      model.step(cycle, in, cycle == 4 ? answer : PortsOut{});
+    }
+    return log.errors();
+  };
+  expect_clean("load committed in the writeback cycle, six cycles after the first offer", load_run(6, true));
+  expect_clean("load without a prediction committed four cycles after the first offer", load_run(5, false));
+  expect_error("load committed three cycles after the first offer of its block", load_run(4, false));
+  expect_error("load with a used prediction committed before its writeback", load_run(5, true));
+
   // Meet the override of block 1 with a correction and show the corrected block at t+4
   auto meet_run = [&](bool stall_resend, Log &log) {
     PortModel model(log);
@@ -226,13 +438,11 @@ int broken_sequences() {
     override_flush.flush_valid = true;
     override_flush.flush_idx = 1;
     model.step(3, redirect, override_flush);
-    PortsOut resend = block(1, 0x1020);
+    PortsOut resend = cut(1, 0x1020, 4, 3, Kind::Jump, true);
     resend.flush_valid = true;
     resend.flush_idx = 2;
-    PortsIn stalled = ready;
-    stalled.fetch_ready = false;
     model.step(4, stall_resend ? stalled : ready, resend);
-    model.step(5, ready, stall_resend ? block(1, 0x1020) : PortsOut{});
+    model.step(5, ready, stall_resend ? cut(1, 0x1020, 4, 3, Kind::Jump, true) : PortsOut{});
     model.step(6, ready, PortsOut{});
     model.step(7, ready, block(2, 0x3000));
     model.step(8, ready, PortsOut{});

@@ -14,8 +14,52 @@ namespace {
 // its first cycle on the fetch port, and is held from the cycle after
 constexpr uint64_t kHeldAfterOffer = 5;
 
+// No load commits before its block can have released its predictions
+constexpr uint64_t kLoadCommitAfterOffer = 4;
+
 bool same_answer(const RenameRsp &a, const RenameRsp &b) {
   return a.hit == b.hit && (!a.hit || (a.value == b.value && a.tag == b.tag));
+}
+
+bool same_range(const FetchBlock &a, const FetchBlock &b) {
+  return a.end_off == b.end_off && a.straddle == b.straddle && a.taken == b.taken && a.cfi_off == b.cfi_off &&
+         a.cfi_kind == b.cfi_kind;
+}
+
+void take_range(FetchBlock &fb, const FetchBlock &range) {
+  fb.end_off = range.end_off;
+  fb.straddle = range.straddle;
+  fb.taken = range.taken;
+  fb.cfi_off = range.cfi_off;
+  fb.cfi_kind = range.cfi_kind;
+}
+
+std::string describe_range(const FetchBlock &fb) {
+  std::string text = "end " + std::to_string(fb.end_off) + (fb.straddle ? " straddle" : "");
+  text += fb.taken ? " taken" : " not taken";
+  return text + " cfi " + std::to_string(fb.cfi_off) + " kind " + std::to_string(static_cast<int>(fb.cfi_kind));
+}
+
+// Range of a block after a redirect: the instruction at the offset ends it
+FetchBlock corrected_range(const PortsIn &in) {
+  FetchBlock range;
+  bool rvc = true;
+  if (in.be_valid) {
+    range.cfi_off = in.be.offset;
+    range.cfi_kind = in.be.replay ? Kind::None : in.be.kind;
+    range.taken = !in.be.replay && in.be.taken;
+    rvc = in.be.rvc;
+  } else if (in.pd.cfi_valid) {
+    range.cfi_off = in.pd.offset;
+    range.cfi_kind = in.pd.kind;
+    range.taken = true;
+    rvc = in.pd.rvc;
+  } else {
+    range.cfi_off = 15;
+  }
+  range.end_off = rvc || range.cfi_off == 15 ? range.cfi_off : range.cfi_off + 1;
+  range.straddle = !rvc && range.cfi_off == 15 && range.cfi_kind != Kind::None;
+  return range;
 }
 
 }  // namespace
@@ -51,6 +95,7 @@ void PortModel::reset() {
   fresh_ = true;
   offer_valid_ = false;
   port_override_ = false;
+  port_valid_ = false;
   wait_idx_ = -1;
   meet_active_ = false;
 }
@@ -151,33 +196,21 @@ void PortModel::drop_from(size_t pos) {
   blocks_.resize(pos);
 }
 
-void PortModel::apply_pd_shape(FetchBlock &fb, const PdRedirect &pd) const {
-  fb.taken = pd.cfi_valid;
-  if (pd.cfi_valid) {
-    fb.cfi_off = pd.offset;
-    fb.cfi_kind = pd.kind;
-    fb.straddle = pd.offset == 15 && !pd.rvc;
-    fb.end_off = pd.offset + ((pd.rvc || fb.straddle) ? 0 : 1);
-  } else {
-    fb.end_off = 15;
-    fb.straddle = false;
-  }
-}
-
 // A backend redirect is a misprediction when its outcome differs from the
-// stored prediction: direction at its offset, or target when taken
-int PortModel::classify_mispredict(int pos, const BeRedirect &be) const {
+// stored prediction: direction at its offset, or target when taken. The
+// target is the start of the next block, when that is known.
+int PortModel::classify_mispredict(const FetchBlock *predicted, const FetchBlock *next, const BeRedirect &be) const {
   int kind = 0;
   if (be.kind == Kind::Cond) kind = 1;
   if (be.kind == Kind::Ind || be.kind == Kind::ICall) kind = 2;
   if (be.kind == Kind::Ret) kind = 3;
-  if (kind == 0 || be.replay || pos < 0) return 0;
-  const FetchBlock &fb = blocks_[pos].fb;
-  bool predicted_taken = fb.taken && fb.cfi_off == be.offset;
+  if (kind == 0 || be.replay) return 0;
+  if (!predicted) return -1;
+  bool predicted_taken = predicted->taken && predicted->cfi_off == be.offset;
   if (predicted_taken != be.taken) return kind;
   if (!be.taken) return 0;
-  if (static_cast<size_t>(pos) + 1 >= blocks_.size()) return -1;
-  return blocks_[pos + 1].fb.start_pc == be.target ? 0 : kind;
+  if (!next) return -1;
+  return next->start_pc == be.target ? 0 : kind;
 }
 
 void PortModel::count_accepted(const Redirect &redirect) {
@@ -192,7 +225,9 @@ void PortModel::count_accepted(const Redirect &redirect) {
   if (redirect.mispredict < 0) stats_.mispredict_unsure++;
 }
 
-void PortModel::check_block_shape(uint64_t cycle, const FetchBlock &fb) {
+// A backend redirect that is not taken may end the block that waits on the
+// fetch port before the window end, and only that block
+void PortModel::check_block_shape(uint64_t cycle, const FetchBlock &fb, bool cut_not_taken) {
   int start_off = offset_of(fb.start_pc);
   std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
   if (fb.start_pc & 1) log_.error(cycle, where + ": odd start address");
@@ -209,10 +244,10 @@ void PortModel::check_block_shape(uint64_t cycle, const FetchBlock &fb) {
     if (!short_end && !long_end && !straddle_end) {
       log_.error(cycle, where + ": block does not end at its taken CFI");
     }
-  } else if (fb.end_off != 15) {
+  } else if (fb.end_off != 15 && !cut_not_taken) {
     log_.error(cycle, where + ": not-taken block ends before the window end");
   }
-  if (next_line_only && (fb.taken || fb.straddle || fb.end_off != 15)) {
+  if (next_line_only && !cut_not_taken && (fb.taken || fb.straddle || fb.end_off != 15)) {
     log_.error(cycle, where + ": predictors disabled but the block is not next-line");
   }
 }
@@ -244,6 +279,9 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
       }
     }
     block.high_committed = lane.offset;
+
+    // Check the two commit rules of a load
+    if (lane.is_load) check_load_commit(cycle, in, lane, block);
     if (lane.last) {
       block.complete = true;
       block.complete_cycle = cycle;
@@ -251,7 +289,7 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
       // Retire follows in the next cycle and the waiting block is allocated after it
       if (block.idx == wait_idx_ && !pending_.empty() && pending_.front().exempt && block.hold_offset < 0) {
         Redirect &waiting = pending_.front();
-        uint64_t own_bound = waiting.meet ? waiting.sent + 3 + waiting.stalls : waiting.sent + 2;
+        uint64_t own_bound = waiting.sent + (waiting.meet ? 3 : 2) + waiting.stalls;
         waiting.deadline = std::max(own_bound, cycle + 2);
         wait_idx_ = -1;
       }
@@ -262,28 +300,54 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
   }
 }
 
-void PortModel::accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset) {
-  Block &block = blocks_[pos];
-  if (offset <= block.high_committed && !block.complete) {
-    block.complete = true;
-    block.complete_cycle = cycle;
-    block.cut = true;
+// A load commits no earlier than four cycles after its block was first offered,
+// and a load with a used prediction not before the cycle of its writeback. The
+// ports do not show whether the core used a hit, so every hit counts as used,
+// which holds for the harness core.
+void PortModel::check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane, const Block &block) {
+  std::string where = "load at block " + std::to_string(lane.ftq_idx) + " offset " + std::to_string(lane.offset);
+  if (cycle < block.first_offered + kLoadCommitAfterOffer) {
+    log_.error(cycle, where + " committed " + std::to_string(static_cast<int64_t>(cycle - block.first_offered)) +
+                          " cycles after its block was first offered on the fetch port, in cycle " +
+                          std::to_string(block.first_offered) + " (at least 4)");
   }
-  if (block.hold_offset >= 0 && offset <= block.hold_offset) block.hold_offset = -1;
+  for (const LoadAnswer &load : answers_) {
+    if (load.idx != lane.ftq_idx || load.offset != lane.offset || !load.rsp.hit || load.written_back) continue;
+    if (load.hit_seen >= cycle) continue;
+    bool now = false;
+    for (const LoadWb &wb : in.wb) now = now || (wb.valid && wb.tag == load.rsp.tag);
+    if (!now) {
+      log_.error(cycle, where + " committed before the writeback of its predicted value (tag " +
+                            std::to_string(load.rsp.tag) + ", hit in cycle " + std::to_string(load.hit_seen) + ")");
+    }
+  }
+}
+
+// A block that waits on the fetch port is not held by the model, so pos is -1 for it
+void PortModel::accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset) {
+  if (pos >= 0) {
+    Block &block = blocks_[pos];
+    if (offset <= block.high_committed && !block.complete) {
+      block.complete = true;
+      block.complete_cycle = cycle;
+      block.cut = true;
+    }
+    if (block.hold_offset >= 0 && offset <= block.hold_offset) block.hold_offset = -1;
+    drop_from(static_cast<size_t>(pos) + 1);
+  }
   for (size_t a = 0; a < answers_.size();) {
-    if (answers_[a].idx == block.idx && answers_[a].offset > offset) {
+    if (answers_[a].idx == redirect.idx && answers_[a].offset > offset) {
       answers_.erase(answers_.begin() + static_cast<long>(a));
     } else {
       a++;
     }
   }
-  drop_from(static_cast<size_t>(pos) + 1);
   pending_.clear();
   pending_.push_back(redirect);
   count_accepted(redirect);
   if (redirect.exempt) stats_.full_ftq_redirects++;
   expect_flush_ = true;
-  expect_flush_idx_ = ftq_inc(block.idx);
+  expect_flush_idx_ = ftq_inc(redirect.idx);
 }
 
 void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
@@ -294,10 +358,14 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
   int offset = backend ? in.be.offset : (in.pd.cfi_valid ? in.pd.offset : 15);
   int pos = position(idx, true);
 
+  // A new block on the port under an index the model still holds means the old one retired
+  if (pos >= 0 && port_valid_ && port_.ftq_idx == idx && blocks_[pos].complete) pos = -1;
+
   Redirect redirect;
   redirect.sent = cycle;
   redirect.idx = idx;
   redirect.backend = backend;
+  redirect.shape = corrected_range(in);
   if (backend) {
     redirect.target_known = true;
     redirect.target = in.be.target;
@@ -314,6 +382,8 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
     stats_.pd_override_meetings++;
     redirect.meet = true;
     redirect.deadline = cycle + 3;
+    redirect.start_known = true;
+    redirect.start_pc = overridden_start_;
 
     // The override squashed every younger block, so the correction names the youngest entry.
     // With 48 in flight it also waits for the first retire and takes the later bound.
@@ -338,7 +408,50 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
     meet_flushed_ = false;
     meet_idx_ = idx;
     meet_sent_ = cycle;
-    meet_pd_ = in.pd;
+    uncertain_valid_ = false;
+    return;
+  }
+
+  // A redirect of a block that was offered before this cycle and not transferred, or that
+  // an S3 override sends again in this cycle, names the block that waits on the port in
+  // the next cycle. A fetch flush in this cycle must not void that block.
+  bool offered_before = offer_first_ < cycle || (overridden_ && !after_redirect_ && idx == next_idx_) ||
+                        (resend_pending() && idx == pending_.front().idx);
+  bool waiting = !fresh_ && pos < 0 && port_valid_ && port_.ftq_idx == idx && offered_before &&
+                 (survivor_ < 0 || survivor_ == idx);
+  bool resent = !fresh_ && pos < 0 && idx == override_idx_now_;
+  if (waiting || resent) {
+    // Check its start now, since its transfer will follow the redirect
+    if (waiting && !(resend_pending() && idx == pending_.front().idx)) check_start(cycle, port_);
+    redirect.on_port = true;
+    redirect.start_known = true;
+    redirect.start_pc = resent ? overridden_start_ : port_.start_pc;
+    if (!backend && !in.pd.cfi_valid) {
+      redirect.target_known = true;
+      redirect.target = window_base(redirect.start_pc) + 32;
+    }
+
+    // An override in this cycle gives the block a prediction that the ports never show
+    if (backend) redirect.mispredict = classify_mispredict(resent || port_override_ ? nullptr : &port_, nullptr, in.be);
+
+    // A correction that meets the override of the block on the port keeps its own bound
+    if (!backend && port_override_) {
+      stats_.pd_override_meetings++;
+      redirect.meet = true;
+      redirect.deadline = cycle + 3;
+    }
+    if (in_flight() + 1 == kFtqDepth) {
+      redirect.exempt = true;
+      redirect.deadline = 0;
+      for (const Block &block : blocks_) {
+        if (!block.complete) {
+          wait_idx_ = block.idx;
+          break;
+        }
+      }
+    }
+    stats_.redirects_checked++;
+    accept_redirect(cycle, -1, redirect, offset);
     uncertain_valid_ = false;
     return;
   }
@@ -363,7 +476,12 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
   } else {
     status = kUnsure;
   }
-  if (backend) redirect.mispredict = classify_mispredict(pos, in.be);
+  if (backend && pos >= 0) {
+    bool next = static_cast<size_t>(pos) + 1 < blocks_.size();
+    redirect.mispredict = classify_mispredict(&blocks_[pos].fb, next ? &blocks_[pos + 1].fb : nullptr, in.be);
+  } else if (backend) {
+    redirect.mispredict = classify_mispredict(nullptr, nullptr, in.be);
+  }
 
   // Redirects to the youngest block of a full queue
   if (status == kIn && static_cast<size_t>(pos) + 1 == blocks_.size()) {
@@ -384,7 +502,7 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
   if (status == kIn) {
     stats_.redirects_checked++;
     accept_redirect(cycle, pos, redirect, offset);
-    if (!backend && pos >= 0) apply_pd_shape(blocks_[pos].fb, in.pd);
+    if (!backend) take_range(blocks_[pos].fb, redirect.shape);
   } else if (status == kOut) {
     stats_.redirects_expected_ignored++;
     expect_no_flush_idx_ = ftq_inc(idx);
@@ -467,6 +585,7 @@ void PortModel::check_rename(uint64_t cycle, LoadAnswer &load, const RenameRsp &
                             (freed ? " after the writeback of its prediction" : " after a miss that came late enough to find any release"));
     }
   } else if (rsp.hit) {
+    load.hit_seen = cycle;
     for (const LoadAnswer &other : answers_) {
       if (&other != &load && other.rsp.hit && !other.written_back && other.rsp.tag == rsp.tag) {
         log_.error(cycle, "tracker tag " + std::to_string(rsp.tag) + " handed out twice");
@@ -506,12 +625,23 @@ void PortModel::check_vflush(uint64_t cycle, const PortsOut &out) {
   expect_vflush_ = false;
 }
 
+// Only the redirected block itself, waiting on the port, and the blocks before it
+// are older than the flush index of its redirect. A transfer of one of those in the
+// flush cycle is kept, and a transfer of an older block is then reported as a reuse.
+bool PortModel::kept_in_flush(int idx, int redirected) const {
+  return idx == redirected || position(idx, false) >= 0;
+}
+
 void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer) {
   drop_transfer = false;
+  survivor_ = -1;
+  int shown = out.fetch_valid ? out.fetch.ftq_idx : -1;
 
   // The correction that met an override flushes after the overridden block
   if (meet_active_ && !meet_flushed_ && out.flush_valid && out.flush_idx == ftq_inc(meet_idx_)) {
     meet_flushed_ = true;
+    meet_active_ = false;
+    survivor_ = meet_idx_;
     Redirect &redirect = pending_.front();
     redirect.flushed = true;
     count_accepted(redirect);
@@ -519,21 +649,19 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
     int pos = position(meet_idx_, false);
     if (pos >= 0) {
       drop_from(static_cast<size_t>(pos) + 1);
-      apply_pd_shape(blocks_[pos].fb, meet_pd_);
+      take_range(blocks_[pos].fb, redirect.shape);
       next_idx_ = out.flush_idx;
       after_redirect_ = true;
       overridden_ = false;
-      meet_active_ = false;
-      drop_transfer = true;
     } else {
+      redirect.on_port = true;
       next_idx_ = meet_idx_;
-      drop_transfer = !(out.fetch_valid && out.fetch.ftq_idx == meet_idx_);
     }
+    drop_transfer = !kept_in_flush(shown, meet_idx_);
     return;
   }
   if (expect_flush_) {
     expect_flush_ = false;
-    drop_transfer = true;
     if (!out.flush_valid) {
       log_.error(cycle, "no fetch flush in the cycle after a redirect (expected index " +
                             std::to_string(expect_flush_idx_) + ")");
@@ -542,30 +670,30 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
                             std::to_string(expect_flush_idx_));
     }
     for (Redirect &redirect : pending_) redirect.flushed = true;
-    next_idx_ = expect_flush_idx_;
+    survivor_ = pending_.front().idx;
+    next_idx_ = pending_.front().on_port ? survivor_ : expect_flush_idx_;
     after_redirect_ = true;
     uncertain_valid_ = false;
     expect_no_flush_ = false;
+    drop_transfer = !kept_in_flush(shown, survivor_);
     return;
   }
 
-  // An unsure redirect shows whether it was taken by its flush
+  // An unsure redirect shows whether it was taken by its flush. A block that the
+  // model does not hold was never transferred and waits on the port.
   if (uncertain_valid_) {
     uncertain_valid_ = false;
     if (out.flush_valid && out.flush_idx == ftq_inc(uncertain_.idx)) {
       int pos = position(uncertain_.idx, true);
-      if (pos >= 0) {
-        accept_redirect(cycle, pos, uncertain_, uncertain_offset_);
-        expect_flush_ = false;
-      } else {
-        pending_.clear();
-        pending_.push_back(uncertain_);
-      }
+      uncertain_.on_port = pos < 0;
+      accept_redirect(cycle, pos, uncertain_, uncertain_offset_);
+      expect_flush_ = false;
       stats_.redirects_checked++;
       for (Redirect &redirect : pending_) redirect.flushed = true;
-      next_idx_ = out.flush_idx;
+      survivor_ = uncertain_.idx;
+      next_idx_ = pos >= 0 ? out.flush_idx : survivor_;
       after_redirect_ = true;
-      drop_transfer = true;
+      drop_transfer = !kept_in_flush(shown, survivor_);
       return;
     }
     stats_.uncertain_ignored++;
@@ -581,6 +709,7 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
 
   // S3 override of a transferred block
   if (next_line_only) log_.error(cycle, "fetch flush without a redirect while predictors are off");
+  survivor_ = out.flush_idx;
   int pos = position(out.flush_idx, false);
   if (pos >= 0) {
     stats_.override_flushes++;
@@ -602,11 +731,61 @@ void PortModel::apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_tran
   }
 }
 
+// The block that a redirect named while it waited on the port must show the
+// corrected range there from the cycle of the flush until it is transferred
+bool PortModel::resend_pending() const {
+  if (pending_.empty()) return false;
+  const Redirect &redirect = pending_.front();
+  return redirect.on_port && redirect.flushed && !redirect.resent;
+}
+
+void PortModel::check_resend(uint64_t cycle, const PortsOut &out) {
+  if (!resend_pending()) return;
+  Redirect &redirect = pending_.front();
+  if (redirect.port_reported) return;
+  std::string where = "block " + std::to_string(redirect.idx) + " named by a redirect while it waited on the fetch port";
+  if (!out.fetch_valid || out.fetch.ftq_idx != redirect.idx) {
+    log_.error(cycle, where + " is not on the port" +
+                          (out.fetch_valid ? " (index " + std::to_string(out.fetch.ftq_idx) + " is)" : ""));
+    redirect.port_reported = true;
+  } else if (!same_range(out.fetch, redirect.shape)) {
+    log_.error(cycle, where + " shows " + describe_range(out.fetch) + ", expected " + describe_range(redirect.shape));
+    redirect.port_reported = true;
+  } else if (redirect.start_known && out.fetch.start_pc != redirect.start_pc) {
+    log_.error(cycle, where + " starts at " + hex(out.fetch.start_pc) + ", expected " + hex(redirect.start_pc));
+    redirect.port_reported = true;
+  }
+}
+
+// Start address follows the previous block, a redirect, an override or reset
+void PortModel::check_start(uint64_t cycle, const FetchBlock &fb) {
+  std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
+  if (first_block_) {
+    if (boot_known && fb.start_pc != boot_addr) {
+      log_.error(cycle, where + ": first block after reset does not start at the boot address");
+    }
+  } else if (after_redirect_) {
+    if (!pending_.empty() && pending_.front().target_known &&
+        fb.start_pc != pending_.front().target) {
+      log_.error(cycle, where + ": first block after a redirect, expected start " +
+                            hex(pending_.front().target));
+    }
+  } else if (overridden_) {
+    if (fb.start_pc != overridden_start_) {
+      log_.error(cycle, where + ": overridden block transferred again with another start");
+    }
+  } else if (have_last_ && !last_.taken && fb.start_pc != last_.fall_through()) {
+    log_.error(cycle, where + ": does not follow the not-taken block before it (expected " +
+                          hex(last_.fall_through()) + ")");
+  }
+}
+
 void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   const FetchBlock &fb = out.fetch;
   stats_.transfers++;
   if (!overridden_) stats_.first_transfers++;
-  check_block_shape(cycle, fb);
+  bool resend = resend_pending() && fb.ftq_idx == pending_.front().idx;
+  check_block_shape(cycle, fb, resend && pending_.front().backend && !pending_.front().shape.taken);
   std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
   if (next_idx_ >= 0 && fb.ftq_idx != next_idx_) {
     log_.error(cycle, where + ": index out of order, expected " + std::to_string(next_idx_));
@@ -634,35 +813,19 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
     blocks_.erase(blocks_.begin(), blocks_.begin() + pos + 1);
   }
 
-  // Start address follows the previous block, a redirect, an override or reset
-  if (first_block_) {
-    if (boot_known && fb.start_pc != boot_addr) {
-      log_.error(cycle, where + ": first block after reset does not start at the boot address");
-    }
-  } else if (after_redirect_) {
-    if (!pending_.empty() && pending_.front().target_known &&
-        fb.start_pc != pending_.front().target) {
-      log_.error(cycle, where + ": first block after a redirect, expected start " +
-                            hex(pending_.front().target));
-    }
-  } else if (overridden_) {
-    if (fb.start_pc != overridden_start_) {
-      log_.error(cycle, where + ": overridden block transferred again with another start");
-    }
-  } else if (have_last_ && !last_.taken && fb.start_pc != last_.fall_through()) {
-    log_.error(cycle, where + ": does not follow the not-taken block before it (expected " +
-                          hex(last_.fall_through()) + ")");
-  }
+  // A block that a redirect named while it waited had its start checked when the redirect came
+  if (!resend) check_start(cycle, fb);
 
   if (!pending_.empty() && pending_.front().arrived && fb.ftq_idx == ftq_inc(pending_.front().idx)) {
     pending_.pop_front();
   }
 
+  // A block sent again keeps the cycle of its first offer
   Block block;
   block.idx = fb.ftq_idx;
   block.fb = fb;
-  block.offered = overridden_ ? 0 : offer_since_;
-  block.first_offered = overridden_ && !after_redirect_ ? overridden_first_ : offer_first_;
+  block.offered = overridden_ || resend ? 0 : offer_since_;
+  block.first_offered = overridden_ && (!after_redirect_ || resend) ? overridden_first_ : offer_first_;
   blocks_.push_back(block);
   if (in_flight() > kFtqDepth) log_.error(cycle, "more than 48 blocks in flight");
   next_idx_ = ftq_inc(fb.ftq_idx);
@@ -672,11 +835,10 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   after_redirect_ = false;
   overridden_ = false;
 
-  // Overridden block sent again after its correction was applied
-  if (meet_active_ && meet_flushed_ && fb.ftq_idx == meet_idx_) {
-    apply_pd_shape(blocks_.back().fb, meet_pd_);
+  // The corrected path follows the block that waited
+  if (resend) {
+    pending_.front().resent = true;
     after_redirect_ = true;
-    meet_active_ = false;
   }
 }
 
@@ -689,8 +851,9 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
                        out.fetch.start_pc == offer_.start_pc;
   bool same_offer = still_offered && !out.flush_valid;
   if (out.fetch_valid && !same_offer) offer_since_ = cycle;
-  offer_valid_ = out.fetch_valid && !in.fetch_ready;
   offer_ = out.fetch;
+  port_valid_ = out.fetch_valid;
+  port_ = out.fetch;
   if (out.vflush_valid) stats_.vflush_cycles++;
 
   // Rename answers for last cycle's requests
@@ -723,17 +886,22 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   bool drop_transfer = false;
   port_override_ = false;
   apply_flush(cycle, out, drop_transfer);
+  check_resend(cycle, out);
 
-  // Its first cycle there also survives a flush that does not void it
+  // Its first cycle there also survives a flush that does not void it. A block
+  // in the next cycle after a voided one is new, even with the same index and start.
   bool voided = out.flush_valid && out.flush_idx == out.fetch.ftq_idx && !port_override_;
   if (out.fetch_valid && (!still_offered || voided)) offer_first_ = cycle;
+  offer_valid_ = out.fetch_valid && !in.fetch_ready && !voided;
 
-  // Redirect latency: the corrected block appears on the port, ready or not
-  if (!drop_transfer && out.fetch_valid && !pending_.empty() && pending_.front().flushed &&
+  // Redirect latency: the corrected block appears on the port, ready or not, and an
+  // S3 override of it in that cycle sends it again later
+  bool shown = !drop_transfer || (port_override_ && out.flush_idx == out.fetch.ftq_idx);
+  if (shown && out.fetch_valid && !pending_.empty() && pending_.front().flushed &&
       out.fetch.ftq_idx == ftq_inc(pending_.front().idx) && !pending_.front().arrived) {
     Redirect &redirect = pending_.front();
     redirect.arrived = true;
-    uint64_t latency = cycle - redirect.sent;
+    uint64_t latency = cycle - redirect.sent - (redirect.on_port && !redirect.meet ? redirect.stalls : 0);
     if (redirect.exempt) {
       stats_.latency_exempt++;
       if (redirect.deadline && cycle <= redirect.deadline && !redirect.meet) stats_.full_second_checked++;
@@ -757,17 +925,17 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   if (!pending_.empty()) {
     Redirect &redirect = pending_.front();
 
-    // Extend the bound by every stalled cycle of the block sent again, which must move first
-    if (redirect.meet && !redirect.arrived && out.fetch_valid && !in.fetch_ready &&
-        out.fetch.ftq_idx == redirect.idx) {
+    // Extend the bound by every stalled cycle of the redirected block on the port, which must move first
+    if ((redirect.meet || redirect.on_port) && redirect.flushed && !redirect.arrived && out.fetch_valid &&
+        !in.fetch_ready && out.fetch.ftq_idx == redirect.idx) {
       if (redirect.deadline) {
         redirect.deadline++;
       } else {
         redirect.stalls++;
       }
-      stats_.meet_stalls++;
+      if (redirect.meet) stats_.meet_stalls++;
     }
-    uint64_t due = redirect.deadline ? redirect.deadline : redirect.sent + 2;
+    uint64_t due = redirect.deadline ? redirect.deadline : redirect.sent + 2 + redirect.stalls;
     bool bounded = !redirect.exempt || redirect.deadline;
     if (bounded && !redirect.arrived && !redirect.late_reported && cycle >= due) {
       log_.error(cycle, "no block on the fetch port " + std::to_string(due - redirect.sent) +

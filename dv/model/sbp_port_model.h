@@ -116,6 +116,7 @@ class PortModel {
     bool absent = false;        // after a late miss or the writeback, every later answer misses
     int answers = 0;
     uint64_t asked = 0;         // request cycle of the latest answer
+    uint64_t hit_seen = 0;      // cycle of the first hit
     RenameRsp last;
   };
   struct Redirect {
@@ -132,22 +133,33 @@ class PortModel {
     bool flushed = false;
     bool late_reported = false;
     bool arrived = false;
+    FetchBlock shape;        // corrected range in the form the FTQ applies
+    bool on_port = false;    // the block was not transferred and waits on the fetch port
+    bool start_known = false;
+    uint64_t start_pc = 0;
+    bool resent = false;
+    bool port_reported = false;
   };
 
   int position(int idx, bool include_complete) const;
   void apply_commits(uint64_t cycle, const PortsIn &in);
   void apply_redirect(uint64_t cycle, const PortsIn &in);
+  void check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane, const Block &block);
   void accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset);
+  bool kept_in_flush(int idx, int redirected) const;
+  bool resend_pending() const;
+  void check_resend(uint64_t cycle, const PortsOut &out);
   void expect_vflush(uint64_t cycle, const PortsIn &in);
   void check_vflush(uint64_t cycle, const PortsOut &out);
   void apply_flush(uint64_t cycle, const PortsOut &out, bool &drop_transfer);
   void apply_transfer(uint64_t cycle, const PortsOut &out);
-  void check_block_shape(uint64_t cycle, const FetchBlock &fb);
+  void check_start(uint64_t cycle, const FetchBlock &fb);
+  void check_block_shape(uint64_t cycle, const FetchBlock &fb, bool cut_not_taken);
   void check_rename(uint64_t cycle, LoadAnswer &load, const RenameRsp &rsp, uint64_t first_offered);
   void drop_from(size_t pos);
   bool retired(int pos, uint64_t cycle) const;
   uint64_t retire_cycle(int pos, uint64_t cycle, const PortsIn *in) const;
-  int classify_mispredict(int pos, const BeRedirect &be) const;
+  int classify_mispredict(const FetchBlock *predicted, const FetchBlock *next, const BeRedirect &be) const;
   void count_accepted(const Redirect &redirect);
 
   Log &log_;
@@ -177,18 +189,19 @@ class PortModel {
   int expect_no_flush_idx_ = 0;
   bool fresh_ = true;
   bool pd_meets_override_ = false;
-  int wait_idx_ = -1;
+  int wait_idx_ = -1;  // oldest unfinished block when a second full-queue redirect was sent
   int override_idx_now_ = -1;
   uint64_t cycle_ = 0;
   bool offer_valid_ = false;
   FetchBlock offer_;
   uint64_t offer_since_ = 0;
+  bool port_valid_ = false;  // the block on the fetch port in this cycle
+  FetchBlock port_;
+  int survivor_ = -1;        // youngest block kept by this cycle's fetch flush
   bool meet_active_ = false;
   bool meet_flushed_ = false;
   int meet_idx_ = 0;
   uint64_t meet_sent_ = 0;
-  PdRedirect meet_pd_;
-  void apply_pd_shape(FetchBlock &fb, const PdRedirect &pd) const;  // oldest unfinished block when a second full-queue redirect was sent
 };
 
 }  // namespace sbp
