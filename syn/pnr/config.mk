@@ -11,9 +11,11 @@ export POST_CTS_TCL = $(SBP_PNR_DIR)/clock_timing.tcl
 
 # Repair a little past zero slack
 # The repairs work on estimated wires, and the final figures come from the
-# routed wires, so both repairs aim 20 ps above the limit.
+# routed wires, so both repairs aim above the limit. The detailed route took
+# 25.3 ps and 23.3 ps of hold slack from an output port of sbp_ittage and
+# of sbp_vpv after a 20 ps repair, so hold aims 50 ps above the limit.
 export SETUP_SLACK_MARGIN = 20
-export HOLD_SLACK_MARGIN  = 20
+export HOLD_SLACK_MARGIN  = 50
 
 # Let the detailed router clear a few global overflows
 # The global route of sbp_btb stopped on 28 overflowed edges beside its pins,
