@@ -437,7 +437,7 @@ The first table holds rows 01 to 37 with their result from one run of ``make mut
      - equivalent
 
 
-Rows 38 to 48 were drawn with ``--new-files`` and seed ``starboard-mutants-9`` from the files of commit ``f44665f``, six control lines and five data lines, so that the table holds 20 rows of each class after mutant 22 left it. The 15 files with candidates and no row were ordered by ``shuf``, and the first eleven that gave a line of an open class received one row each. ``sbp_reset_sync.sv``, ``sbp_ftq_redirect.sv``, ``sbp_upd_wbb.sv`` and ``sbp_top.sv`` still have no row. In ``sbp_vp_pkg.sv`` the only operator of line 508 (``reset_value``) did not elaborate, and line 548 was taken. A trial of the same seed with five control lines on commit ``e22b549``, made before the draw, gave the same first ten rows.
+Rows 38 to 48 were drawn with ``--new-files`` and seed ``starboard-mutants-9`` from the files of commit ``f44665f``, six control lines and five data lines, so that the table holds 20 rows of each class after mutant 22 left it. The 15 files with candidates and no row were ordered by ``shuf``, and the first eleven that gave a line of an open class received one row each. ``sbp_reset_sync.sv``, ``sbp_ftq_redirect.sv``, ``sbp_upd_wbb.sv`` and ``sbp_top.sv`` received no row in that draw. In ``sbp_vp_pkg.sv`` the only operator of line 508 (``reset_value``) did not elaborate, and line 548 was taken. A trial of the same seed with five control lines on commit ``e22b549``, made before the draw, gave the same first ten rows.
 
 Each of these mutants was run alone with ``make BUILD_DIR=build/mutants-work test-mutant_<id>`` in a checkout of ``f44665f`` that held the present ``dv/mutants`` files, at most four at a time on six cores. Mutant 39 ran with the micro-BTB testbench of commit ``5599281``, whose RTL is that of ``f44665f``, and ``unit_ubtb`` passed there without the mutant. On the same checkout ``unit_btb``, ``unit_pwr``, ``unit_upd``, ``unit_vp`` and ``unit_vp_record`` passed without a mutant, but ``top_random_1`` failed (the rename answer of lane 1 in cycle 4,537), because the reference model of the new pick came only with commit ``b407caf``. Mutants 38, 41, 42, 46 and 48 were therefore run again on ``b407caf``, where ``top_random_1`` passed without a mutant and every row's old text occurs once, and the table gives those runs. The Time column gives the seconds that ``run.py`` reported for the run behind the result. The unit builds found most of their objects in the compiler cache, because the same testbenches had been built just before, and the ``top_random_1`` run of mutant 38 includes a build of the whole harness (168 s).
 
@@ -566,6 +566,130 @@ Each of these mutants was run alone with ``make BUILD_DIR=build/mutants-work tes
      - killed
      - 13
 
+Rows 49 to 52 were drawn with ``--new-files`` and seed ``starboard-mutants-10`` from the files of commit ``49ab6be``, two control lines and two data lines. They give one row to each of the four files that had none, and the table then holds 22 rows of each class. Every one of the four files has candidate lines of both classes, so the order of ``shuf`` decides which class each file receives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Control lines
+     - Data lines
+   * - ``sbp_top.sv``
+     - 13
+     - 10
+   * - ``sbp_ftq_redirect.sv``
+     - 23
+     - 51
+   * - ``sbp_reset_sync.sv``
+     - 3
+     - 2
+   * - ``sbp_upd_wbb.sv``
+     - 51
+     - 42
+
+Before the draw, the script was run with the same seed and commit on a copy of the table for every split of four lines. Each split gave all four files a row, so no appended row had to be taken out, and the split of two and two was taken because it keeps the classes equal. The lines that each trial took are given below with their class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 20 20 20 20
+
+   * - Control
+     - Data
+     - ``sbp_top.sv``
+     - ``sbp_ftq_redirect.sv``
+     - ``sbp_reset_sync.sv``
+     - ``sbp_upd_wbb.sv``
+   * - 0
+     - 4
+     - 178 (data)
+     - 183 (data)
+     - 22 (data)
+     - 284 (data)
+   * - 1
+     - 3
+     - 465 (control)
+     - 183 (data)
+     - 22 (data)
+     - 284 (data)
+   * - 2
+     - 2
+     - 465 (control)
+     - 193 (control)
+     - 22 (data)
+     - 284 (data)
+   * - 3
+     - 1
+     - 465 (control)
+     - 193 (control)
+     - 22 (data)
+     - 193 (control)
+   * - 4
+     - 0
+     - 465 (control)
+     - 193 (control)
+     - 33 (control)
+     - 193 (control)
+
+Each of these mutants was run alone with ``make BUILD_DIR=build/mutants/infra test-mutant_<id>`` on two cores in a checkout of ``346c2ae`` that held the present ``dv/mutants`` files. The RTL of ``346c2ae`` differs from that of ``49ab6be`` only in comments, and the old text of every row of the table occurs once in it. On the same checkout ``unit_ftq``, ``unit_upd``, ``top_reset`` and ``top_random_1`` passed without a mutant. No mutant survived. The Time column gives the seconds that ``run.py`` reported. The compiler cache held the objects of an earlier run of the same four mutants, so the unit builds of mutants 50 and 52 found most of theirs there. The two cores were shared with other simulator builds, and each top-level run is almost wholly the build of the harness in the copy (484 s for mutant 49 and 416 s for mutant 51), far longer than the 168 s of mutant 38 on ``b407caf``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 18 18 8 8 5
+
+   * - Id
+     - Unit
+     - Line at draw
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Time (s)
+   * - 49
+     - top
+     - ``sbp_top.sv:465``
+     - control
+     - flip_constant_bit
+     - ``assign sram_rd_ftq = retire_valid ? rd_count_t'(FtqMetaMacros) : '0;``
+     - ``assign sram_rd_ftq = retire_valid ? rd_count_t'(FtqMetaMacros) : '1;``
+     - top_random_1
+     - killed
+     - 485
+   * - 50
+     - ftq
+     - ``sbp_ftq_redirect.sv:193``
+     - control
+     - negate_condition
+     - ``if (req_q.at_offset) begin``
+     - ``if (!(req_q.at_offset)) begin``
+     - unit_ftq
+     - killed
+     - 7
+   * - 51
+     - top
+     - ``sbp_reset_sync.sv:22``
+     - data
+     - flip_constant_bit
+     - ``sync_q <= {sync_q[Stages-2:0], 1'b1};``
+     - ``sync_q <= {sync_q[Stages-2:0], 1'b0};``
+     - top_reset
+     - killed
+     - 418
+   * - 52
+     - upd
+     - ``sbp_upd_wbb.sv:284``
+     - data
+     - flip_constant_bit
+     - ``evict_d[victim] = 1'b1;``
+     - ``evict_d[victim] = 1'b0;``
+     - unit_upd
+     - killed (assertion)
+     - 30
+
+Mutant 49 adds all ones to the FTQ read count (``SRAM_RD_FTQ``) in every cycle without a retire. ``top_random_1`` reads that counter over APB and fails on the answer in cycle 6,358. Mutant 50 sets the corrected end of a block to the end of its window when the redirect names an offset, instead of the redirected instruction's last halfword. ``unit_ftq`` fails on the update record of entry 43 in cycle 291. Mutant 51 keeps the synchronized reset asserted, so ``top_reset`` finds no block on the fetch port in the first cycle after reset (cycle 6). Mutant 52 never marks a dirty victim for write-back, so a fill that needs one never starts, and the drain property ``LaneWait_A`` fires in ``unit_upd``.
+
 Survivors
 ---------
 
@@ -582,6 +706,8 @@ Mutant 24 reads ``s4_lane_d`` instead of ``s4_lane_q`` when S4 drops a lane past
 Mutant 33 takes the age of a value-stage block as zero when a redirect kills blocks in ``sbp_pipe``. It survived while the pipe testbench did not check the S4 and S5 kills. The testbench now models both stages and checks their kills in every cycle, and its ``value_kills`` test redirects to the entries in S2 to S5, to older entries and to the tail of a full queue. It kills the mutant.
 
 Mutant 41 sets a record slot valid, instead of clearing it, when a load at its offset commits. The committed instance then stays in the in-flight count of its record until the block's last instruction commits, on top of its commit stage lane or queue training, and a slot that was never picked becomes valid. ``unit_vp`` passed on it (84 s). The lockstep comparison of ``top_value_stride``, ``top_value_inflight``, ``top_value_dr7``, ``top_value_cycle3``, ``top_value_ring`` and ``top_value_stride_cycle`` fails on it within cycles 400 to 7,635 on a rename answer, and each of them passes without it, but a top-level mutant needs a harness build of about three minutes, so a unit test was added. The test ``unit_vp_record`` (``dv/mutants/tb_sbp_vp_record.sv``) drives ``sbp_vp_record`` alone for 20,000 cycles on each of seeds 1 and 2 with random writes, commits in program order, redirects at an offset above every committed one and retires, kept within the record's assertions, and compares ``query_count_o``, ``query_uncounted_o``, ``train_valid_o``, ``train_o`` and ``busy_o`` in every cycle with a model of the update order in the Value Predictor chapter (section In-flight count). It fails when no query met a slot that a commit had cleared, or when no training was owned, or every one was. It kills the mutant in cycle 4.
+
+A redirect that names a record's own entry sets the record's end to the redirect offset, also when that moves the end up (Value Predictor chapter, section In-flight count). The testbench used to aim its redirects only between the last committed offset and the end, where moving the end up or only down gives the same record. It now aims half of the redirects to an open record whose end lies below offset 15 past that end, and the commits that follow run on to the new end. The model sets the end to the redirect offset and also keeps the end that a redirect can only lower, and it counts the queries whose uncounted flag comes only from the part of a range above that lower end. The test fails when no redirect went past an end or no such query was made. Seeds 1 and 2 make 251 and 227 redirects past an end (of 650 and 559 redirects) and 218 and 193 such queries. On a copy of the project whose ``sbp_vp_record.sv`` only moves the end down (the file as it was before commit ``b407caf``) the test fails in cycle 136 of seed 1, with 218 errors on ``query_uncounted_o``, and the earlier testbench passes on the same copy. The extended test kills mutant 41 in cycle 4 as before (7 s, with its objects in the compiler cache). Built without the compiler cache on two shared cores, alternately with the earlier testbench, it took 22 s and 16 s against 18 s and 15 s, and each seed simulates in under 0.7 s with either, so its time is still that of the build.
 
 Mutant 42 casts ``FtqDepth`` to ``FtqIdxWidth`` bits instead of ``FtqIdxWidth + 1`` in ``ftq_age``. The depth is 48 and fits in 6 bits, and the sum is zero-extended to 7 bits as before, so every caller sees the same function. The proof runs on ``sbp_ftq_age_probe`` (``dv/mutants/sbp_ftq_age_probe.sv``), which only returns ``ftq_age`` of its two inputs, and proves the output equal with no signal left unmatched (1 s). The same proof fails with 6 unproven cells when the constant is changed to ``FtqDepth - 1``. Its drawn test ``top_random_1`` passed on it (167 s).
 
@@ -611,8 +737,8 @@ Mutant 22 (``sbp_vp.sv:173``, ``swap_and_or``, ``if (s3_candidate[v] && s3_way_o
 Known limitations
 -----------------
 
-* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench. Rows 38 to 48 have not yet run within ``make mutants``. A mutant of a top-level test builds the whole harness in its copy. On ``b407caf`` the build took 168 s of the 168 s run of mutant 38 and 161 s of the 167 s run of the drawn test of mutant 42, with a third harness build beside them.
+* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench. Rows 38 to 48 ran within the CI run of ``f980b86`` that the verification chapter describes, and rows 49 to 52 have not yet run within ``make mutants``. A mutant of a top-level test builds the whole harness in its copy. On ``b407caf`` the build took 168 s of the 168 s run of mutant 38 and 161 s of the 167 s run of the drawn test of mutant 42, with a third harness build beside them. On two cores shared with other builds, the harness builds of mutants 49 and 51 took 484 s and 416 s of the 600 s test limit, and a build that runs out the limit is an error, never a kill.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
-* 7 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31, 45), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 2 from the coverage floor and a cover check of ``unit_vp`` (46, 48).
+* 8 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31, 45, 52), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 2 from the coverage floor and a cover check of ``unit_vp`` (46, 48).
 * Mutant 38 is killed in cycle 89 of ``top_random_1``, on the TAGE indexes of the update record. On ``f44665f`` the same mutant also failed ``top_tage_useful``, ``top_history`` and ``top_override`` (cycles 74, 31 and 33 on the same field), which passed without it, so the kill does not rest on one test.

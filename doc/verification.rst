@@ -785,7 +785,7 @@ Continuous integration
      - ``make mutants``
      - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
 
-The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, and every such test is a unit testbench, so a mutant builds only that testbench from its copy of the RTL. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
+The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, Most of these tests are unit testbenches, so such a mutant builds only that testbench from its copy of the RTL, and the three mutants of top-level tests (38, 49 and 51) build the whole harness in their copies. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
 One run of ``bash .ci/run`` on a clean clone of commit ``f980b86`` with an empty HOME, on two cores (``taskset -c 0,1``) of an 8-core machine that ran a layout on four others, took 2,519 s (42.0 minutes, 2,516 s of them in the steps) and ended with ``226 passed, 0 failed``. The steps took 22 s (lint), 22 s (elab), 1,275 s (test, 70 passed, including the traces and the coverage harness build), 1 s (coverage, 106 passed), 347 s (formal, 9 passed) and 849 s (mutants, 39 passed, with the waived mutant 30 reported as known). The later commits change only documents and one comment in an assertion file.
 

@@ -10,26 +10,26 @@ module tb_sbp_vp_record;
   localparam int unsigned Sets = 2;
   localparam int unsigned Tags = 2;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  write;
-  ftq_idx_t                              write_idx;
-  vp_record_t                            write_rec;
-  commit_lane_t [CommitLanes-1:0]        commit;
-  logic         [CommitLanes-1:0]        train_valid;
-  vp_train_t    [CommitLanes-1:0]        train;
-  logic                                  redirect_valid;
-  ftq_idx_t                              redirect_idx;
-  offset_t                               redirect_off;
-  logic                                  retire_valid;
-  ftq_idx_t                              retire_idx;
-  ftq_idx_t                              head;
-  vp_set_idx_t                           query_set;
-  vp_tag_t                               query_tag;
-  offset_t      [     VpWays-1:0]        query_off;
-  vp_count_t    [     VpWays-1:0]        query_count;
-  logic         [     VpWays-1:0]        query_uncounted;
-  logic                                  busy;
+  logic                           clk;
+  logic                           rst_n;
+  logic                           write;
+  ftq_idx_t                       write_idx;
+  vp_record_t                     write_rec;
+  commit_lane_t [CommitLanes-1:0] commit;
+  logic         [CommitLanes-1:0] train_valid;
+  vp_train_t    [CommitLanes-1:0] train;
+  logic                           redirect_valid;
+  ftq_idx_t                       redirect_idx;
+  offset_t                        redirect_off;
+  logic                           retire_valid;
+  ftq_idx_t                       retire_idx;
+  ftq_idx_t                       head;
+  vp_set_idx_t                    query_set;
+  vp_tag_t                        query_tag;
+  offset_t      [     VpWays-1:0] query_off;
+  vp_count_t    [     VpWays-1:0] query_count;
+  logic         [     VpWays-1:0] query_uncounted;
+  logic                           busy;
 
   sbp_vp_record dut (
       .clk_i            (clk),
@@ -58,22 +58,25 @@ module tb_sbp_vp_record;
   always #5 clk = ~clk;
 
   // Record model, after the Value Predictor chapter, section In-flight count
-  vp_record_t                   model[Depth];
-  bit                           closing[Depth];
-  int                           next_off[Depth];
-  bit         [VpLoadsPerBlock-1:0] slot_done[Depth];
-  commit_lane_t [CommitLanes-1:0] commit_q;
-  logic                         retire_valid_q;
-  ftq_idx_t                     retire_idx_q;
+  vp_record_t                         model                  [Depth];
+  bit                                 closing                [Depth];
+  int                                 next_off               [Depth];
+  offset_t                            predicted_end          [Depth];
+  bit           [VpLoadsPerBlock-1:0] slot_done              [Depth];
+  commit_lane_t [    CommitLanes-1:0] commit_q;
+  logic                               retire_valid_q;
+  ftq_idx_t                           retire_idx_q;
 
-  int unsigned errors;
-  int unsigned n_queries_counted;
-  int unsigned n_queries_after_commit;
-  int unsigned n_queries_uncounted;
-  int unsigned n_trainings;
-  int unsigned n_owned;
-  int unsigned n_redirects;
-  int unsigned n_retires;
+  int unsigned                        errors;
+  int unsigned                        n_queries_counted;
+  int unsigned                        n_queries_after_commit;
+  int unsigned                        n_queries_uncounted;
+  int unsigned                        n_trainings;
+  int unsigned                        n_owned;
+  int unsigned                        n_redirects;
+  int unsigned                        n_redirects_past_end;
+  int unsigned                        n_queries_past_end;
+  int unsigned                        n_retires;
 
   function automatic int age(ftq_idx_t idx, ftq_idx_t from);
     return int'(idx) >= int'(from) ? int'(idx) - int'(from) : int'(idx) + Depth - int'(from);
@@ -82,7 +85,9 @@ module tb_sbp_vp_record;
   task automatic expect_equal(string name, logic [63:0] actual, logic [63:0] expected, int cycle);
     if (actual != expected) begin
       errors++;
-      if (errors <= 10) $display("ERROR cycle %0d: %s is %0d, expected %0d", cycle, name, actual, expected);
+      if (errors <= 10) begin
+        $display("ERROR cycle %0d: %s is %0d, expected %0d", cycle, name, actual, expected);
+      end
     end
   endtask
 
@@ -92,7 +97,7 @@ module tb_sbp_vp_record;
     for (int e = 0; e < Depth; e++) begin
       if (model[e].valid && !(open && closing[e])) found.push_back(e);
     end
-    return found.size() == 0 ? -1 : found[$urandom_range(0, found.size() - 1)];
+    return found.size() == 0 ? -1 : found[$urandom_range(0, found.size()-1)];
   endfunction
 
   // Check the answers of the present cycle against the model
@@ -100,6 +105,7 @@ module tb_sbp_vp_record;
     for (int w = 0; w < VpWays; w++) begin
       int count = 0;
       bit uncounted = 1'b0;
+      bit uncounted_predicted = 1'b0;
       bit after_commit = 1'b0;
       for (int e = 0; e < Depth; e++) begin
         bit owned = 1'b0;
@@ -109,13 +115,20 @@ module tb_sbp_vp_record;
           if (slot_done[e][s] && model[e].slot_off[s] == query_off[w]) after_commit = 1'b1;
         end
         if (owned) count++;
-        if (!owned && query_off[w] >= model[e].start_off && query_off[w] <= model[e].end_off) uncounted = 1'b1;
+        if (!owned && query_off[w] >= model[e].start_off && query_off[w] <= model[e].end_off) begin
+          uncounted = 1'b1;
+        end
+        if (!owned && query_off[w] >= model[e].start_off && query_off[w] <= predicted_end[e]) begin
+          uncounted_predicted = 1'b1;
+        end
       end
       expect_equal($sformatf("query_count_o[%0d]", w), 64'(query_count[w]), 64'(count), cycle);
-      expect_equal($sformatf("query_uncounted_o[%0d]", w), 64'(query_uncounted[w]), 64'(uncounted), cycle);
+      expect_equal($sformatf("query_uncounted_o[%0d]", w), 64'(query_uncounted[w]), 64'(uncounted),
+                   cycle);
       n_queries_counted += count > 0;
       n_queries_after_commit += after_commit;
       n_queries_uncounted += uncounted;
+      n_queries_past_end += uncounted && !uncounted_predicted;
     end
 
     for (int l = 0; l < CommitLanes; l++) begin
@@ -129,8 +142,10 @@ module tb_sbp_vp_record;
       if (expected && train_valid[l]) begin
         expect_equal($sformatf("train_o[%0d].set", l), 64'(train[l].set), 64'(rec.set), cycle);
         expect_equal($sformatf("train_o[%0d].tag", l), 64'(train[l].tag), 64'(rec.tag), cycle);
-        expect_equal($sformatf("train_o[%0d].offset", l), 64'(train[l].offset), 64'(commit_q[l].offset), cycle);
-        expect_equal($sformatf("train_o[%0d].value", l), 64'(train[l].value), 64'(commit_q[l].value), cycle);
+        expect_equal($sformatf("train_o[%0d].offset", l), 64'(train[l].offset),
+                     64'(commit_q[l].offset), cycle);
+        expect_equal($sformatf("train_o[%0d].value", l), 64'(train[l].value),
+                     64'(commit_q[l].value), cycle);
         expect_equal($sformatf("train_o[%0d].owned", l), 64'(train[l].owned), 64'(owned), cycle);
         expect_equal($sformatf("train_o[%0d].op", l), 64'(train[l].op), 64'(OP_TRAIN), cycle);
         n_trainings++;
@@ -170,7 +185,8 @@ module tb_sbp_vp_record;
           for (int s = 0; s < VpLoadsPerBlock; s++) begin
             if (model[e].slot_off[s] > redirect_off) model[e].slot_valid[s] = 1'b0;
           end
-          if (model[e].end_off > redirect_off) model[e].end_off = redirect_off;
+          model[e].end_off = redirect_off;
+          if (predicted_end[e] > redirect_off) predicted_end[e] = redirect_off;
         end
       end
 
@@ -180,6 +196,7 @@ module tb_sbp_vp_record;
         model[e] = write_rec;
         closing[e] = 1'b0;
         next_off[e] = int'(write_rec.start_off);
+        predicted_end[e] = write_rec.end_off;
         slot_done[e] = '0;
       end
       if (!model[e].valid) closing[e] = 1'b1;
@@ -191,7 +208,7 @@ module tb_sbp_vp_record;
 
   // Choose the inputs of one cycle within the rules of the record's assertions
   task automatic drive_inputs();
-    int free[$];
+    int free  [$];
     int e;
     int lanes;
     write = 1'b0;
@@ -212,7 +229,7 @@ module tb_sbp_vp_record;
       int start = $urandom_range(0, 11);
       int stop = $urandom_range(start, HalfwordsPerWindow - 1);
       write = 1'b1;
-      write_idx = ftq_idx_t'(free[$urandom_range(0, free.size() - 1)]);
+      write_idx = ftq_idx_t'(free[$urandom_range(0, free.size()-1)]);
       write_rec.valid = 1'b1;
       write_rec.set = vp_set_idx_t'($urandom_range(0, Sets - 1));
       write_rec.tag = vp_tag_t'($urandom_range(0, Tags - 1));
@@ -221,18 +238,29 @@ module tb_sbp_vp_record;
       write_rec.slot_off[0] = offset_t'($urandom_range(start, stop));
       write_rec.slot_off[1] = offset_t'($urandom_range(start, stop));
       write_rec.slot_valid[0] = $urandom_range(0, 3) != 0;
-      write_rec.slot_valid[1] = $urandom_range(0, 3) != 0 && write_rec.slot_off[1] != write_rec.slot_off[0];
+      write_rec.slot_valid[1] = $urandom_range(0, 3) != 0 &&
+          write_rec.slot_off[1] != write_rec.slot_off[0];
     end
 
     // Redirect or commit, never both, so that every committed load finds its record. A redirect
     // names an instruction that has not committed, so its offset lies above every committed one.
+    // Half of the redirects of an open record lie past its end, where its block runs on.
     if ($urandom_range(0, 99) < 5) begin
       e = live_entry(1'b0);
-      if (e >= 0 && !(write && int'(write_idx) == e) && next_off[e] <= int'(model[e].end_off)) begin
-        redirect_valid = 1'b1;
-        redirect_idx = ftq_idx_t'(e);
-        redirect_off = offset_t'($urandom_range(next_off[e], int'(model[e].end_off)));
-        n_redirects++;
+      if (e >= 0 && !(write && int'(write_idx) == e)) begin
+        int low = next_off[e];
+        int high = int'(model[e].end_off);
+        if (!closing[e] && high < HalfwordsPerWindow - 1 && $urandom_range(0, 1) != 0) begin
+          low  = high + 1 > low ? high + 1 : low;
+          high = HalfwordsPerWindow - 1;
+        end
+        if (low <= high) begin
+          redirect_valid = 1'b1;
+          redirect_idx   = ftq_idx_t'(e);
+          redirect_off   = offset_t'($urandom_range(low, high));
+          n_redirects++;
+          n_redirects_past_end += redirect_off > model[e].end_off;
+        end
       end
     end else begin
       lanes = $urandom_range(0, CommitLanes);
@@ -242,8 +270,9 @@ module tb_sbp_vp_record;
         if (e < 0 || next_off[e] > int'(model[e].end_off)) continue;
         off = next_off[e];
         for (int s = 0; s < VpLoadsPerBlock; s++) begin
-          if (model[e].slot_valid[s] && int'(model[e].slot_off[s]) >= off && $urandom_range(0, 1) != 0) begin
-            off = int'(model[e].slot_off[s]);
+          int slot_off = int'(model[e].slot_off[s]);
+          if (model[e].slot_valid[s] && slot_off >= off && $urandom_range(0, 1) != 0) begin
+            off = slot_off;
           end
         end
         if ($urandom_range(0, 3) == 0) off = $urandom_range(off, int'(model[e].end_off));
@@ -268,8 +297,8 @@ module tb_sbp_vp_record;
       end
       if (e >= 0) begin
         retire_valid = 1'b1;
-        retire_idx = ftq_idx_t'(e);
-        closing[e] = 1'b1;
+        retire_idx   = ftq_idx_t'(e);
+        closing[e]   = 1'b1;
         n_retires++;
       end
     end
@@ -280,13 +309,16 @@ module tb_sbp_vp_record;
       query_set = model[e].set;
       query_tag = model[e].tag;
       for (int w = 0; w < VpWays; w++) begin
-        query_off[w] = $urandom_range(0, 1) != 0 ? model[e].slot_off[$urandom_range(0, VpLoadsPerBlock - 1)]
-                                            : offset_t'($urandom_range(0, HalfwordsPerWindow - 1));
+        query_off[w] = $urandom_range(0, 1) != 0 ?
+            model[e].slot_off[$urandom_range(0, VpLoadsPerBlock-1)] :
+            offset_t'($urandom_range(0, HalfwordsPerWindow - 1));
       end
     end else begin
       query_set = vp_set_idx_t'($urandom_range(0, Sets - 1));
       query_tag = vp_tag_t'($urandom_range(0, Tags - 1));
-      for (int w = 0; w < VpWays; w++) query_off[w] = offset_t'($urandom_range(0, HalfwordsPerWindow - 1));
+      for (int w = 0; w < VpWays; w++) begin
+        query_off[w] = offset_t'($urandom_range(0, HalfwordsPerWindow - 1));
+      end
     end
     if ($urandom_range(0, 99) == 0) head = ftq_idx_t'($urandom_range(0, Depth - 1));
   endtask
@@ -303,6 +335,7 @@ module tb_sbp_vp_record;
       model[e] = '0;
       closing[e] = 1'b1;
       next_off[e] = 0;
+      predicted_end[e] = '0;
       slot_done[e] = '0;
     end
     commit_q = '0;
@@ -334,15 +367,22 @@ module tb_sbp_vp_record;
       update_model();
       @(posedge clk);
       #1;
-      if (cycle % 5000 == 4999) $display("tb_sbp_vp_record: cycle %0d, %0d errors", cycle + 1, errors);
+      if (cycle % 5000 == 4999) begin
+        $display("tb_sbp_vp_record: cycle %0d, %0d errors", cycle + 1, errors);
+      end
     end
 
-    $display("tb_sbp_vp_record: %0d counted queries, %0d of them at a committed slot, %0d uncounted",
-             n_queries_counted, n_queries_after_commit, n_queries_uncounted);
-    $display("tb_sbp_vp_record: %0d trainings, %0d owned, %0d redirects, %0d retires", n_trainings, n_owned,
-             n_redirects, n_retires);
+    $display(
+        "tb_sbp_vp_record: %0d counted queries, %0d of them at a committed slot, %0d uncounted",
+        n_queries_counted, n_queries_after_commit, n_queries_uncounted);
+    $display(
+        "tb_sbp_vp_record: %0d trainings, %0d owned, %0d redirects (%0d past the end), %0d retires",
+        n_trainings, n_owned, n_redirects, n_redirects_past_end, n_retires);
+    $display("tb_sbp_vp_record: %0d queries uncounted only past a predicted end",
+             n_queries_past_end);
     if (n_queries_after_commit == 0 || n_queries_counted == 0 || n_queries_uncounted == 0 ||
-        n_owned == 0 || n_owned == n_trainings || n_redirects == 0 || n_retires == 0) begin
+        n_owned == 0 || n_owned == n_trainings || n_redirects == 0 || n_redirects_past_end == 0 ||
+        n_queries_past_end == 0 || n_retires == 0) begin
       $display("ERROR: a kind of event never happened");
       errors++;
     end

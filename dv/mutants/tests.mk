@@ -32,7 +32,7 @@ $(addprefix test-mutant_,$(MUTANT_IDS)): test-mutant_%:
 	  --proof-limit $(MUTANT_PROOF_LIMIT) $*
 
 # ITTAGE testbench with the idle answer checks bound in
-ITT_PORTS_DIR  := build/mutants/unit_ittage_ports$(COV_SUFFIX)
+ITT_PORTS_DIR  := $(call unit_tb_dir,unit_ittage_ports)
 ITT_PORTS_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
                   rtl/core/sbp_bank_port.sv rtl/core/sbp_ittage.sv dv/mutants/sbp_ittage_ports.sv dv/unit/ittage/tb_sbp_ittage.sv
 
@@ -42,11 +42,7 @@ TESTS += unit_ittage_ports
 test-unit_ittage_ports:
 	@echo "unit_ittage_ports: building in $(ITT_PORTS_DIR)"
 	@mkdir -p $(ITT_PORTS_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique $(TB_BUILD) -Wno-fatal \
-	  -Irtl/include lint/sbp.vlt $(ITT_PORTS_SRCS) --top-module tb_sbp_ittage \
-	  --Mdir $(ITT_PORTS_DIR) -o Vtb_sbp_ittage > $(ITT_PORTS_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(ITT_PORTS_DIR)/build.log; exit 1; }
+	$(call unit_tb_build,$(ITT_PORTS_DIR),tb_sbp_ittage,$(ITT_PORTS_SRCS),$(COV_FLAGS) -Wno-fatal)
 	@for seed in 1 2 3; do \
 	  echo "unit_ittage_ports: seed $$seed"; \
 	  $(ITT_PORTS_DIR)/Vtb_sbp_ittage +verilator+rand+reset+2 $(call cov_file,unit_ittage_ports.seed$${seed}) +verilator+seed+$$seed +seed=$$seed \
@@ -59,7 +55,6 @@ test-unit_ittage_ports:
 	done
 
 # TAGE lookups over buffered rows
-TAGE_FWD_DIR  := build/mutants/unit_tage_fwd$(COV_SUFFIX)
 TAGE_FWD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_hash_pkg.sv rtl/prim/sbp_sram_sp.sv \
                  rtl/core/sbp_bank_port.sv rtl/core/sbp_tage.sv dv/mutants/tb_sbp_tage_fwd.sv
 
@@ -67,34 +62,13 @@ TESTS += unit_tage_fwd
 
 .PHONY: test-unit_tage_fwd
 test-unit_tage_fwd:
-	@echo "unit_tage_fwd: building in $(TAGE_FWD_DIR)"
-	@mkdir -p $(TAGE_FWD_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
-	  -Irtl/include lint/sbp.vlt $(TAGE_FWD_SRCS) --top-module tb_sbp_tage_fwd \
-	  --Mdir $(TAGE_FWD_DIR) -o Vtb_sbp_tage_fwd > $(TAGE_FWD_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(TAGE_FWD_DIR)/build.log; exit 1; }
-	@for seed in 1 2; do \
-	  echo "unit_tage_fwd: seed $$seed"; \
-	  $(TAGE_FWD_DIR)/Vtb_sbp_tage_fwd +verilator+rand+reset+2 $(call cov_file,unit_tage_fwd.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
-	done
+	$(call unit_tb,unit_tage_fwd,tb_sbp_tage_fwd,$(TAGE_FWD_SRCS),1 2,--timescale 1ns/1ps,+verilator+seed+$$seed +seed=$$seed)
 
 # Value in-flight record against a model of its update rules
-VP_RECORD_DIR  := build/mutants/unit_vp_record$(COV_SUFFIX)
 VP_RECORD_SRCS := rtl/pkg/sbp_pkg.sv rtl/pkg/sbp_vp_pkg.sv rtl/core/sbp_vp_record.sv dv/mutants/tb_sbp_vp_record.sv
 
 TESTS += unit_vp_record
 
 .PHONY: test-unit_vp_record
 test-unit_vp_record:
-	@echo "unit_vp_record: building in $(VP_RECORD_DIR)"
-	@mkdir -p $(VP_RECORD_DIR)
-	$(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON $(COV_FLAGS) \
-	  --x-initial unique --x-assign unique --timescale 1ns/1ps $(TB_BUILD) \
-	  -Irtl/include lint/sbp.vlt $(VP_RECORD_SRCS) --top-module tb_sbp_vp_record \
-	  --Mdir $(VP_RECORD_DIR) -o Vtb_sbp_vp_record > $(VP_RECORD_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(VP_RECORD_DIR)/build.log; exit 1; }
-	@for seed in 1 2; do \
-	  echo "unit_vp_record: seed $$seed"; \
-	  $(VP_RECORD_DIR)/Vtb_sbp_vp_record +verilator+rand+reset+2 $(call cov_file,unit_vp_record.seed$${seed}) +verilator+seed+$$seed +seed=$$seed || exit 1; \
-	done
+	$(call unit_tb,unit_vp_record,tb_sbp_vp_record,$(VP_RECORD_SRCS),1 2,--timescale 1ns/1ps,+verilator+seed+$$seed +seed=$$seed)
