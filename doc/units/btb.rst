@@ -103,7 +103,7 @@ A way matches when the block was read, no sweep is running, its ``valid`` bit is
    * - ``rsp_o.target[s]``
      - Target of slot *s*.
    * - ``rsp_o.target_valid[s]``
-     - Slot *s* is valid and, for a far slot, its target-table entry confirmed.
+     - Slot *s* is valid and has a target. A near slot has a target when its ``near`` is not zero, and a far slot when its target-table entry confirms (see `Target formation`_). ``rsp_o.target[s]`` has no meaning when this bit is clear.
 
 Note that slots are not compacted. When slot 0 lies before the start offset and slot 1 does not, the answer has only ``slot[1].valid`` set.
 
@@ -111,6 +111,8 @@ Target formation
 ~~~~~~~~~~~~~~~~
 
 A near slot stores the signed halfword distance from the branch to its target, so the target is ``branch + 2 * sext(near)`` with ``branch = {window, offset, 1'b0}``. The reach is -4,096 to +4,094 bytes.
+
+A near slot whose ``near`` is zero has no target, and ``target_valid`` is clear for it whatever its kind. The update engine stores a distance of zero for a CFI that has no target yet, such as a return or a conditional branch that has never been taken. Without this rule such a slot would answer its own address as a valid target, and the pipeline would predict a return with an empty or disabled return stack, or a conditional that TAGE predicts taken, as a jump to itself. The cost is that a CFI whose target is its own address (a one-instruction loop) is never predicted taken and is mispredicted every time it is taken. The zero test is made on the stored ``near`` of every way in S3, in parallel with the tag match, and only its result passes through the way select.
 
 To keep a 48-bit adder out of S3, the target is split at bit 13. In S2, ``pc[47:13]``, ``pc[47:13] + 1`` and ``pc[47:13] - 1`` are computed once for the block. In S3, every way adds its slot's ``near`` to ``{pc[12:5], offset}`` in parallel with the tag match, which gives the low target bits ``[12:1]`` and a carry *c*. The upper bits are then chosen per slot:
 
@@ -223,7 +225,7 @@ Ports
 Assertions
 ----------
 
-The unit checks with concurrent assertions (``+define+SBP_ASSERT_ON``) that at most one way matches, that a miss answers way 0 and all-zero slots, that no macro is read for a lookup while ``cfg_i.en_btb`` is clear, that no grant is given on a bank or target-table bank that a lookup reads or during a sweep, that the update engine never offers one set in two buffer entries, that no hit is answered during a sweep, and that the sweep advances by one row a cycle and ends after row 255.
+The unit checks with concurrent assertions (``+define+SBP_ASSERT_ON``) that at most one way matches, that a miss answers way 0 and all-zero slots, that no macro is read for a lookup while ``cfg_i.en_btb`` is clear, that no grant is given on a bank or target-table bank that a lookup reads or during a sweep, that the update engine never offers one set in two buffer entries, that no hit is answered during a sweep, that a near slot never answers its own address as a valid target, and that the sweep advances by one row a cycle and ends after row 255.
 
 Buffered rows
 -------------
@@ -235,4 +237,4 @@ A row that the update engine is filling is not offered yet, so a lookup of that 
 Verification
 ------------
 
-The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read, lookup read report (``lookup``, ``row`` and ``data`` of ``bank_rdata_o``) and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero.
+The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read, lookup read report (``lookup``, ``row`` and ``data`` of ``bank_rdata_o``) and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero. One random slot in eight is written with a distance of zero. A directed case then writes rows that pair a zero-distance near slot of each kind with a non-zero one, in both slot positions and from several start offsets, and checks that only the non-zero slot answers a target.

@@ -273,6 +273,7 @@ module sbp_btb
   logic       [             BtbWays-1:0]               way_match;
   logic       [             BtbWays-1:0]               way_first;
   low_t       [             BtbWays-1:0][NumSlots-1:0] way_low;
+  logic       [             BtbWays-1:0][NumSlots-1:0] way_near_set;
   upper_sel_e [             BtbWays-1:0][NumSlots-1:0] way_upper_sel;
   logic       [LowWidth-OffsetWidth-1:0]               window_low;
 
@@ -292,6 +293,9 @@ module sbp_btb
       assign sum = {1'b0, window_low, s3_line_q[w].slot[s].offset} + {1'b0, near};
       assign way_low[w][s] = sum[LowWidth-1:0];
 
+      // A near distance of zero marks a slot stored without a target
+      assign way_near_set[w][s] = near != '0;
+
       always_comb begin
         way_upper_sel[w][s] = UPPER_SAME;
         if (near[BtbNearWidth-1] && !sum[LowWidth]) begin
@@ -309,6 +313,7 @@ module sbp_btb
   btb_slot_t  [   NumSlots-1:0] hit_slot;
   hints_t                       hit_hints;
   low_t       [   NumSlots-1:0] hit_low;
+  logic       [   NumSlots-1:0] hit_near_set;
   upper_sel_e [   NumSlots-1:0] hit_upper_sel;
   logic       [WayIdxWidth-1:0] hit_way_idx;
   logic                         hit;
@@ -320,6 +325,7 @@ module sbp_btb
     hit_slot      = '0;
     hit_hints     = '0;
     hit_low       = '0;
+    hit_near_set  = '0;
     hit_upper_sel = {NumSlots{UPPER_SAME}};
     hit_way_idx   = '0;
     for (int unsigned w = 0; w < BtbWays; w++) begin
@@ -327,6 +333,7 @@ module sbp_btb
         hit_slot      = s3_line_q[w].slot;
         hit_hints     = s3_line_q[w].hints;
         hit_low       = way_low[w];
+        hit_near_set  = way_near_set[w];
         hit_upper_sel = way_upper_sel[w];
         hit_way_idx   = WayIdxWidth'(w);
       end
@@ -363,7 +370,7 @@ module sbp_btb
         rsp_o.target_valid[s] = rsp_o.slot[s].valid && far_hit;
       end else begin
         rsp_o.target[s]       = {upper, hit_low[s], 1'b0};
-        rsp_o.target_valid[s] = rsp_o.slot[s].valid;
+        rsp_o.target_valid[s] = rsp_o.slot[s].valid && hit_near_set[s];
       end
     end
   end
@@ -404,7 +411,20 @@ module sbp_btb
   end
 `endif
 
+`ifdef SBP_ASSERT_ON
+  // Check that no near slot answers its own address as a target
+  for (genvar s = 0; s < NumSlots; s++) begin : g_self_assert
+    logic self_target;
+
+    assign self_target = rsp_o.target_valid[s] && !rsp_o.slot[s].far &&
+        rsp_o.target[s] == {s3_pc_q[VaWidth-1:WindowLsb], rsp_o.slot[s].offset, 1'b0};
+
+    `SBP_ASSERT_NEVER(NearTargetNotSelf_A, self_target)
+  end
+`endif
+
   `SBP_COVER(FarTargetHit_C, rsp_o.target_valid[0] && rsp_o.slot[0].far)
+  `SBP_COVER(NearNoTarget_C, rsp_o.slot[0].valid && !rsp_o.slot[0].far && !rsp_o.target_valid[0])
   `SBP_COVER(SweepRestart_C, sweep_busy_q && sweep_req_i)
 
 endmodule

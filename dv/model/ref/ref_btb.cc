@@ -93,15 +93,17 @@ void RefBtb::evaluate_s3() {
     BtbSlot entry = way.slot[slot];
     if (entry.offset < start) entry.valid = false;
     rsp_.slot[slot] = entry;
-    bool confirmed = true;
+    bool has_target = false;
     if (entry.far) {
       const TgtEntry &far = s3_.tgt[slot];
-      confirmed = s3_.tgt_read && far.valid && far.tag == tgt_tag;
+      has_target = s3_.tgt_read && far.valid && far.tag == tgt_tag;
       rsp_.target[slot] = (far.target << 1) & VaMask;
     } else {
+      // A zero distance marks a CFI with no target yet, such as a return
+      has_target = entry.near != 0;
       rsp_.target[slot] = near_target(s3_.pc, entry.offset, entry.near);
     }
-    if (entry.valid && confirmed) rsp_.target_valid |= static_cast<uint8_t>(1u << slot);
+    if (entry.valid && has_target) rsp_.target_valid |= static_cast<uint8_t>(1u << slot);
   }
 }
 

@@ -142,6 +142,7 @@ module tb_sbp_btb;
   int hits_seen;
   int far_seen;
   int near_seen;
+  int near_zero_seen;
   int reads_checked;
 
   task automatic check(string what, logic [63:0] actual, logic [63:0] expected);
@@ -200,9 +201,10 @@ module tb_sbp_btb;
         target = {s3_exp.tgt[s].target, 1'b0};
         if (target_valid) far_seen++;
       end else begin
-        target_valid = slot_valid;
+        target_valid = slot_valid && way.slot[s].near != '0;
         target = ref_near_target(s3_exp.pc, way.slot[s].offset, way.slot[s].near);
         if (target_valid) near_seen++;
+        if (slot_valid && way.slot[s].near == '0) near_zero_seen++;
       end
       check("rsp.target_valid", 64'(rsp.target_valid[s]), 64'(target_valid));
       if (target_valid) begin
@@ -251,14 +253,14 @@ module tb_sbp_btb;
       way.slot[s].kind  = cfi_kind_e'($urandom_range(6, 1));
       way.slot[s].rvc   = 1'($urandom);
       way.slot[s].far   = ($urandom_range(3) == 0);
-      way.slot[s].near  = 12'($urandom);
+      way.slot[s].near  = ($urandom_range(7) == 0) ? '0 : 12'($urandom);
     end
     way.hints = hints_t'(4'($urandom));
     return way;
   endfunction
 
   // Place a window in its set without duplicating a tag
-  function automatic logic [BtbLineBits-1:0] install(va_t pc);
+  function automatic logic [BtbLineBits-1:0] place(va_t pc, btb_way_t entry);
     logic [BtbLineBits-1:0] line;
     int bank;
     int row;
@@ -272,9 +274,17 @@ module tb_sbp_btb;
       way = way_of(line, w);
       if (way.valid && way.tag == ref_btb_tag(pc)) target_way = w;
     end
-    line[target_way*BtbWayBits+:BtbWayBits] = random_way(pc);
+    line[target_way*BtbWayBits+:BtbWayBits] = entry;
     return line;
   endfunction
+
+  function automatic logic [BtbLineBits-1:0] install(va_t pc);
+    return place(pc, random_way(pc));
+  endfunction
+
+  // Lookup of a directed case, taken instead of a random one when set
+  logic directed_on;
+  va_t  directed_pc;
 
   // Start the pipeline shift for a new cycle
   task automatic drive_lookup();
@@ -295,6 +305,15 @@ module tb_sbp_btb;
     ctrl = '0;
     ctrl.kill_s1 = ($urandom_range(19) == 0);
     ctrl.kill_s2 = ($urandom_range(19) == 0);
+    if (directed_on) begin
+      pc = directed_pc;
+      lookup.valid = 1'b1;
+      lookup.pc = pc;
+      lookup.en.btb = 1'b1;
+      lookup.en.tgt = 1'b1;
+      cfg.en_btb = 1'b1;
+      ctrl = '0;
+    end
 
     fresh.valid = !ctrl.kill_s1;
     fresh.read = lookup.valid && lookup.en.btb && cfg.en_btb && sweep_left == 0;
@@ -503,7 +522,7 @@ module tb_sbp_btb;
       idle.valid = 1'b0;
       shift_pipeline(idle, 1'b0);
     end
-    drive_forwarding(lookups);
+    drive_forwarding(lookups && !directed_on);
     apply_forwarding();
     if (requests) drive_requests(allow_writes);
     sweep_req = sweep_now;
@@ -511,6 +530,96 @@ module tb_sbp_btb;
     check_cycle(sweep_now);
     @(posedge clk);
     #1;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Zero-distance slots
+  //--------------------------------------------------------------------------
+
+  int zero_checked;
+
+  // Pair a zero-distance near slot with a near slot that has a target
+  function automatic btb_way_t zero_pair_way(va_t pc, cfi_kind_e kind, int zero_slot);
+    btb_way_t way;
+    way = '0;
+    way.valid = 1'b1;
+    way.tag = ref_btb_tag(pc);
+    way.slot[0].offset = 4'(int'(kind) + 2);
+    way.slot[1].offset = 4'(int'(kind) + 7);
+    for (int s = 0; s < NumSlots; s++) begin
+      way.slot[s].valid = 1'b1;
+      way.slot[s].kind  = kind;
+      way.slot[s].rvc   = 1'($urandom);
+      way.slot[s].near  = 12'($urandom_range(4095, 1));
+    end
+    way.slot[zero_slot].near = '0;
+    way.hints.has_cond = (kind == CFI_COND);
+    way.hints.has_ind = (kind == CFI_IND || kind == CFI_ICALL);
+    return way;
+  endfunction
+
+  // Check one S3 answer of the directed case against the written way
+  task automatic check_zero_pair(va_t pc, btb_way_t way, int zero_slot);
+    logic [3:0] start;
+    start = pc[4:1];
+    check("zero pair rsp.hit", 64'(rsp.hit), 64'(1));
+    for (int s = 0; s < NumSlots; s++) begin
+      logic slot_valid;
+      slot_valid = way.slot[s].offset >= start;
+      check("zero pair rsp.slot.valid", 64'(rsp.slot[s].valid), 64'(slot_valid));
+      if (s == zero_slot) begin
+        check("zero pair target_valid of the zero slot", 64'(rsp.target_valid[s]), 64'(0));
+        if (slot_valid) zero_checked++;
+      end else begin
+        check("zero pair target_valid of the other slot", 64'(rsp.target_valid[s]),
+              64'(slot_valid));
+        if (slot_valid) begin
+          check("zero pair rsp.target", 64'(rsp.target[s]), 64'(ref_near_target(
+                pc, way.slot[s].offset, way.slot[s].near)));
+        end
+      end
+    end
+  endtask
+
+  // Write each pair through the bank port, then look it up from several starts
+  task automatic run_zero_pairs();
+    for (int k = int'(CFI_COND); k <= int'(CFI_ICALL); k++) begin
+      for (int zero_slot = 0; zero_slot < NumSlots; zero_slot++) begin
+        va_t            pc;
+        btb_way_t       way;
+        int             bank;
+        logic     [3:0] starts[4];
+
+        pc   = pool[(k-1)*NumSlots+zero_slot];
+        way  = zero_pair_way(pc, cfi_kind_e'(k), zero_slot);
+        bank = set_of(pc) % BtbBanks;
+
+        // Let earlier requests finish, then write the row
+        run_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+        run_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+        bank_req[bank] = '{
+            valid: 1'b1,
+            write: 1'b1,
+            row: 8'(set_of(pc) / BtbBanks),
+            wdata: place(pc, way)
+        };
+        run_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+
+        starts[0] = 4'd0;
+        starts[1] = way.slot[0].offset;
+        starts[2] = way.slot[0].offset + 4'd1;
+        starts[3] = way.slot[1].offset;
+        foreach (starts[i]) begin
+          directed_on = 1'b1;
+          directed_pc = {pc[47:5], starts[i], 1'b0};
+          run_cycle(1'b1, 1'b0, 1'b0, 1'b0);
+          directed_on = 1'b0;
+          run_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+          check_zero_pair(directed_pc, way, zero_slot);
+        end
+        run_cycle(1'b0, 1'b0, 1'b0, 1'b0);
+      end
+    end
   endtask
 
   //--------------------------------------------------------------------------
@@ -540,6 +649,10 @@ module tb_sbp_btb;
     tgt_read_due = '0;
     snoop_due = '0;
     snoops_checked = 0;
+    near_zero_seen = 0;
+    zero_checked = 0;
+    directed_on = 1'b0;
+    directed_pc = '0;
     bank_done = '0;
     tgt_done = '0;
     s1_exp.valid = 1'b0;
@@ -569,6 +682,11 @@ module tb_sbp_btb;
                  near_seen, far_seen);
       end
     end
+
+    $display("test: near slots with a distance of zero answer no target");
+    run_zero_pairs();
+    $display("  %0d zero-distance slots checked in the directed case, %0d by the model so far",
+             zero_checked, near_zero_seen);
 
     $display("test: sweep request under traffic");
     run_cycle(1'b1, 1'b1, 1'b1, 1'b1);
@@ -605,9 +723,11 @@ module tb_sbp_btb;
     $display("tb_sbp_btb: %0d lookups took a buffered row", forwarded);
     $display("tb_sbp_btb: %0d lookup reads reported with their row", snoops_checked);
     if (hits_seen < 1000 || near_seen < 500 || far_seen < 100 || reads_checked < 2000 ||
-        forwarded < 500 || snoops_checked < 2000) begin
+        forwarded < 500 || snoops_checked < 2000 || near_zero_seen < 100 || zero_checked < 36) begin
       $display("ERROR: too little coverage: %0d hits, %0d near, %0d far, %0d reads, %0d snoops",
                hits_seen, near_seen, far_seen, reads_checked, snoops_checked);
+      $display("ERROR: %0d zero-distance slots checked by the model, %0d in the directed case",
+               near_zero_seen, zero_checked);
       errors++;
     end
     $display("tb_sbp_btb: %0d checks, %0d errors, %0d hits, %0d near, %0d far, %0d reads", checks,
