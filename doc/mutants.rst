@@ -697,7 +697,7 @@ Mutants 09 and 10 showed that the ITTAGE testbench compares ``rsp_o.target`` and
 
 Mutant 15 showed that the TAGE testbench then kept ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
 
-Mutant 20 sets ``mask_owner_valid`` in every cycle. It was proved equivalent while the mask port's owner was found by a priority search, because the signal then only gated ``tage_ready`` when no buffer hit. Since the lane PCs are compared pairwise and a one-hot owner selects the result, the mutant stops every allocation that hits, and ``unit_upd`` kills it through the drain assertion ``UpdDrained_A``, so it was taken off ``dv/mutants/equivalent.tsv``.
+Mutant 20 sets ``mask_owner_valid`` in every cycle. It was proved equivalent while the mask port's owner was found by a priority search, because the signal then only gated ``tage_ready`` when no buffer hit. Since the lane PCs are compared pairwise and a one-hot owner selects the result, the mutant stops every allocation that hits, and ``unit_upd`` kills it through the drain assertion ``UpdDrained_A``, so it was taken off ``dv/mutants/equivalent.tsv``. Its line is gone since the mask port became the install pulse to the presence filter, with no start PC and no owner, so the row was removed.
 
 Mutant 37 sets the default of ``known_slot`` in the update engine's decode to all ones. Every read of ``known_slot[i]`` is qualified by ``known[i]``, and ``known[i]`` is set only together with a new ``known_slot[i]``, so the default is never seen. ``unit_upd`` passed on it, and the Yosys equivalence passes prove every output of ``sbp_upd_decode`` equal with ``known_slot`` left unmatched (35 s).
 

@@ -506,11 +506,11 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - None. Every input is free, including the grants and read data of every bank.
    * - ``upd_wait``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
-     - In a quiet cycle (no record, no sweep and no bank request left without a grant), a lane waits at most 10 cycles on its current operation before it applies it, and the BTB lane at most 11 (``LaneWait_A``). Cycles in which a TAGE allocation waits for the micro-BTB mask port are not counted.
+     - In a quiet cycle (no record, no sweep and no bank request left without a grant), a lane waits at most 10 cycles on its current operation before it applies it, and the BTB lane at most 11 (``LaneWait_A``).
      - None.
    * - ``upd_drain``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
-     - After 13 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``), and a buffer row reads or waits only while its lane has a queued operation or an ageing pass (``RowsFillForWork_A``), and ``busy_o`` is set while any buffer row reads, waits or writes back (``RowsNeedWork_A``). The helper properties that make these inductive are proved with them: the queue's lane pointers and pending bits, the time each lane has spent in the quiet run, at most two allocations per record and a mask port wait for each allocation applied, the slots drained one a cycle once no lane has work, and the keys of the reading rows. The properties of ``upd_once`` are proved again here.
+     - After 12 *D* + 2 quiet cycles in a row the queue is empty (``UpdDrained_A``), and a buffer row reads or waits only while its lane has a queued operation or an ageing pass (``RowsFillForWork_A``), and ``busy_o`` is set while any buffer row reads, waits or writes back (``RowsNeedWork_A``). The helper properties that make these inductive are proved with them: the queue's lane pointers and pending bits, the time each lane has spent in the quiet run, the slots drained one a cycle once no lane has work, and the keys of the reading rows. The properties of ``upd_once`` are proved again here.
      - ``LaneWait_A``, proved by ``upd_wait``.
    * - ``upd_rows_cover``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
@@ -518,7 +518,7 @@ Each proof instantiates the unit in a harness under ``dv/formal/`` that leaves e
      - None.
    * - ``upd_drain_cover``
      - ``sbp_upd``, queue of 2, 2 buffer rows per lane
-     - Reaches the end of a quiet run of 13 *D* + 2 cycles that starts with a full queue and every buffer row valid (``UpdFullDrain_C``).
+     - Reaches the end of a quiet run of 12 *D* + 2 cycles that starts with a full queue and every buffer row valid (``UpdFullDrain_C``).
      - None.
 
 The ``abc pdr`` proofs are unbounded. ``upd_wait`` and ``upd_drain`` are k-induction proofs by ``smtbmc`` with yices, which are unbounded as well. The base case checks every trace from reset up to the depth, and the induction step shows that the properties, once they have held for that many cycles in a row from any state, hold in the next. ``upd_wait`` needs 9 cycles and ``upd_drain`` 2. The two cover runs are bounded searches by ``smtbmc`` with yices, and a cover passes when it is reached. The table gives the engine, the size of each model as SymbiYosys hands it to the engine (an AIG for ``abc``, Yosys cells for ``smtbmc``) and the processor time of each proof in one run of ``make formal`` on a machine shared with other jobs. That run ended with ``9 passed, 0 failed`` after 1,291 s of processor time.
@@ -564,7 +564,7 @@ The ``abc pdr`` proofs are unbounded. ``upd_wait`` and ``upd_drain`` are k-induc
      - 4,066 state bits, 59,269 cells
      - 181 s
    * - ``upd_drain_cover``
-     - cover, step 39 only
+     - cover, step 37 only
      - 4,072 state bits, 59,429 cells
      - 453 s
 
@@ -615,9 +615,9 @@ The update engine proofs run on the whole of ``sbp_upd`` with all thirteen lanes
 
 ``upd_wait`` and ``upd_drain`` replace the contents of the buffer rows and the results of the apply functions with free values (the Yosys ``abstract`` command). An apply can then leave its row dirty or clean, a BTB apply can queue a far-target write on either bank, and an allocation can succeed or fail, in any cycle. This only adds behaviour, so both proofs hold for the design, but they say nothing about the contents that are written, which the unit testbench checks. Both are closed by k-induction with ``smtbmc`` and yices. On the shared machine, ``abc pdr`` with the abstraction had not closed the drain property after 12 minutes on the clock, nor the row property after 15 minutes.
 
-The drain bound is proved in two steps. ``upd_wait`` proves the wait of each lane on its current operation, which needs an induction over 9 cycles. ``upd_drain`` assumes these waits and counts, for each lane over the current quiet run, the operations it has applied, the quiet cycles it has waited on its current operation and its waits for the mask port. A lane has at most *D* operations, and it waits for the mask port only in a cycle in which a lower lane applies an allocation, of which the queued records hold at most two each. A lane therefore has no operation left once the run has lasted 13 *D* quiet cycles, and the slots then drain one a cycle, so the queue is empty after 14 *D* quiet cycles, which equals the bound of 13 *D* + 2 for *D* = 2. For a deeper queue this counting gives more than the bound of the update engine chapter, so the bound is proved for *D* = 2 only. Each of these counts is a property of the checker, and all of them hold together by induction over 2 cycles.
+The drain bound is proved in two steps. ``upd_wait`` proves the wait of each lane on its current operation, which needs an induction over 9 cycles. ``upd_drain`` assumes these waits and counts, for each lane over the current quiet run, the operations it has applied and the quiet cycles it has waited on its current operation. A lane has at most *D* operations, so it has none left once the run has lasted 12 *D* quiet cycles, and the slots then drain one a cycle, so the queue is empty after 13 *D* quiet cycles, which equals the bound of 12 *D* + 2 for *D* = 2. For a deeper queue this counting gives more than the bound of the update engine chapter, so the bound is proved for *D* = 2 only. Each of these counts is a property of the checker, and all of them hold together by induction over 2 cycles.
 
-The two cover runs have no abstraction, so their traces are ones the design can run. ``upd_rows_cover`` finds the queue full with all 26 buffer rows valid at step 11 from reset, the earliest step, and ``upd_drain_cover`` finds a quiet run of 28 cycles that starts in such a state and ends at step 39. These states are in reach of the harness, and ``upd_drain``, being unbounded, covers every drain from them, with or without dirty rows and queued far-target writes.
+The two cover runs have no abstraction, so their traces are ones the design can run. ``upd_rows_cover`` finds the queue full with all 26 buffer rows valid at step 11 from reset, the earliest step, and ``upd_drain_cover`` finds a quiet run of 26 cycles that starts in such a state and ends at step 37. These states are in reach of the harness, and ``upd_drain``, being unbounded, covers every drain from them, with or without dirty rows and queued far-target writes.
 
 The proofs leave these cases out:
 

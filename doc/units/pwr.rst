@@ -64,9 +64,9 @@ In S1 the filter computes, for each table *t*, the index ``tage_idx(t, pc, folds
 
 #. A way of the filter set at that index is valid and its stored bit equals ``tag[0]``.
 #. A valid row of the update engine's write-back buffer for table *t* (``upd_fwd.tage[t][e]``) has that index, and one of its two ways is valid with the full 12-bit tag.
-#. The update engine installs an entry in table *t* in this cycle (``ubtb_mask_set.valid`` and ``ubtb_mask_set.set_mask[t]``).
+#. The update engine installs an entry in table *t* in this cycle (``tage_install.valid`` and ``tage_install.set_mask[t]``).
 
-Rule 3 covers an allocation that reaches the write-back buffer at the end of the lookup's S1 cycle, because S2 takes the buffered row over the macro row. A table with ``present[t]`` clear holds no valid way with the lookup's tag, neither in the macro nor in the buffer, so reading it would miss. The filter never clears a bit that could have hit, so it changes no prediction. ``sbp_pwr_filter`` asserts this for the buffer: a table skipped in S1 has no valid buffered row in S2 with the lookup's index and a way with its tag. The update engine raises ``ubtb_mask_set`` in the cycle in which the write-back buffer applies the allocation, so the lookup of that cycle reads the table.
+Rule 3 covers an allocation that reaches the write-back buffer at the end of the lookup's S1 cycle, because S2 takes the buffered row over the macro row. A table with ``present[t]`` clear holds no valid way with the lookup's tag, neither in the macro nor in the buffer, so reading it would miss. The filter never clears a bit that could have hit, so it changes no prediction. ``sbp_pwr_filter`` asserts this for the buffer: a table skipped in S1 has no valid buffered row in S2 with the lookup's index and a way with its tag. The update engine raises ``tage_install`` in the cycle in which the write-back buffer applies the allocation, so the lookup of that cycle reads the table.
 
 The filter is written in these cases:
 

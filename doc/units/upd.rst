@@ -47,9 +47,9 @@ Ports
    * - ``fwd_o``
      - out
      - Rows held in the write-back buffers (``upd_fwd_t``).
-   * - ``ubtb_mask_set_o``
+   * - ``tage_install_o``
      - out
-     - Tagged tables that received an allocation for a block start PC.
+     - Pulse: tagged tables in which an allocation was applied and counted as allocated (see `Install pulse`_).
    * - ``busy_o``
      - out
      - The engine holds work that needs its clock in a cycle without a record (see `Busy output`_).
@@ -100,7 +100,7 @@ Parameters
 
 ``TageLanes`` (1 to 8) builds lanes for the first ``TageLanes`` tagged tables only. The work of every other tagged table is discarded and counted in ``perf_discard_o``, as for a disabled table, and its bank requests and rows on ``fwd_o`` stay invalid. It exists for layout at a reduced size, not for use in the design.
 
-The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (about 35,900 cells). The table gives the cells of a generic Yosys synthesis (``read_slang`` with the top parameters, then ``synth -top sbp_upd`` and ``stat``), which is not the ASAP7 flow.
+The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (about 35,900 cells). The table gives the cells of a generic Yosys synthesis (``read_slang`` with the top parameters, then ``synth -top sbp_upd`` and ``stat``), which is not the ASAP7 flow. These counts were measured while the engine still stored a start PC in every queue slot for the micro-BTB mask port, and have not been measured since the port became the install pulse.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +135,7 @@ The unit is laid out at ``QueueDepth`` 4, ``BufferRows`` 2 and ``TageLanes`` 4 (
      - 4
      - 35,930
 
-The buffer rows hold most of the cells, so the queue and rows alone cannot bring the unit under 40,000 cells, and the tagged lanes are cut as well. The reduced unit keeps the structure of every path class. Each lane still has two rows, so the victim choice, the limit of two fills, the eviction mark and the request priority over rows are built. The BTB lane keeps its four banks, its 256-bit rows and the far-target queues that hold up its apply, so the worst path of the unit (``sweep_busy_i.btb`` through the flush and the bank requests to ``perf_sram_rd_o``) keeps its logic. The queue keeps the per-slot storage, the search for each lane's next slot and the head copies, and the mask port keeps four lanes with the owner choice and the pairwise PC compare in front of the install pulse. Each of these chains is shorter than at full size, where they cover four rows, 16 slots and eight lanes, so the reduced layout measures the paths of one lane and of the queue, not the full depth of those chains.
+The buffer rows hold most of the cells, so the queue and rows alone cannot bring the unit under 40,000 cells, and the tagged lanes are cut as well. The reduced unit keeps the structure of every path class. Each lane still has two rows, so the victim choice, the limit of two fills, the eviction mark and the request priority over rows are built. The BTB lane keeps its four banks, its 256-bit rows and the far-target queues that hold up its apply, so the worst path of the unit (``sweep_busy_i.btb`` through the flush and the bank requests to ``perf_sram_rd_o``) keeps its logic. The queue keeps the per-slot storage, the search for each lane's next slot and the head copies. Each of these chains is shorter than at full size, where they cover four rows and 16 slots, so the reduced layout measures the paths of one lane and of the queue, not the full depth of those chains.
 
 RTL structure
 -------------
@@ -147,7 +147,7 @@ RTL structure
    * - Module
      - Contents
    * - ``sbp_upd``
-     - Intake checks and pulses, the far-target write queues, one write-back buffer per lane, the micro-BTB mask port, usefulness ageing, ``busy_o`` and the read count
+     - Intake checks and pulses, the far-target write queues, one write-back buffer per lane, the install pulse, usefulness ageing, ``busy_o`` and the read count
    * - ``sbp_upd_decode``
      - Decode of a record into one operation per table and the tables that have work (see `Table updates`_)
    * - ``sbp_upd_queue``
@@ -194,13 +194,12 @@ The slots form a circular queue. A slot is freed at its head: in a cycle where t
 Drain bound
 ~~~~~~~~~~~
 
-Let cycle *c* be the first of a run of cycles without a record, without a lookup on any bank of the BTB, far-target, bimodal, TAGE and ITTAGE tables, and without a sweep. The queue is then empty at the start of cycle *c* + 13 *D* + 2 at the latest (210 cycles for *D* = 16). The bound holds because every bank request is granted in the cycle it is raised:
+Let cycle *c* be the first of a run of cycles without a record, without a lookup on any bank of the BTB, far-target, bimodal, TAGE and ITTAGE tables, and without a sweep. The queue is then empty at the start of cycle *c* + 12 *D* + 2 at the latest (194 cycles for *D* = 16). The bound holds because every bank request is granted in the cycle it is raised:
 
 * A lane applies its current operation at most 10 cycles after the operation became current. This covers fills already under way, marking and writing back a dirty victim, taking the row, its read (a lower-numbered reading row of the same bank goes first), the install and the apply. The number of buffer rows does not enter, because an operation needs at most one write-back and one fill.
 * The BTB lane waits at most one cycle for room in the far-target queues, because each queue then writes one entry a cycle and an apply adds at most one.
-* A TAGE allocation that waits for the micro-BTB mask port lets a lower-numbered lane apply an allocation in each cycle it waits. A record allocates in at most two tables, so a lane waits at most 2 *D* such cycles.
 
-Every lane has therefore applied its at most *D* operations within 12 *D* + 1 cycles, and the slots are freed one per cycle from the head after that. The bound is for the queue slots alone. Far-target writes still queued then drain at one a cycle per bank, usefulness ageing goes on without a slot, and dirty rows stay in the buffers until they are evicted.
+No other operation waits once its row is valid. Every lane has therefore applied its at most *D* operations within 11 *D* + 1 cycles, and the slots are freed one per cycle from the head after that. The bound is for the queue slots alone. Far-target writes still queued then drain at one a cycle per bank, usefulness ageing goes on without a slot, and dirty rows stay in the buffers until they are evicted.
 
 Lanes
 -----
@@ -211,7 +210,7 @@ A buffer row is *empty*, *reading* (fill pending), *waiting* (read granted, data
 
 In every cycle the lane does the following, all from the state at the start of the cycle:
 
-1. **Apply.** When a valid row holds the current key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. A TAGE allocation is ready only when it holds the micro-BTB mask port (see `Micro-BTB mask`_). Every other operation is always ready.
+1. **Apply.** When a valid row holds the current key and the operation is ready, the new row is computed and written back into the buffer. The row becomes dirty if its contents changed and moves to the front of the replacement order. The operation is done, and its pending bit clears at the end of the cycle. The BTB lane is ready when neither far-target write queue is full. Every other operation, a TAGE allocation included, is always ready.
 2. **Miss.** The current operation *misses* when no row holds its key in any state and fewer than two rows are reading or waiting, and a fill is then started for its key. When the current operation does not miss, a fill is started for the next key under the same conditions, provided the two keys differ.
 3. **Row choice.** A fill takes the lowest-numbered empty row. Without an empty row, the candidate is the least recent valid row that does not hold the current key. A clean candidate is taken and its contents are dropped. A dirty candidate is marked for eviction, unless a row is already marked, and the fill is tried again in a later cycle. A taken row enters the reading state with the new key. At most one fill is started per cycle.
 4. **Requests.** Each bank gets at most one request. A row marked for eviction writes its contents back, and it takes precedence over a reading row of the same bank. Of two reading rows on one bank, the lower-numbered row goes first.
@@ -320,10 +319,23 @@ An allocation in table *t* first looks for a way with tag ``meta.tage.tag[t]``. 
 
 Operations go to the row of ``meta.tage.idx[t]``. A table gets an operation only when some step or an allocation is collected for it.
 
-Micro-BTB mask
-~~~~~~~~~~~~~~
+Install pulse
+~~~~~~~~~~~~~
 
-When an allocation is applied and counts as allocated, ``ubtb_mask_set_o`` is asserted in that cycle with the record's start PC and a bit for each such table. Only one start PC can be sent per cycle. Among the TAGE lanes whose current operation is an allocation with its row valid in the buffer, the lowest-numbered table owns the port. Lanes whose record has the same start PC may apply with it, and the other allocation lanes wait for a later cycle. A failed allocation sets no bit. The start PCs of every pair of TAGE lanes are compared from the queue heads in parallel with the buffer lookups, and the owner picks its row of the comparison. The install pulse to the presence filter therefore waits for the buffer hits and not for a compare behind them.
+``tage_install_o`` (``tage_install_t``) tells the presence filter of the power unit which tagged tables gained an entry in the cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - Set when any bit of ``set_mask`` is set.
+   * - ``set_mask``
+     - Bit *t* is set when the lane of table *t* applies an allocation in this cycle and the allocation counts as allocated.
+
+Each TAGE lane applies its allocation when the row is valid in its buffer, independently of the other lanes, so the bits of several tables can be set in one cycle. A failed allocation sets no bit, and neither does any other operation. The pulse comes in the cycle in which the allocation changes the buffered row, which the presence filter relies on (see the power chapter, Presence filter).
 
 Usefulness ageing
 ~~~~~~~~~~~~~~~~~
@@ -383,7 +395,7 @@ Verification
    * - agemark
      - A TAGE sweep, then 256 failing allocations, with only one set of table 0 useful: the set that is least recent in the buffer when the last set of the pass misses (set 507 at four rows). That miss marks its dirty row for eviction, and lookups of the last set's macro row then hold its bank. A record for the marked set applies to the marked row and moves it to the front, and the last set takes a clean row, which it fills from the lookups' reads. Every pass must end with the mark still set. Twenty cycles later the lookups stop, and the row must be written back to its macro and ``busy_o`` must fall.
    * - final
-     - 1,000 mixed records, then the micro-BTB mask sets are compared per start PC and table.
+     - 1,000 mixed records, then the install pulses of each table are counted and compared with the allocations that the reference counts as allocated.
    * - reset
      - Reset after 300 of 600 back-to-back records, with records continuing through the reset and in the first cycle after it. The testbench stands in for the post-reset sweep by loading fresh contents into the memories and the reference while the engine is in reset.
 
@@ -391,7 +403,7 @@ The engine takes its clock through ``sbp_clock_gate``, enabled only in reset and
 
 Without the row term in ``busy_o``, seed 1 fails in the agemark phase. The clock stops while the marked row still requests its bank, and the testbench reports it in every stopped cycle from 536,565 ns on. The row is never written back, its macro row differs from the reference, and ``RowsNeedWork_A`` fails at 566,775 ns, when the next record clocks the engine again.
 
-In every cycle the testbench compares the number of flags set in ``perf_sram_rd_o`` with the number of read requests its bank models grant. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 13 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 48 cycles against a bound of 210.
+In every cycle the testbench compares the number of flags set in ``perf_sram_rd_o`` with the number of read requests its bank models grant, and checks that ``tage_install_o.valid`` is set exactly when a bit of ``set_mask`` is. It also checks the drain bound: from the first cycle without a record, a lookup or a sweep, the queue must be empty within 12 *D* + 2 cycles. The longest drain on seeds 1 to 6 was 48 cycles against a bound of 194.
 
 ``make formal`` proves the drain bound for *D* = 2 with two buffer rows per lane, for runs of any length (``upd_wait`` and ``upd_drain``), together with the rule for reading and waiting rows (``RowsFillForWork_A``) and the rule that ``busy_o`` is set while any row reads, waits or writes back (``RowsNeedWork_A``), and reaches a drain that starts with a full queue and every row valid (``upd_rows_cover`` and ``upd_drain_cover``). ``RowsNeedWork_A`` follows from the row term of ``busy_o``, so its proof guards that term and needs no deeper invariant. The case that makes the term necessary is reached by the agemark phase, not by the proof. The formal section of the verification chapter describes these proofs and what they leave out.
 
@@ -404,7 +416,7 @@ The testbench does not check the cycle in which an operation lands, only the fin
 Synthesis
 ~~~~~~~~~
 
-``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes. With the pairwise PC compare of the mask port, a run with ``SYNTH_CORES=2`` (synthesis step only) reports +635.1 ps on the same BTB path, which the change does not touch, and the install pulse (``ubtb_mask_set_o.valid``) rises from +698.4 ps to +828.0 ps.
+``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes. A later run with ``SYNTH_CORES=2`` (synthesis step only) reported +635.1 ps on the same BTB path and +828.0 ps on the install pulse, then named ``ubtb_mask_set_o.valid``. Both runs were made while the engine still had the micro-BTB mask port, with a start PC in every queue slot, an owner choice among the TAGE lanes and a compare of their start PCs, and the unit has not been synthesized since that logic was removed.
 
 Known limitations
 -----------------
@@ -413,6 +425,6 @@ Known limitations
 * A fill from a lookup read needs a lookup of the same row. A bank that lookups read every cycle at other rows (two blocks of a loop on one bank, for example) still leaves a fill waiting for a free bank cycle. A write-back of an evicted dirty row still needs a cycle in which no lookup reads the victim's bank, so a lane with no empty or clean row to replace waits for such a cycle before it can start a fill.
 * On commit ``e512665``, ``make test-top_zero_bubble`` dropped 136 of the 32,122 records of its loop program (4.2 per 1,000 blocks), around cycles 2,900 to 4,000 while the history of the loop settled. A run of that test with the long waits of each lane printed (a display added to a copy of the buffer) showed three waits of more than 100 cycles, all in TAGE lanes. In each, the four buffered rows were valid, dirty and on the one bank that the loop's lookups read in every cycle, so no eviction could be written back. In two of them the lookups read the wanted row in every cycle, so a fill from a lookup read would have succeeded had a row been free.
 * The first operation of a lane on a row that is not buffered, in a loop whose bank is busy 95% of the time, waits on average 20 cycles for each free bank cycle it needs (one for a write-back, one for the read). The hot phase therefore warms up before it measures.
-* The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 48 cycles, far below the bound of 210.
+* The drain bound is proved only at a queue of 2 slots with two buffer rows per lane. At queue depths 16, 4 and 2 with four rows it is checked in simulation by ``make test-unit_upd`` and ``make test-unit_upd_depths``, whose random phases reach drains of at most 48 cycles, far below the bound of 194.
 * ``TageLanes`` below 8 is simulated at 4 by ``make test-unit_upd_depths`` and not proved.
 * Timing has been checked after synthesis and after the floorplan step only, so no timing after placement exists for the unit.

@@ -64,7 +64,7 @@ module sbp_upd_formal
       .itt_bank_gnt_i   (itt_bank_gnt_i),
       .itt_bank_rdata_i (itt_bank_rdata_i),
       .fwd_o            (),
-      .ubtb_mask_set_o  (),
+      .tage_install_o   (),
       .busy_o           (),
       .perf_drop_o      (),
       .perf_discard_o   (),

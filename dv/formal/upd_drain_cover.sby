@@ -1,9 +1,9 @@
 # A drain from full buffers and a full queue, reached from reset
 #
-# Engine: bounded cover by smtbmc with yices, checked at step 39 only (skip 39,
-# depth 40). UpdFullDrain_C needs a full queue with every buffer row valid,
-# first reached at step 11 (upd_rows_cover.sby), and then the 28 quiet cycles
-# of the drain bound (13 D + 2 for D = 2), so step 39 is the first it can be
+# Engine: bounded cover by smtbmc with yices, checked at step 37 only (skip 37,
+# depth 38). UpdFullDrain_C needs a full queue with every buffer row valid,
+# first reached at step 11 (upd_rows_cover.sby), and then the 26 quiet cycles
+# of the drain bound (12 D + 2 for D = 2), so step 37 is the first it can be
 # reached in.
 #
 # Size as in upd_drain.sby (queue of 2 slots, 2 write-back buffer rows per
@@ -12,8 +12,8 @@
 
 [options]
 mode cover
-skip 39
-depth 40
+skip 37
+depth 38
 vcd off
 
 [engines]

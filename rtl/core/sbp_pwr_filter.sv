@@ -24,8 +24,8 @@ module sbp_pwr_filter
     // Only the tagged-table rows of the write-back buffer are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  upd_fwd_t                                   fwd_i,
-    // The tables of an allocation matter here, not its block
-    input  ubtb_mask_set_t                             install_i,
+    // A reduced filter leaves the bits of the other tables unused
+    input  tage_install_t                              install_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       sweep_req_i,
     input  logic                                       test_en_i,

@@ -58,7 +58,7 @@ module sbp_top
   pipe_ctrl_t ctrl;
   ubtb_rsp_t ubtb_rsp;
   ubtb_train_t ubtb_train;
-  ubtb_mask_set_t ubtb_mask_set;
+  tage_install_t tage_install;
   logic [TageTables-1:0] tage_present;
 
   tage_folds_t folds;
@@ -283,7 +283,7 @@ module sbp_top
       .bank_req_i (tage_bank_req),
       .bank_gnt_i (tage_bank_gnt),
       .fwd_i      (upd_fwd),
-      .install_i  (ubtb_mask_set),
+      .install_i  (tage_install),
       .sweep_req_i(sweep_req),
       .test_en_i  (1'b0),
       .present_o  (tage_present)
@@ -452,7 +452,7 @@ module sbp_top
       .itt_bank_gnt_i   (itt_bank_gnt),
       .itt_bank_rdata_i (itt_bank_rdata),
       .fwd_o            (upd_fwd),
-      .ubtb_mask_set_o  (ubtb_mask_set),
+      .tage_install_o   (tage_install),
       .busy_o           (upd_busy),
       .perf_drop_o      (perf.update_drop),
       .perf_discard_o   (perf.update_discard),

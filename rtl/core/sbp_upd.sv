@@ -32,7 +32,7 @@ module sbp_upd
     input  logic           [ IttTables-1:0]                itt_bank_gnt_i,
     input  itt_bank_rsp_t  [ IttTables-1:0]                itt_bank_rdata_i,
     output upd_fwd_t                                       fwd_o,
-    output ubtb_mask_set_t                                 ubtb_mask_set_o,
+    output tage_install_t                                  tage_install_o,
     output logic                                           busy_o,
     output logic                                           perf_drop_o,
     output logic                                           perf_discard_o,
@@ -65,7 +65,6 @@ module sbp_upd
   // Record decode
   //--------------------------------------------------------------------------
 
-  va_t                       pc;
   btb_op_t                   btb_op_new;
   logic                      btb_need;
   bim_op_t                   bim_op_new;
@@ -77,7 +76,6 @@ module sbp_upd
 
   sbp_upd_decode u_decode (
       .record_i   (record_i),
-      .pc_o       (pc),
       .btb_op_o   (btb_op_new),
       .btb_need_o (btb_need),
       .bim_op_o   (bim_op_new),
@@ -141,7 +139,6 @@ module sbp_upd
   bim_op_t                                      bim_head;
   tage_op_t [ TageTables-1:0]                   tage_head;
   itt_op_t  [  IttTables-1:0]                   itt_head;
-  va_t      [ TageTables-1:0]                   tage_pc;
   logic     [BtbSetWidth-1:0]                   btb_next_key;
   logic     [BimKeyWidth-1:0]                   bim_next_key;
   logic     [ TageTables-1:0][TageIdxWidth-1:0] tage_next_key;
@@ -154,7 +151,6 @@ module sbp_upd
       .rst_ni         (rst_ni),
       .enqueue_i      (enqueue),
       .need_i         (lane_need),
-      .pc_i           (pc),
       .btb_op_i       (btb_op_new),
       .bim_op_i       (bim_op_new),
       .tage_op_i      (tage_op_new),
@@ -168,7 +164,6 @@ module sbp_upd
       .bim_head_o     (bim_head),
       .tage_head_o    (tage_head),
       .itt_head_o     (itt_head),
-      .tage_pc_o      (tage_pc),
       .btb_next_key_o (btb_next_key),
       .bim_next_key_o (bim_next_key),
       .tage_next_key_o(tage_next_key),
@@ -335,7 +330,6 @@ module sbp_upd
   //--------------------------------------------------------------------------
 
   logic [   TageTables-1:0]                   tage_hit;
-  logic [   TageTables-1:0]                   tage_ready;
   logic [   TageTables-1:0]                   tage_age;
   logic [   TageTables-1:0]                   tage_alloc;
   logic [   TageTables-1:0]                   tage_installed;
@@ -379,7 +373,7 @@ module sbp_upd
           .flush_i    (sweep_busy_i.tage),
           .op_valid_i (valid),
           .op_key_i   (key),
-          .op_ready_i (tage_ready[t]),
+          .op_ready_i (1'b1),
           .op_hit_o   (tage_hit[t]),
           .op_line_o  (line),
           .op_line_i  (result.line),
@@ -414,7 +408,6 @@ module sbp_upd
         tage_bank_rdata_i[t],
         tage_head[t],
         tage_next_key[t],
-        tage_ready[t],
         lane_valid[LaneTage+t],
         lane_next_valid[LaneTage+t],
         age_set_q[t]
@@ -434,45 +427,9 @@ module sbp_upd
     end
   end
 
-  // Allocations of blocks with one start PC share the micro-BTB mask port,
-  // others wait a cycle
-  logic [TageTables-1:0][TageTables-1:0] same_pc;
-  logic [TageTables-1:0]                 mask_owner;
-  logic                                  mask_owner_valid;
-  va_t                                   mask_owner_pc;
-
-  // Compare the block PCs of every pair of lanes
-  // The compare starts from the queue head rather than from the chosen owner,
-  // so it runs beside the buffer hit and keeps the install pulse early.
-  always_comb begin
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      for (int unsigned u = 0; u < TageTables; u++) begin
-        same_pc[t][u] = tage_pc[t] == tage_pc[u];
-      end
-    end
-  end
-
-  // Give the port to the lowest table with an allocation that hits
-  always_comb begin
-    mask_owner_valid = 1'b0;
-    mask_owner_pc    = tage_pc[0];
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      mask_owner[t] = tage_alloc[t] && tage_hit[t] && !mask_owner_valid;
-      if (mask_owner[t]) begin
-        mask_owner_pc = tage_pc[t];
-      end
-      mask_owner_valid = mask_owner_valid || (tage_alloc[t] && tage_hit[t]);
-    end
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      tage_ready[t] = !tage_alloc[t] || (|(mask_owner & same_pc[t]));
-    end
-  end
-
-  `SBP_ASSERT(MaskOwnerOneHot_A, $onehot0(mask_owner))
-
-  assign ubtb_mask_set_o.valid    = |tage_installed;
-  assign ubtb_mask_set_o.start_pc = mask_owner_pc;
-  assign ubtb_mask_set_o.set_mask = tage_installed;
+  // Tell the presence filter which tables gained an entry
+  assign tage_install_o.valid    = |tage_installed;
+  assign tage_install_o.set_mask = tage_installed;
 
   // Halve usefulness of every set after enough failed allocations
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -596,9 +553,9 @@ module sbp_upd
   // Assertions
   //--------------------------------------------------------------------------
 
-  // Only the TAGE hits feed the mask port, and the fill flags feed the drain checker alone
+  // Leave the hits unused, and the fill flags to the drain checker alone
   logic unused_hits;
-  assign unused_hits = ^{btb_hit, bim_hit, itt_hit, lane_rows_fill};
+  assign unused_hits = ^{btb_hit, bim_hit, tage_hit, itt_hit, lane_rows_fill};
 
 `ifdef SBP_ASSERT_ON
   // Bound the granted reads: two fills each for the BTB and bimodal lanes,
@@ -611,7 +568,7 @@ module sbp_upd
   `SBP_ASSERT_NEVER(DropWhenRoom_A, perf_drop_o && !full)
   `SBP_ASSERT_NEVER(DropAndDiscard_A, perf_drop_o && perf_discard_o)
   `SBP_ASSERT_KNOWN(PerfKnown_A, {perf_drop_o, perf_discard_o, perf_sram_rd_o})
-  `SBP_ASSERT_KNOWN(MaskSetKnown_A, ubtb_mask_set_o.valid)
+  `SBP_ASSERT_KNOWN(InstallKnown_A, tage_install_o.valid)
   `SBP_COVER(QueueFull_C, full && record_valid_i)
   `SBP_COVER(AgeingStarts_C, $rose(|age_active_q))
 

@@ -6,7 +6,6 @@ module sbp_upd_decode
   import sbp_upd_pkg::*;
 (
     input  upd_record_t                  record_i,
-    output va_t                          pc_o,
     output btb_op_t                      btb_op_o,
     output logic                         btb_need_o,
     output bim_op_t                      bim_op_o,
@@ -290,7 +289,6 @@ module sbp_upd_decode
     end
   end
 
-  assign pc_o        = pc;
   assign btb_op_o    = btb_op_new;
   assign btb_need_o  = btb_need;
   assign bim_op_o    = bim_op_new;

@@ -15,7 +15,6 @@ module sbp_upd_queue
     // Record intake
     input  logic                      enqueue_i,
     input  logic     [  NumLanes-1:0] need_i,
-    input  va_t                       pc_i,
     input  btb_op_t                   btb_op_i,
     input  bim_op_t                   bim_op_i,
     input  tage_op_t [TageTables-1:0] tage_op_i,
@@ -31,7 +30,6 @@ module sbp_upd_queue
     output bim_op_t                                      bim_head_o,
     output tage_op_t [ TageTables-1:0]                   tage_head_o,
     output itt_op_t  [  IttTables-1:0]                   itt_head_o,
-    output va_t      [ TageTables-1:0]                   tage_pc_o,
     output logic     [BtbSetWidth-1:0]                   btb_next_key_o,
     output logic     [BimKeyWidth-1:0]                   bim_next_key_o,
     output logic     [ TageTables-1:0][TageIdxWidth-1:0] tage_next_key_o,
@@ -55,7 +53,6 @@ module sbp_upd_queue
 
   btb_op_t  [QueueDepth-1:0]                 btb_ops_q;
   bim_op_t  [QueueDepth-1:0]                 bim_ops_q;
-  va_t      [QueueDepth-1:0]                 pc_q;
   tage_op_t [TageTables-1:0]                 tage_next_op;
   itt_op_t  [ IttTables-1:0]                 itt_next_op;
 
@@ -160,7 +157,6 @@ module sbp_upd_queue
 
   for (genvar t = 0; t < TageTables; t++) begin : g_tage_key
     assign tage_next_key_o[t] = tage_next_op[t].idx;
-    assign tage_pc_o[t]       = pc_q[lane_slot_q[LaneTage+t]];
   end
 
   for (genvar t = 0; t < IttTables; t++) begin : g_itt_key
@@ -212,7 +208,6 @@ module sbp_upd_queue
     if (enqueue_i) begin
       btb_ops_q[tail_q] <= btb_op_i;
       bim_ops_q[tail_q] <= bim_op_i;
-      pc_q[tail_q]      <= pc_i;
     end
   end
 

@@ -391,9 +391,8 @@ package sbp_pkg;
   // Tagged tables in which the update engine installed an entry this cycle
   typedef struct packed {
     logic                  valid;
-    va_t                   start_pc;
     logic [TageTables-1:0] set_mask;
-  } ubtb_mask_set_t;
+  } tage_install_t;
 
   // Lookup request presented by S1 to every table unit
   typedef struct packed {

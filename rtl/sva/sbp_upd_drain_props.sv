@@ -29,15 +29,9 @@ module sbp_upd_drain_props
     input upd_fwd_t                                       fwd_i,
     input logic                                           occupied_i,
     input logic                                           full_i,
-    input logic                                           enqueue_i,
-    input logic           [  NumLanes-1:0]                need_i,
-    input tage_op_t       [TageTables-1:0]                tage_op_i,
     input logic           [  NumLanes-1:0]                lane_valid_i,
     input logic           [  NumLanes-1:0]                lane_done_i,
     input tage_op_t       [TageTables-1:0]                tage_head_i,
-    input logic           [TageTables-1:0]                tage_alloc_i,
-    input logic           [TageTables-1:0]                tage_hit_i,
-    input logic           [TageTables-1:0]                tage_ready_i,
     input logic           [  NumLanes-1:0]                rows_busy_i,
     input logic           [TageTables-1:0]                ageing_i,
     input logic                                           busy_i,
@@ -55,27 +49,20 @@ module sbp_upd_drain_props
     input logic    [ TageTables-1:0][TageIdxWidth-1:0] age_set_i,
 
     // Queue state
-    input logic     [   SlotWidth:0]                 queue_count_i,
-    input logic     [ SlotWidth-1:0]                 queue_tail_i,
-    input logic     [  NumLanes-1:0][QueueDepth-1:0] pending_i,
-    input logic     [  NumLanes-1:0][ SlotWidth-1:0] lane_slot_i,
-    input logic     [  NumLanes-1:0][ SlotWidth-1:0] lane_next_i,
-    input tage_op_t [TageTables-1:0]                 tage_next_op_i
+    input logic [ SlotWidth:0]                 queue_count_i,
+    input logic [NumLanes-1:0][QueueDepth-1:0] pending_i
 );
 
   // Drain bound of the update engine chapter, and the cycles a lane may wait on one operation
-  localparam int unsigned DrainBound = 13 * QueueDepth + 2;
+  localparam int unsigned DrainBound = 12 * QueueDepth + 2;
   localparam int unsigned BtbWait = 11;
   localparam int unsigned LaneWait = 10;
-  localparam int unsigned MaskWaits = 2 * QueueDepth;
-  localparam int unsigned LaneBound = 13 * QueueDepth;
+  localparam int unsigned LaneBound = 12 * QueueDepth;
   localparam int unsigned QuietWidth = $clog2(DrainBound + 1);
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned AllocWidth = $clog2(MaskWaits + TageTables + 1);
 
   typedef logic [QuietWidth-1:0] quiet_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [AllocWidth-1:0] alloc_t;
 
   function automatic int unsigned wait_of(int unsigned lane);
     return (lane == LaneBtb) ? BtbWait : LaneWait;
@@ -133,61 +120,31 @@ module sbp_upd_drain_props
   // Lane progress in a quiet run
   //--------------------------------------------------------------------------
 
-  // A TAGE allocation that hits but waits for the micro-BTB mask port
-  logic [NumLanes-1:0] mask_wait;
-
-  always_comb begin
-    mask_wait = '0;
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      mask_wait[LaneTage+t] = tage_alloc_i[t] && tage_hit_i[t] && !tage_ready_i[t];
-    end
-  end
-
-  // Count, over the quiet run so far, the cycles each lane waits on its current operation, the
-  // operations it applies and its waits for the mask port, and the allocations applied
+  // Count, over the quiet run so far, the cycles each lane waits on its current operation and the
+  // operations it applies
   quiet_t [NumLanes-1:0] wait_q;
   count_t [NumLanes-1:0] done_run_q;
-  alloc_t [NumLanes-1:0] mask_run_q;
-  alloc_t                allocs_run_q;
   quiet_t                idle_run_q;
-  alloc_t                allocs_done;
-
-  always_comb begin
-    allocs_done = '0;
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      allocs_done = allocs_done + alloc_t'(lane_done_i[LaneTage+t] && tage_alloc_i[t]);
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q       <= '0;
-      done_run_q   <= '0;
-      mask_run_q   <= '0;
-      allocs_run_q <= '0;
-      idle_run_q   <= '0;
+      wait_q     <= '0;
+      done_run_q <= '0;
+      idle_run_q <= '0;
     end else if (!quiet) begin
-      wait_q       <= '0;
-      done_run_q   <= '0;
-      mask_run_q   <= '0;
-      allocs_run_q <= '0;
-      idle_run_q   <= '0;
+      wait_q     <= '0;
+      done_run_q <= '0;
+      idle_run_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (!lane_valid_i[l] || lane_done_i[l]) begin
           wait_q[l] <= '0;
-        end else if (!mask_wait[l] && wait_q[l] != '1) begin
+        end else if (wait_q[l] != '1) begin
           wait_q[l] <= wait_q[l] + 1'b1;
         end
         if (lane_done_i[l] && done_run_q[l] != '1) begin
           done_run_q[l] <= done_run_q[l] + 1'b1;
         end
-        if (mask_wait[l] && mask_run_q[l] != '1) begin
-          mask_run_q[l] <= mask_run_q[l] + 1'b1;
-        end
-      end
-      if (allocs_run_q <= alloc_t'(MaskWaits)) begin
-        allocs_run_q <= allocs_run_q + allocs_done;
       end
       if (lane_valid_i == '0 && idle_run_q != '1) begin
         idle_run_q <= idle_run_q + 1'b1;
@@ -195,37 +152,11 @@ module sbp_upd_drain_props
     end
   end
 
-  // Record which queued TAGE operations allocate
-  logic [TageTables-1:0][QueueDepth-1:0] alloc_q;
-
-  always_ff @(posedge clk_i) begin
-    if (enqueue_i) begin
-      for (int unsigned t = 0; t < TageTables; t++) begin
-        alloc_q[t][queue_tail_i] <= tage_op_i[t].alloc;
-      end
-    end
-  end
-
-  // Count the allocations each slot and the whole queue still owe
-  alloc_t [QueueDepth-1:0] slot_allocs;
-  alloc_t                  allocs_owed;
-  alloc_t                  allocs_new;
-  count_t [  NumLanes-1:0] owed;
-  int                      run_time    [NumLanes];
+  // Count the operations each lane still owes
+  count_t [NumLanes-1:0] owed;
+  int                    run_time[NumLanes];
 
   always_comb begin
-    allocs_owed = '0;
-    allocs_new  = '0;
-    for (int unsigned n = 0; n < QueueDepth; n++) begin
-      slot_allocs[n] = '0;
-      for (int unsigned t = 0; t < TageTables; t++) begin
-        slot_allocs[n] = slot_allocs[n] + alloc_t'(pending_i[LaneTage+t][n] && alloc_q[t][n]);
-      end
-      allocs_owed = allocs_owed + slot_allocs[n];
-    end
-    for (int unsigned t = 0; t < TageTables; t++) begin
-      allocs_new = allocs_new + alloc_t'(need_i[LaneTage+t] && tage_op_i[t].alloc);
-    end
     for (int unsigned l = 0; l < NumLanes; l++) begin
       owed[l] = '0;
       for (int unsigned n = 0; n < QueueDepth; n++) begin
@@ -237,34 +168,16 @@ module sbp_upd_drain_props
   // Bound the quiet cycles a lane with work can have seen, from the operations it has applied
   always_comb begin
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      run_time[l] = int'(done_run_q[l]) * int'(wait_of(l) + 1) + int'(wait_q[l]) +
-          int'(mask_run_q[l]);
+      run_time[l] = int'(done_run_q[l]) * int'(wait_of(l) + 1) + int'(wait_q[l]);
     end
   end
 
-  // Check the bound on each wait, and that the stored allocations match the lane heads
+  // Check the bound on each wait and on the quiet cycles of each lane with work
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     `SBP_PROP(LaneWait_A, wait_q[l] <= quiet_t'(wait_of(l)))
     `SBP_PROP(LaneRunOps_A, int'(done_run_q[l]) + int'(owed[l]) <= QueueDepth)
     `SBP_PROP(LaneRunTime_A, !lane_valid_i[l] || int'(quiet_q) <= run_time[l])
-    `SBP_PROP(LaneMaskRun_A, mask_run_q[l] <= allocs_run_q)
   end
-
-  for (genvar t = 0; t < TageTables; t++) begin : g_tage
-    `SBP_PROP(
-        HeadAlloc_A,
-        !lane_valid_i[LaneTage+t] || tage_head_i[t].alloc == alloc_q[t][lane_slot_i[LaneTage+t]])
-    `SBP_PROP(
-        NextAlloc_A,
-        !next_valid_i[LaneTage+t] || tage_next_op_i[t].alloc == alloc_q[t][lane_next_i[LaneTage+t]])
-  end
-
-  // Check that a record allocates in at most two tables, and so does every queued one
-  `SBP_PROP(RecordAllocs_A, !enqueue_i || allocs_new <= alloc_t'(2))
-  for (genvar n = 0; n < QueueDepth; n++) begin : g_slot
-    `SBP_PROP(SlotAllocs_A, slot_allocs[n] <= alloc_t'(2))
-  end
-  `SBP_PROP(AllocRun_A, int'(allocs_run_q) + int'(allocs_owed) <= MaskWaits)
 
   // Check that the slots drain one a cycle once no lane has work
   `SBP_PROP(IdleStart_A, lane_valid_i == '0 || idle_run_q == '0)
@@ -407,15 +320,9 @@ bind sbp_upd sbp_upd_drain_props #(
     .fwd_i          (fwd_o),
     .occupied_i     (occupied),
     .full_i         (full),
-    .enqueue_i      (enqueue),
-    .need_i         (lane_need),
-    .tage_op_i      (tage_op_new),
     .lane_valid_i   (lane_valid),
     .lane_done_i    (lane_done),
     .tage_head_i    (tage_head),
-    .tage_alloc_i   (tage_alloc),
-    .tage_hit_i     (tage_hit),
-    .tage_ready_i   (tage_ready),
     .rows_busy_i    (lane_rows_busy),
     .ageing_i       (age_active_q),
     .busy_i         (busy_o),
@@ -430,11 +337,7 @@ bind sbp_upd sbp_upd_drain_props #(
     .itt_next_key_i (itt_next_key),
     .age_set_i      (age_set_q),
     .queue_count_i  (u_queue.count_q),
-    .queue_tail_i   (u_queue.tail_q),
-    .pending_i      (u_queue.pending_q),
-    .lane_slot_i    (u_queue.lane_slot_q),
-    .lane_next_i    (u_queue.lane_next),
-    .tage_next_op_i (u_queue.tage_next_op)
+    .pending_i      (u_queue.pending_q)
 );
 
 `endif

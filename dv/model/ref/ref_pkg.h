@@ -405,9 +405,8 @@ struct UbtbTrain {
   bool drop = false;
 };
 
-struct UbtbMaskSet {
+struct TageInstall {
   bool valid = false;
-  Va start_pc = 0;
   uint8_t set_mask = 0;
 };
 

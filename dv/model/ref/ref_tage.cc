@@ -262,7 +262,7 @@ void RefPresenceFilter::reset() {
 }
 
 uint8_t RefPresenceFilter::present(Va pc, const TageFolds &folds, const UpdFwd &fwd,
-                                   const UbtbMaskSet &mask_set) const {
+                                   const TageInstall &install) const {
   uint8_t result = 0;
   for (unsigned table = 0; table < TageTables; ++table) {
     uint16_t idx = RefTage::idx_of(pc, folds, table);
@@ -282,7 +282,7 @@ uint8_t RefPresenceFilter::present(Va pc, const TageFolds &folds, const UpdFwd &
     }
 
     // An install of this cycle, which S2 takes from the buffer
-    hit |= mask_set.valid && ((mask_set.set_mask >> table) & 1);
+    hit |= install.valid && ((install.set_mask >> table) & 1);
     if (hit) result |= static_cast<uint8_t>(1u << table);
   }
   return result;

@@ -83,8 +83,8 @@ class RefTage {
 };
 
 // Presence filter of the tagged tables (sbp_pwr_filter). Call present() in
-// S1 with the lookup PC, the folds, the update engine's fwd and mask set of the
-// cycle, and AND it into the read enables of the tagged tables when gating is
+// S1 with the lookup PC, the folds, the update engine's fwd and install pulse of
+// the cycle, and AND it into the read enables of the tagged tables when gating is
 // on. Call clock() at the edge with the sweep request and the update engine's
 // tagged-table requests and grants of the cycle, and reset() while in reset.
 class RefPresenceFilter {
@@ -94,7 +94,7 @@ class RefPresenceFilter {
   RefPresenceFilter();
 
   void reset();
-  uint8_t present(Va pc, const TageFolds &folds, const UpdFwd &fwd, const UbtbMaskSet &mask_set) const;
+  uint8_t present(Va pc, const TageFolds &folds, const UpdFwd &fwd, const TageInstall &install) const;
   void clock(bool sweep_req, const std::array<std::array<TageBankReq, TageBanks>, TageTables> &tage_bank_req,
              const std::array<std::array<bool, TageBanks>, TageTables> &tage_bank_gnt);
 

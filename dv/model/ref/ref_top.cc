@@ -124,7 +124,7 @@ void RefTop::evaluate(const PortsIn &in) {
   // Answer S1 from the micro-BTB and the presence filter, S3 from the tables
   Va s1_pc = pipe_.s1_pc(in.boot_addr);
   w.ubtb_rsp = ubtb_.evaluate(cfg, s1_pc);
-  w.tage_present = filter_.present(s1_pc, hist_.folds(), w.upd.fwd, w.upd.ubtb_mask_set);
+  w.tage_present = filter_.present(s1_pc, hist_.folds(), w.upd.fwd, w.upd.tage_install);
   btb_.evaluate_s3();
   tage_.evaluate_s3(btb_.rsp());
   ittage_.evaluate_s3();
@@ -384,7 +384,7 @@ void RefTop::clock() {
   TageFolds folds = hist_.folds();
   PathHist path = hist_.path_hist();
 
-  ubtb_.clock(cfg, po.lookup, po.ubtb_train, w.upd.ubtb_mask_set);
+  ubtb_.clock(cfg, po.lookup, po.ubtb_train);
   hist_.clock(po.ctrl, po.hist_s1_push_valid, po.hist_s1_push, po.hist_s1_target, po.hist_override,
               po.hist_override_push, po.hist_override_target, redirect_valid, redirect);
   ras_.clock(cfg, po.ctrl, po.ras_s3_push, po.ras_s3_pop, po.ras_s3_push_addr, redirect_valid, redirect,

@@ -120,11 +120,6 @@ RefUbtb::Entry RefUbtb::trained_entry(const UbtbTrain &train) const {
   return entry;
 }
 
-void RefUbtb::clock(const Cfg &cfg, const LookupReq &lookup, const UbtbTrain &train,
-                    const UbtbMaskSet & /*mask_set*/) {
-  clock(cfg, lookup, train);
-}
-
 void RefUbtb::clock(const Cfg &cfg, const LookupReq &lookup, const UbtbTrain &train) {
   // Match against the entries at the start of the cycle
   int lookup_index = (lookup.valid && cfg.en_ubtb) ? match(lookup.pc) : -1;

@@ -12,8 +12,7 @@ namespace sbp::ref {
 // In a cycle, call evaluate() with the S1 PC, then clock() at the rising edge.
 // While the block is held in reset, call reset() in place of clock(). The unit
 // has no tagged-table mask, so tage_mask of the answer and the training is not
-// used. The clock() form with a mask set ignores it and is kept for callers
-// that still pass one.
+// used.
 class RefUbtb {
  public:
   struct Entry {
@@ -38,7 +37,6 @@ class RefUbtb {
   void reset();
   UbtbRsp evaluate(const Cfg &cfg, Va pc) const;
   void clock(const Cfg &cfg, const LookupReq &lookup, const UbtbTrain &train);
-  void clock(const Cfg &cfg, const LookupReq &lookup, const UbtbTrain &train, const UbtbMaskSet &mask_set);
 
   static uint16_t tag_of(Va pc);
   const Entry &entry(unsigned index) const { return entries_[index]; }

@@ -88,7 +88,6 @@ RefUpd::Decoded RefUpd::decode(const UpdIn &in) const {
   const TageMeta &tage = record.meta.tage;
   const IttMeta &itt = record.meta.itt;
   Slot &slot = decoded.slot;
-  slot.start_pc = record.start_pc;
   uint16_t ops = 0;
 
   // Committed CFIs and their metadata slots
@@ -393,30 +392,14 @@ RefUpd::Plan RefUpd::plan(const UpdIn &in) const {
     if (queue.count >= TgtFifoDepth) btb.apply_row = -1;
   }
 
-  // Micro-BTB mask port: the lowest allocating table owns it
-  int owner = -1;
+  // Collect the tables whose allocation applies and counts in this cycle
   for (unsigned table = 0; table < TageTables; ++table) {
     const LanePlan &lane = result.lane[LaneTage + table];
-    if (lane.apply_row >= 0 && !lane.ageing && queue_[lane.current].tage[table].alloc) {
-      owner = static_cast<int>(table);
-      break;
-    }
-  }
-  for (unsigned table = 0; table < TageTables; ++table) {
-    LanePlan &lane = result.lane[LaneTage + table];
     if (lane.apply_row < 0 || lane.ageing) continue;
-    const Slot &slot = queue_[lane.current];
-    if (!slot.tage[table].alloc) continue;
-    if (slot.start_pc != queue_[result.lane[LaneTage + owner].current].start_pc) {
-      lane.apply_row = -1;
-      continue;
-    }
+    const TageOp &op = queue_[lane.current].tage[table];
+    if (!op.alloc) continue;
     Line line = lanes_[LaneTage + table].rows[lane.apply_row].line;
-    if (apply_tage(slot.tage[table], line) > 0) result.mask |= static_cast<uint8_t>(1u << table);
-  }
-  if (owner >= 0) {
-    result.mask_pc = queue_[result.lane[LaneTage + owner].current].start_pc;
-    result.mask_valid = result.mask != 0;
+    if (apply_tage(op, line) > 0) result.install |= static_cast<uint8_t>(1u << table);
   }
   return result;
 }
@@ -688,7 +671,7 @@ void RefUpd::evaluate(const UpdIn &in, UpdOut &out) const {
   }
 
   out.fwd = fwd();
-  out.ubtb_mask_set = {choice.mask_valid, choice.mask_pc, choice.mask};
+  out.tage_install = {choice.install != 0, choice.install};
 
   // Intake pulses
   Decoded decoded = decode(in);

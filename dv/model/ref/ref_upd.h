@@ -15,7 +15,7 @@
 //   1. Fill UpdIn with cfg, sweep_busy (the table units' flops) and the FTQ's
 //      update record (upd_valid_o, upd_record_o) of this cycle.
 //   2. upd.evaluate(in, out). It reads only cfg, sweep_busy and the record, and
-//      gives the bank requests, fwd, the micro-BTB mask set and the drop and
+//      gives the bank requests, fwd, the install pulse and the drop and
 //      discard pulses. out.fwd is also available from fwd() at any time before
 //      clock(), because it depends on state only.
 //   3. After the table units' evaluate_s1(), bank_answers(out, btb, tage,
@@ -24,7 +24,7 @@
 //      units must take fwd for their S2 compare from this cycle's out.fwd, and
 //      land the granted writes and reads of out.*_bank_req in their own clock.
 //
-// Send out.ubtb_mask_set and out.fwd to the presence filter of the tagged
+// Send out.tage_install and out.fwd to the presence filter of the tagged
 // tables, and out.perf_drop and out.perf_discard to the counters (update_drop,
 // update_discard). Call reset() in every cycle with reset asserted.
 
@@ -54,7 +54,7 @@ struct UpdOut {
   std::array<std::array<TageBankReq, TageBanks>, TageTables> tage_bank_req{};
   std::array<IttBankReq, IttTables> itt_bank_req{};
   UpdFwd fwd;
-  UbtbMaskSet ubtb_mask_set;
+  TageInstall tage_install;
   bool perf_drop = false;
   bool perf_discard = false;
 };
@@ -188,7 +188,6 @@ class RefUpd {
   };
 
   struct Slot {
-    Va start_pc = 0;
     uint16_t pending = 0;
     BtbOp btb;
     BimOp bim;
@@ -229,9 +228,7 @@ class RefUpd {
 
   struct Plan {
     std::array<LanePlan, NumLanes> lane{};
-    bool mask_valid = false;
-    Va mask_pc = 0;
-    uint8_t mask = 0;
+    uint8_t install = 0;
   };
 
   Decoded decode(const UpdIn &in) const;

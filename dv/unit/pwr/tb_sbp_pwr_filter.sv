@@ -21,7 +21,7 @@ module tb_sbp_pwr_filter;
   tage_bank_req_t [TageTables-1:0][TageBanks-1:0] bank_req;
   logic           [TageTables-1:0][TageBanks-1:0] bank_gnt;
   upd_fwd_t                                       fwd;
-  ubtb_mask_set_t                                 install;
+  tage_install_t                                  install;
   logic                                           sweep_req;
   logic           [TageTables-1:0]                present;
 
@@ -147,7 +147,6 @@ module tb_sbp_pwr_filter;
       install.valid    = 1'b1;
       install.set_mask = install.set_mask | TageTables'($urandom);
     end
-    install.start_pc = VaWidth'({$urandom, $urandom});
     sweep_req = $urandom_range(0, 4999) == 0;
     if (sweep_req) fwd_next = '0;
   endtask

@@ -53,7 +53,7 @@ module tb_sbp_upd #(
   logic           [ IttTables-1:0]                itt_gnt;
   itt_bank_rsp_t  [ IttTables-1:0]                itt_rdata;
   upd_fwd_t                                       fwd;
-  ubtb_mask_set_t                                 mask_set;
+  tage_install_t                                  install;
   logic                                           perf_drop;
   logic                                           perf_discard;
   upd_reads_t                                     perf_sram_rd;
@@ -124,7 +124,7 @@ module tb_sbp_upd #(
       .itt_bank_gnt_i   (itt_gnt),
       .itt_bank_rdata_i (itt_rdata),
       .fwd_o            (fwd),
-      .ubtb_mask_set_o  (mask_set),
+      .tage_install_o   (install),
       .busy_o           (busy),
       .perf_drop_o      (perf_drop),
       .perf_discard_o   (perf_discard),
@@ -256,7 +256,7 @@ module tb_sbp_upd #(
 
   // Check the drain bound: with no record, lookup or sweep from cycle c on,
   // the queue is empty at the start of cycle c + DrainBound
-  localparam int unsigned DrainBound = 13 * QueueDepth + 2;
+  localparam int unsigned DrainBound = 12 * QueueDepth + 2;
 
   int unsigned quiet_cycles;
   int unsigned longest_drain;
@@ -357,11 +357,11 @@ module tb_sbp_upd #(
   // Reference contents, computed from the records alone
   //--------------------------------------------------------------------------
 
-  logic        [ BtbLineBits-1:0] btb_ref           [  BtbBanks] [   BtbRows];
-  tgt_entry_t                     tgt_ref           [  TgtBanks] [   TgtRows];
-  logic        [ BimLineBits-1:0] bim_ref           [  BimBanks] [   BimRows];
-  logic        [TageLineBits-1:0] tage_ref          [TageTables] [ TageBanks] [TageRows];
-  itt_entry_t                     itt_ref           [ IttTables] [       256];
+  logic        [ BtbLineBits-1:0] btb_ref           [  BtbBanks] [  BtbRows];
+  tgt_entry_t                     tgt_ref           [  TgtBanks] [  TgtRows];
+  logic        [ BimLineBits-1:0] bim_ref           [  BimBanks] [  BimRows];
+  logic        [TageLineBits-1:0] tage_ref          [TageTables] [TageBanks] [TageRows];
+  itt_entry_t                     itt_ref           [ IttTables] [      256];
 
   int unsigned                    errors;
   int unsigned                    records_sent;
@@ -371,8 +371,8 @@ module tb_sbp_upd #(
   int unsigned                    ref_failures;
   int unsigned                    ref_ageings;
   int unsigned                    drop_index        [         $];
-  int unsigned                    mask_expected     [      va_t] [TageTables];
-  int unsigned                    mask_seen         [      va_t] [TageTables];
+  int unsigned                    install_expected  [TageTables];
+  int unsigned                    install_seen      [TageTables];
 
   function automatic void fail(string msg);
     errors++;
@@ -699,13 +699,13 @@ module tb_sbp_upd #(
       for (int v = 0; v < TageWays; v++) if (victim < 0 && !ways[v].valid) victim = v;
       for (int v = 0; v < TageWays; v++) if (victim < 0 && ways[v].useful == 0) victim = v;
       if (present) begin
-        mask_expected[r.start_pc][t]++;
+        install_expected[t]++;
       end else if (victim >= 0) begin
         ways[victim].valid = 1;
         ways[victim].tag   = r.meta.tage.tag[t];
         for (int s = 0; s < NumSlots; s++) ways[victim].ctr[s] = plan.alloc_ctr[s];
         ways[victim].useful = 0;
-        mask_expected[r.start_pc][t]++;
+        install_expected[t]++;
       end else begin
         for (int v = 0; v < TageWays; v++) ways[v].useful--;
         ref_failures++;
@@ -822,9 +822,12 @@ module tb_sbp_upd #(
         drop_index.push_back(records_sent);
       end else if (has_work) ref_apply(record, w);
     end
-    if (rst_n && mask_set.valid) begin
+    if (rst_n) begin
+      if (install.valid != (|install.set_mask)) begin
+        fail($sformatf("install valid %0b with tables %b", install.valid, install.set_mask));
+      end
       for (int t = 0; t < TageTables; t++)
-      if (mask_set.set_mask[t]) mask_seen[mask_set.start_pc][t]++;
+      if (install.valid && install.set_mask[t]) install_seen[t]++;
     end
   end
 
@@ -1055,23 +1058,21 @@ module tb_sbp_upd #(
              mismatches, records_sent, records_dropped, records_discarded);
   endtask
 
-  task automatic compare_masks(string phase);
-    foreach (mask_expected[pc, t]) begin
-      int unsigned seen = mask_seen.exists(pc) ? mask_seen[pc][t] : 0;
-      if (seen != mask_expected[pc][t])
+  task automatic compare_installs(string phase);
+    string counts = "";
+    for (int t = 0; t < TageTables; t++) begin
+      if (install_seen[t] != install_expected[t]) begin
         fail($sformatf(
-             "%s: mask set for %h table %0d seen %0d times, expected %0d",
+             "%s: table %0d installed %0d times, expected %0d",
              phase,
-             pc,
              t,
-             seen,
-             mask_expected[pc][t]
+             install_seen[t],
+             install_expected[t]
              ));
+      end
+      counts = {counts, $sformatf(" %0d", install_seen[t])};
     end
-    foreach (mask_seen[pc, t]) begin
-      if (!mask_expected.exists(pc) && mask_seen[pc][t] != 0)
-        fail($sformatf("%s: unexpected mask set for %h", phase, pc));
-    end
+    $display("%s: installs per table:%s", phase, counts);
   endtask
 
   //--------------------------------------------------------------------------
@@ -1388,6 +1389,8 @@ module tb_sbp_upd #(
 
     rst_n = 1'b0;
     errors = 0;
+    install_expected = '{default: 0};
+    install_seen = '{default: 0};
     gated_cycles = 0;
     allow_ageing = 0;
     hot_rows = 0;
@@ -1513,7 +1516,7 @@ module tb_sbp_upd #(
     idle(DrainCycles);
     expect_quiet("final");
     compare_tables("final");
-    compare_masks("final");
+    compare_installs("final");
 
     // Reset in mid-traffic. The tables are swept after a reset, and the
     // testbench stands in for the sweep by loading fresh contents in reset.
@@ -1526,8 +1529,8 @@ module tb_sbp_upd #(
         rst_n = 1'b0;
         idle(2);
         load_tables();
-        mask_expected.delete();
-        mask_seen.delete();
+        install_expected = '{default: 0};
+        install_seen = '{default: 0};
         ref_failures = 0;
         idle(1);
         rst_n = 1'b1;
@@ -1538,7 +1541,7 @@ module tb_sbp_upd #(
     idle(DrainCycles);
     expect_quiet("reset");
     compare_tables("reset");
-    compare_masks("reset");
+    compare_installs("reset");
 
     $display("summary: %0d records, %0d dropped, %0d discarded, %0d ageing sweeps", records_sent,
              records_dropped, records_discarded, ref_ageings);
