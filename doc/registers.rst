@@ -436,8 +436,8 @@ Reset
 Verification
 ------------
 
-``make test-unit_pwr`` first compares 61 constants of ``sw/sbp_regs.h`` with ``sbp_pwr_pkg`` (offsets, field bits, reset and identification values, and every counter index). ``SBP_STATUS_SWEEP_MASK`` and ``SBP_STATUS_CLK_MASK`` are not among them. The register testbench then runs seeds 1 to 3 and compares ``pready``, ``pslverr``, ``prdata``, ``cfg_o``, ``sweep_req_o`` and the clock enables with its own model in every cycle. Its directed steps read every register after reset (``CYCLE`` and four gated-cycle counters are read but not compared, because they count from reset), write every read-only register and eleven unmapped addresses, write ``CTRL``, ``CMD`` and both words of a counter with partial strobes, pulse ``CMD.SWEEP``, preset every counter near the carry into its high word and read it through the latch, and reset the block in the access phase of a write, which then completes with one wait state. 4,000 random transfers with random events follow on each seed.
+``make test-unit_pwr`` first compares 63 constants of ``sw/sbp_regs.h`` with ``sbp_pwr_pkg`` (offsets, field bits, reset and identification values, every counter index, and ``SBP_STATUS_SWEEP_MASK`` and ``SBP_STATUS_CLK_MASK`` against the ``STATUS`` fields they cover). The register testbench then runs seeds 1 to 3 and compares ``pready``, ``pslverr``, ``prdata``, ``cfg_o``, ``sweep_req_o`` and the clock enables with its own model in every cycle. Its directed steps read every register after reset (``CYCLE`` and four gated-cycle counters are read but not compared, because they count from reset), write every read-only register and eleven unmapped addresses, write ``CTRL``, ``CMD`` and both words of a counter with partial strobes, pulse ``CMD.SWEEP``, preset every counter near the carry into its high word and read it through the latch, and reset the block in the access phase of a write, which then completes with one wait state. 4,000 random transfers with random events follow on each seed.
 
 ``make test-top_apb`` reads ``ID`` and the ``CTRL`` reset value, writes ``CTRL`` and reads it back, writes one byte of ``CTRL`` with ``pstrb`` 0x2, reads 0xFFC and writes ``ID`` (both must answer ``pslverr``), nine accesses in all, and its run in lockstep compares every APB answer with the reference model. The random top-level tests add random accesses (see the harness in :doc:`verification`).
 
-No test wraps a counter at 2\ :sup:`64`. The reference model keeps the 64-bit latch on a counter write with ``pstrb`` all zero, unlike ``sbp_pwr``, and no top-level test writes a counter, so the lockstep comparison never meets that difference.
+No test wraps a counter at 2\ :sup:`64`, and no top-level test writes a counter with ``pstrb`` all zero.

@@ -159,7 +159,7 @@ void RefPwr::clock(const PwrIn &in) {
   uint32_t addr = apb.paddr & 0xFFCu;
   uint32_t mask = byte_mask(apb.pstrb);
   sweep_req_ = false;
-  if (write_ok && mask) {
+  if (write_ok) {
     if (addr == SBP_CTRL) {
       ctrl_ = (ctrl_ & ~(mask & CtrlWritable)) | (apb.pwdata & mask & CtrlWritable);
     } else if (addr == SBP_CMD) {

@@ -9,7 +9,12 @@ ROOT = Path(__file__).resolve().parents[3]
 PACKAGE = ROOT / "rtl" / "core" / "sbp_pwr_pkg.sv"
 HEADER = ROOT / "sw" / "sbp_regs.h"
 
-# Header name, package name, kind: value, address or bit position
+# Header name, package name and kind. A value or address is compared as it
+# is, a bit with its position, and a mask with the bits of several fields.
+STATUS_SWEEP_BITS = ("StatusBtbBit", "StatusBimBit", "StatusTageBit", "StatusIttageBit", "StatusVpBit")
+STATUS_CLOCK_BITS = ("StatusClockPipeBit", "StatusClockTableBit", "StatusClockUpdBit", "StatusClockVpBit",
+                     "StatusClockVpvBit")
+
 PAIRS = [
     ("SBP_ID", "AddrId", "value"),
     ("SBP_ID_VALUE", "IdValue", "value"),
@@ -31,12 +36,14 @@ PAIRS = [
     ("SBP_STATUS_TAGE_SWEEP", "StatusTageBit", "bit"),
     ("SBP_STATUS_ITTAGE_SWEEP", "StatusIttageBit", "bit"),
     ("SBP_STATUS_VP_SWEEP", "StatusVpBit", "bit"),
+    ("SBP_STATUS_SWEEP_MASK", STATUS_SWEEP_BITS, "mask"),
     ("SBP_STATUS_IDLE", "StatusIdleBit", "bit"),
     ("SBP_STATUS_CLK_PIPE", "StatusClockPipeBit", "bit"),
     ("SBP_STATUS_CLK_TABLE", "StatusClockTableBit", "bit"),
     ("SBP_STATUS_CLK_UPD", "StatusClockUpdBit", "bit"),
     ("SBP_STATUS_CLK_VP", "StatusClockVpBit", "bit"),
     ("SBP_STATUS_CLK_VPV", "StatusClockVpvBit", "bit"),
+    ("SBP_STATUS_CLK_MASK", STATUS_CLOCK_BITS, "mask"),
     ("SBP_CMD", "AddrCmd", "value"),
     ("SBP_CMD_SWEEP", "CmdSweepBit", "bit"),
     ("SBP_CMD_CLEAR", "CmdClearBit", "bit"),
@@ -78,18 +85,25 @@ def main():
     errors = 0
     checked = 0
     for c_name, sv_name, kind in PAIRS:
-        if c_name not in defines or sv_name not in params:
-            print(f"missing: {c_name} or {sv_name}")
+        sv_names = sv_name if kind == "mask" else (sv_name,)
+        sv_text = " | ".join(sv_names)
+        if c_name not in defines or any(name not in params for name in sv_names):
+            print(f"missing: {c_name} or {sv_text}")
             errors += 1
             continue
-        expected = params[sv_name]
-        if kind == "bit":
-            expected = 1 << expected
+        if kind == "value":
+            expected = params[sv_name]
+        else:
+            expected = 0
+            for name in sv_names:
+                expected |= 1 << params[name]
         actual = c_number(defines[c_name])
         checked += 1
         if actual != expected:
-            print(f"mismatch: {c_name} = {actual:#x}, {sv_name} gives {expected:#x}")
+            print(f"mismatch: {c_name} = {actual:#x}, {sv_text} gives {expected:#x}")
             errors += 1
+        elif kind == "mask":
+            print(f"mask: {c_name} = {actual:#x} matches {sv_text}")
 
     # Every counter of the package has the same index in the header
     if not enums:
