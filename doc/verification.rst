@@ -115,7 +115,7 @@ The port model is exact for these rules:
 * no load commits earlier than four cycles after the first cycle in which its block was offered on the fetch port, and no load with a rename hit commits before the cycle of the writeback with that hit's tag. The ports do not show whether the core used a hit, so the model counts every hit as used, which holds for the harness core;
 * no output is active while the block is in reset, from the second cycle of the power-on reset on.
 
-No top-level test sends a redirect to a block that waits on the fetch port, because the harness core names only blocks that it has transferred. These rules are exercised by ``test-harness_selftest`` only.
+``test-top_redirect_waiting`` sends backend redirects to a block held on a stalled fetch port and to a block that an S3 override sends again in the cycle of the redirect. Predecode corrections of a waiting block are checked by ``test-harness_selftest`` only.
 
 Every counter is read at the end of a run without resets and compared with its definition in :doc:`registers`. The run first drains for 200 cycles, so that the FTQ fills with blocks past the trace end and lookups stop. The harness then stops all port traffic (``fetch_ready_i`` low, no redirect, commit, rename or writeback), reads every counter, and reads the event counters a second time. A counter that moved between the two reads fails the run, because the comparison is exact only when every counter of it was read at a quiet point. ``CYCLE``, ``IDLE`` and the gated-cycle counters keep counting at that point and are not read twice.
 
@@ -420,6 +420,9 @@ Tests
    * - ``test-top_redirect_race``
      - Program ``mixed`` with value prediction disabled, so that no value flush request holds a retire and the port model knows the cycle of every retire from the commits. The harness sends backend and predecode requests, at random, for a block that retires in the request cycle, that retires in the next cycle, or whose last instruction commits in the request cycle, and for a block that an older backend redirect or predecode correction applied in the request cycle squashes. Each request names an entry that is in flight when it is sent and no longer valid or retiring when it is applied, so it must be ignored. No block may start at its target in the four cycles after it, a request for a squashed block may raise no fetch flush in the next cycle, ``REDIRECT_IGNORED`` must count at least every such request and equal the port model's count, and the reference model must agree in lockstep.
      - 100 blocks retiring in the request cycle, 100 in the next, 100 committing their last instruction in the request cycle, 100 squashed by a backend redirect, 20 by a predecode correction
+   * - ``test-top_redirect_waiting``
+     - Programs ``mixed`` and ``stride`` (25,000 instructions each) with fetch ready in 70% of the cycles. The harness reads the outputs of each cycle before it chooses the inputs. When they show the S3 override flush of an on-path block with nothing predecoded, resolved or committed, it sends in half of the cases a backend redirect at a random instruction of that block, taken or not as the trace has it. When the on-path block that waited on the port in the cycle before is still there without a flush, it holds ``fetch_ready_i`` low and redirects that block in three cases of ten, at its first instruction in one redirect of four and otherwise at a random instruction of its range. No such redirect is sent while a replay is pending or a mismatching writeback is less than two cycles old. The port model must apply every such redirect to the block on the port, the redirect latency without the cycles in which the redirected block waits must be at most two cycles, and the reference model runs in lockstep. Four faults of the port model, each applied to a copy outside the project, failed this test: a not-taken block ending before the window end always reported, the port expected to move to the next index after a redirect of the waiting block, the redirected block dropped when it is transferred in the flush cycle, and the waiting cycles not added to the bound.
+     - 200 redirects meeting the override of their block, 200 redirects of a waiting block, 200 not-taken blocks ending before the window end transferred, 200 transfers kept in a flush cycle
    * - ``test-top_predictors_off``
      - Every predictor disabled, so every block is next-line and every SRAM read counter stays at zero, and a writeback with a random tag every 13 cycles, which must raise no request and count nothing.
      - 100 stray writebacks, 20 blocks with a non-CFI at offset 15, 20 blocks that start inside one

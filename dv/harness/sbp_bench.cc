@@ -355,6 +355,14 @@ void Phase::tick() {
   in.boot_addr = core_.boot_addr();
   bool full_active = spec_.full_ftq && full_state_ >= 2 && full_state_ <= 4;
   core_.no_redirects = full_active || first_cycle_;
+
+  // Show the core this cycle's outputs before it chooses its inputs. No output
+  // depends on an input of the same cycle, so a first drive gives them.
+  if (core_.reads_outputs() && !first_cycle_) {
+    PortsOut early;
+    dut_.drive(in, early);
+    core_.peek(early);
+  }
   core_.decide(cycle_, in);
   if (cycle_ == release_cycle_) in.fetch_ready = true;
   if (spec_.full_ftq) full_ftq_step(in);
@@ -912,6 +920,14 @@ PhaseResult Phase::run() {
   }
   s["young_redirects"] = static_cast<double>(young_redirects_);
   s["early_resolved"] = static_cast<double>(c.early_resolved);
+  s["override_redirects"] = static_cast<double>(c.override_redirects);
+  s["waiting_redirects"] = static_cast<double>(c.waiting_redirects);
+  s["waiting_first"] = static_cast<double>(c.waiting_first);
+  s["waiting_not_taken"] = static_cast<double>(c.waiting_not_taken);
+  s["be_resent"] = static_cast<double>(p.be_resent);
+  s["be_waiting"] = static_cast<double>(p.be_waiting);
+  s["short_not_taken"] = static_cast<double>(p.short_not_taken);
+  s["flush_kept"] = static_cast<double>(p.flush_kept);
   s["fetch_stall_cycles"] = static_cast<double>(c.fetch_stall_cycles);
   s["commit_stall_cycles"] = static_cast<double>(c.commit_stall_cycles);
   result.tage = tage_;

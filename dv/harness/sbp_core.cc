@@ -38,6 +38,10 @@ void Core::reset() {
   gate_valid_ = false;
   first_rename_check_ = false;
   first_rename_sent_ = false;
+  peeked_ = false;
+  sent_before_ = false;
+  waited_ = false;
+  own_flush_idx_ = -1;
 }
 
 uint64_t Core::boot_addr() const {
@@ -381,10 +385,15 @@ void Core::transfer(uint64_t cycle, const FetchBlock &fb) {
 }
 
 void Core::flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer) {
-  (void)cycle;
-
   // Keep a block sent again after its override, because it is older than the correction's flush
   drop_transfer = drop_transfer || ftq_inc(fetch_idx) != idx;
+
+  // Skip the flush after a redirect of the block on the port, because the core holds no block
+  // younger than that one. With 48 blocks in flight it names the oldest block, which must stay.
+  if (cycle == own_flush_cycle_ && idx == own_flush_idx_) {
+    own_flush_idx_ = -1;
+    return;
+  }
 
   // Skip the flush of our own redirect, whose younger blocks are already dropped. With 48
   // blocks in flight its index is also the oldest block's, which must stay.
@@ -731,6 +740,76 @@ void Core::redirects(uint64_t cycle, PortsIn &in) {
 
 }
 
+void Core::peek(const PortsOut &out) {
+  peeked_ = true;
+  peek_ = out;
+}
+
+// A replay pending or a mismatching writeback in this or the last cycle
+bool Core::values_unsettled(uint64_t cycle) const {
+  for (const auto &[key, load] : loads_) {
+    if (load.flushed) return true;
+    if (load.wb_sent && cycle <= load.wb_cycle + 1 && load.predicted != trace_.insts[key.second].value) return true;
+  }
+  return false;
+}
+
+// Redirect an on-path block in the cycle in which S3 overrides it. The override
+// squashes the block here, and the port shows it again with the corrected range.
+bool Core::redirect_overridden(uint64_t cycle, PortsIn &in) {
+  const PortsOut &out = peek_;
+  if (!out.flush_valid || sent_before_ || config_.override_redirect <= 0) return false;
+  int pos = -1;
+  for (size_t i = 0; i < blocks_.size(); i++) {
+    if (blocks_[i].idx == out.flush_idx && !blocks_[i].complete) pos = static_cast<int>(i);
+  }
+  if (pos < 0) return false;
+  const Block &block = blocks_[static_cast<size_t>(pos)];
+  if (!block.on_path || block.count == 0 || block.committed > 0 || block.pd_done || block.resolved) return false;
+  if (values_unsettled(cycle) || !chance(config_.override_redirect)) return false;
+
+  size_t tpos = block.tpos0 + static_cast<size_t>(rand_range(0, static_cast<int>(block.count) - 1));
+  in.be_valid = true;
+  in.be = redirect_at(block, tpos);
+  own_flush_idx_ = ftq_inc(block.idx);
+  own_flush_cycle_ = cycle + 1;
+  sent_redirect_ = true;
+  stats_.override_redirects++;
+  return true;
+}
+
+// Hold fetch and redirect the on-path block that waited on the port last cycle.
+// It stays on the port with the corrected range, and the corrected path follows it.
+bool Core::redirect_waiting(uint64_t cycle, PortsIn &in) {
+  const PortsOut &out = peek_;
+  if (!waited_ || sent_before_ || !out.fetch_valid || out.flush_valid || config_.waiting_redirect <= 0) return false;
+  if (out.fetch.ftq_idx != waited_block_.ftq_idx || out.fetch.start_pc != waited_block_.start_pc) return false;
+  if (!cursor_.on_path || cursor_.tpos >= trace_.insts.size() || trace_.insts[cursor_.tpos].pc != out.fetch.start_pc) {
+    return false;
+  }
+  Block waiting;
+  waiting.idx = out.fetch.ftq_idx;
+  waiting.fb = out.fetch;
+  waiting.on_path = true;
+  waiting.tpos0 = cursor_.tpos;
+  walk(waiting);
+  if (waiting.count == 0 || values_unsettled(cycle) || !chance(config_.waiting_redirect)) return false;
+
+  // Pick the first instruction in one redirect of four, else any
+  size_t tpos = waiting.tpos0;
+  if (!chance(0.25)) tpos += static_cast<size_t>(rand_range(0, static_cast<int>(waiting.count) - 1));
+  in.fetch_ready = false;
+  in.be_valid = true;
+  in.be = redirect_at(waiting, tpos);
+  own_flush_idx_ = ftq_inc(waiting.idx);
+  own_flush_cycle_ = cycle + 1;
+  sent_redirect_ = true;
+  stats_.waiting_redirects++;
+  if (tpos == waiting.tpos0) stats_.waiting_first++;
+  if (!in.be.taken) stats_.waiting_not_taken++;
+  return true;
+}
+
 bool Core::drained() const {
   for (const Block &block : blocks_) {
     if (!block.complete) return false;
@@ -743,6 +822,8 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
   if (!in.fetch_ready && !stall_fetch && !quiet) stats_.fetch_stall_cycles++;
   sent_redirect_ = false;
   hold_wb_serial_ = 0;
+  bool peeked = peeked_;
+  peeked_ = false;
 
   // Stop all traffic so that counters read in different cycles agree
   if (quiet) {
@@ -750,7 +831,9 @@ void Core::decide(uint64_t cycle, PortsIn &in) {
     return;
   }
 
-  if (!no_redirects) redirects(cycle, in);
+  // Send a redirect chosen from the outputs alone, since one is taken a cycle
+  bool early = peeked && !no_redirects && (redirect_overridden(cycle, in) || redirect_waiting(cycle, in));
+  if (!no_redirects && !early) redirects(cycle, in);
 
   // Loads of blocks whose predecode finished
   for (Block &block : blocks_) {
@@ -949,6 +1032,11 @@ void Core::observe(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   bool drop_transfer = sent_redirect_;
   if (out.flush_valid) flush(cycle, out.flush_idx, out.fetch_valid ? out.fetch.ftq_idx : -2, drop_transfer);
   if (out.fetch_valid && in.fetch_ready && !drop_transfer) transfer(cycle, out.fetch);
+
+  // Remember the block left waiting on the port
+  sent_before_ = in.be_valid || in.pd_valid;
+  waited_ = out.fetch_valid && !in.fetch_ready && !out.flush_valid;
+  waited_block_ = out.fetch;
 
   // Throughput window
   if (cycle >= config_.measure_from) {

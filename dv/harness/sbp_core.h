@@ -40,6 +40,8 @@ struct CoreConfig {
   double early_rename = 0.0;      // chance that a load is also renamed soon after its block's transfer
   int early_rename_min = 1;       // cycles from the transfer to that request
   int early_rename_max = 6;
+  double override_redirect = 0.0; // redirect a block in the cycle of its S3 override flush
+  double waiting_redirect = 0.0;  // hold fetch and redirect the block waiting on the port
   uint64_t watchdog = 4000;
   uint64_t measure_from = 0;      // first cycle of the throughput window
   uint64_t fetch_from = 0;        // first cycle in which fetch takes a block
@@ -90,6 +92,10 @@ struct CoreStats {
   uint64_t fetch_stall_cycles = 0;
   uint64_t commit_stall_cycles = 0;
   uint64_t early_resolved = 0;
+  uint64_t override_redirects = 0;  // sent in the cycle of the S3 override flush of their block
+  uint64_t waiting_redirects = 0;   // sent to the block waiting on the fetch port
+  uint64_t waiting_first = 0;       // of those, at the block's first instruction
+  uint64_t waiting_not_taken = 0;
   std::map<uint64_t, uint64_t> target_miss_by_pc;
 
   // Per trace line: mispredicted redirects sent at it (direction for a conditional
@@ -115,7 +121,10 @@ class Core {
   void reset();
   uint64_t boot_addr() const;
 
-  // Inputs for this cycle, before the outputs are seen
+  // Outputs of this cycle, seen before its inputs are chosen
+  bool reads_outputs() const { return config_.override_redirect > 0 || config_.waiting_redirect > 0; }
+  void peek(const PortsOut &out);
+  // Inputs for this cycle
   void decide(uint64_t cycle, PortsIn &in);
   // Outputs of this cycle
   void observe(uint64_t cycle, const PortsIn &in, const PortsOut &out);
@@ -220,6 +229,9 @@ class Core {
   void early_renames(uint64_t cycle, PortsIn &in, int &lane);
   void commit(uint64_t cycle, PortsIn &in);
   void redirects(uint64_t cycle, PortsIn &in);
+  bool values_unsettled(uint64_t cycle) const;
+  bool redirect_overridden(uint64_t cycle, PortsIn &in);
+  bool redirect_waiting(uint64_t cycle, PortsIn &in);
   void transfer(uint64_t cycle, const FetchBlock &fb);
   void flush(uint64_t cycle, int idx, int fetch_idx, bool &drop_transfer);
   int rand_range(int low, int high);
@@ -256,6 +268,13 @@ class Core {
   LoadKey gate_key_{0, 0};
   bool first_rename_check_ = false;
   bool first_rename_sent_ = false;
+  bool peeked_ = false;
+  PortsOut peek_;
+  bool sent_before_ = false;     // a redirect or correction was presented last cycle
+  bool waited_ = false;          // a block was offered last cycle, not taken, with no flush
+  FetchBlock waited_block_;
+  int own_flush_idx_ = -1;       // flush of a redirect whose block the core does not hold
+  uint64_t own_flush_cycle_ = 0;
 };
 
 }  // namespace sbp

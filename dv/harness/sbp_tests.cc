@@ -315,7 +315,7 @@ std::vector<std::string> test_names() {
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
           "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
-          "top_redirect_race",    "top_value_rename_early"};
+          "top_redirect_race",    "top_value_rename_early", "top_redirect_waiting"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
@@ -323,6 +323,33 @@ bool find_test(const std::string &name, TestSpec &spec) {
   spec.name = name;
   if (find_value_test(name, spec)) return true;
   CoreConfig &core = spec.core;
+
+  // Backend redirects of the block that waits on the fetch port: one held there by a
+  // stalled port, and one that an S3 override sends again in the cycle of the redirect
+  if (name == "top_redirect_waiting") {
+    spec.programs = {"mixed", "stride"};
+    spec.seed = 56;
+    spec.max_insts = 25000;
+    core.fetch_ready = 0.7;
+    core.override_redirect = 0.5;
+    core.waiting_redirect = 0.3;
+    spec.check_latency = true;
+    spec.covers = {{"be_resent", 200}, {"be_waiting", 200}, {"short_not_taken", 200}, {"flush_kept", 200}};
+    spec.checks.push_back([](const Trace &, const std::vector<PhaseResult> &runs, const Fail &fail) {
+      // Check that every redirect sent to such a block was applied to it
+      for (const PhaseResult &run : runs) {
+        const Stats &s = run.stats;
+        double sent = s.at("override_redirects") + s.at("waiting_redirects");
+        double applied = s.at("be_resent") + s.at("be_waiting");
+        printf("  redirects sent in the override cycle of their block %.0f, to a waiting block %.0f (%.0f at its "
+               "first instruction, %.0f not taken); applied to the block on the port %.0f\n",
+               s.at("override_redirects"), s.at("waiting_redirects"), s.at("waiting_first"),
+               s.at("waiting_not_taken"), applied);
+        if (applied != sent) fail("a redirect sent to the block on the fetch port was not applied to it");
+      }
+    });
+    return true;
+  }
   if (name == "top_zero_bubble") {
     spec.programs = {"loop", "trace:ubtb_loop"};
     spec.seed = 11;

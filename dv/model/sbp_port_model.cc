@@ -450,6 +450,11 @@ void PortModel::apply_redirect(uint64_t cycle, const PortsIn &in) {
         }
       }
     }
+    if (backend && (resent || port_override_)) {
+      stats_.be_resent++;
+    } else if (backend) {
+      stats_.be_waiting++;
+    }
     stats_.redirects_checked++;
     accept_redirect(cycle, -1, redirect, offset);
     uncertain_valid_ = false;
@@ -786,6 +791,7 @@ void PortModel::apply_transfer(uint64_t cycle, const PortsOut &out) {
   if (!overridden_) stats_.first_transfers++;
   bool resend = resend_pending() && fb.ftq_idx == pending_.front().idx;
   check_block_shape(cycle, fb, resend && pending_.front().backend && !pending_.front().shape.taken);
+  if (!fb.taken && fb.end_off != 15) stats_.short_not_taken++;
   std::string where = "fetch block " + std::to_string(fb.ftq_idx) + " at " + hex(fb.start_pc);
   if (next_idx_ >= 0 && fb.ftq_idx != next_idx_) {
     log_.error(cycle, where + ": index out of order, expected " + std::to_string(next_idx_));
@@ -887,6 +893,7 @@ void PortModel::step(uint64_t cycle, const PortsIn &in, const PortsOut &out) {
   port_override_ = false;
   apply_flush(cycle, out, drop_transfer);
   check_resend(cycle, out);
+  if (out.flush_valid && out.fetch_valid && in.fetch_ready && !drop_transfer) stats_.flush_kept++;
 
   // Its first cycle there also survives a flush that does not void it. A block
   // in the next cycle after a voided one is new, even with the same index and start.

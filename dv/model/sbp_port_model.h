@@ -60,6 +60,10 @@ struct PortStats {
   uint64_t meet_latency_max = 0;
   uint64_t meet_stalls = 0;
   uint64_t meet_full = 0;  // meeting corrections with 48 blocks in flight, bound from the first retire
+  uint64_t be_resent = 0;        // backend redirects of a block that an S3 override sends again in their cycle
+  uint64_t be_waiting = 0;       // backend redirects of a block waiting on the port, never transferred
+  uint64_t short_not_taken = 0;  // not-taken blocks transferred with an end before the window end
+  uint64_t flush_kept = 0;       // transfers kept in the cycle of a fetch flush
 };
 
 // Follows the FTQ's in-flight set, index order, flushes, redirect latency and
