@@ -321,6 +321,9 @@ Tests
    * - ``test-top_ras_edges``
      - Program ``ras_edges``. The harness runs the 32-level stack of the return-stack chapter over the committed path, resetting it with every reset. A return whose target that stack holds must never be mispredicted, whatever the wrong paths pushed or popped.
      - 100 pops of an empty stack and 100 pushes onto a full one on the committed path, 100 wrong-path blocks
+   * - ``test-top_ret_no_stack``
+     - Program ``calls`` (20,000 instructions) with ``CTRL.RAS_EN`` clear. The BTB stores a distance of zero for a return, and such a slot has no target, so every return must fall through. The run follows the reference model's S1 blocks that enter the FTQ and its S3 final predictions, and no block may be predicted taken to the address of its own CFI. The count is taken from the model, so the test fails with ``+no_ref``, and the lockstep comparison checks that the design agrees at the ports. On the RTL before the zero distance marked a slot without a target, the lockstep comparison failed at cycle 290, where the design flushed after predicting a return taken to itself.
+     - 1,000 returns in S3 final predictions
    * - ``test-top_history``
      - Redirects at a correct instruction in 20% of the blocks, fetch stalled 30% of cycles.
      - 200 such redirects
@@ -804,5 +807,7 @@ The per-program read ratio is reported but no longer checked, because the requir
 ``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a wide-way takeover at the fourth training of a resident below full confidence. ``unit_vp`` covers the takeover at the bound.
 
 The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check. The micro-BTB testbench (``unit_ubtb``) and its model were written from the micro-BTB chapter and the unit's port list, and the unit's body was read only afterwards, to plant the faults that showed each check can fail.
+
+``top_ret_no_stack`` counts blocks predicted taken to their own CFI in the reference model. A design that makes such a prediction fails the test through the lockstep comparison, not through that count.
 
 The lockstep comparison sees the value predictor's pattern table index only where two loads train or read one entry, because an index that maps every load to other entries gives the same predictions until loads meet. ``top_value_index`` places its loads so that they meet, but it pins the index only on the entries of its own eight loads. Four faults of the index were applied to a copy of the RTL outside the project, and each failed the test both in lockstep and with ``+no_ref``. They were the offset term dropped, the weights of ``mul2`` and ``mul3`` swapped, ``set[9:8]`` left out of the fold, and the index that the table used before the fold. A fault that leaves the meetings of those eight loads as they are would pass its checks, and only the lockstep comparison of other tests where loads meet would catch it. ``top_random_1`` failed in lockstep on all four faults, and ``top_value_cycle3``, ``top_value_ring``, ``top_value_stride`` and ``top_value_pick`` passed on all four.

@@ -279,6 +279,62 @@ Check early_rename_check(std::shared_ptr<const ReleaseWatch> watch) {
   };
 }
 
+// Blocks of the reference model predicted taken to the address of their own CFI
+struct SelfTargetWatch {
+  bool model = false;
+  uint64_t s1_blocks = 0;
+  uint64_t s3_blocks = 0;
+  uint64_t s3_returns = 0;
+  uint64_t s3_returns_taken = 0;
+};
+
+void watch_self_targets(SelfTargetWatch &watch, const ref::RefTop &top, uint64_t cycle) {
+  const ref::TopWires &wires = top.wires();
+  if (wires.in_reset) return;
+  watch.model = true;
+  auto aims_at_itself = [&](const char *stage, ref::Va start_pc, const ref::BlockPred &pred) {
+    ref::Va branch = (start_pc & ~ref::Va{31}) + 2 * ref::Va{pred.cfi_off};
+    if (!pred.taken || pred.target != branch) return false;
+    if (watch.s1_blocks + watch.s3_blocks < 3) {
+      printf("  cycle %" PRIu64 ": %s predicts the block at %s taken to its own CFI at %s\n", cycle, stage,
+             hex(start_pc).c_str(), hex(branch).c_str());
+    }
+    return true;
+  };
+
+  // Count S1 blocks that enter the FTQ
+  const ref::PipeOut &pipe = wires.pipe;
+  if (pipe.ftq_alloc_valid && !wires.redirect.redirect_valid && !pipe.ftq_s3_override) {
+    if (aims_at_itself("S1", pipe.ftq_alloc.start_pc, pipe.ftq_alloc.pred)) watch.s1_blocks++;
+  }
+
+  // Count S3 final predictions and the returns among their slots
+  if (pipe.ftq_s3_valid) {
+    const ref::FtqS3Write &write = pipe.ftq_s3_write;
+    if (aims_at_itself("S3", top.ftq().entry_start(write.ftq_idx), write.pred)) watch.s3_blocks++;
+    for (const ref::SlotPred &slot : write.slot) {
+      if (!slot.valid || slot.kind != Kind::Ret) continue;
+      watch.s3_returns++;
+      if (slot.taken) watch.s3_returns_taken++;
+    }
+  }
+}
+
+Check self_target_check(std::shared_ptr<const SelfTargetWatch> watch) {
+  return [watch](const Trace &, const std::vector<PhaseResult> &, const Fail &fail) {
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so the predictions were not followed");
+      return;
+    }
+    printf("  returns in S3 final predictions: %" PRIu64 " (at least 1000), %" PRIu64 " of them predicted taken\n",
+           watch->s3_returns, watch->s3_returns_taken);
+    printf("  blocks predicted taken to their own CFI: %" PRIu64 " in S1, %" PRIu64 " in S3 (limit 0)\n",
+           watch->s1_blocks, watch->s3_blocks);
+    if (watch->s3_returns < 1000) fail("too few returns reached S3");
+    if (watch->s1_blocks + watch->s3_blocks > 0) fail("a block was predicted taken to its own CFI's address");
+  };
+}
+
 // A random but fixed core for one seed
 void random_core(uint64_t seed, TestSpec &spec) {
   std::mt19937_64 rng(seed * 0x2545f4914f6cdd1dull);
@@ -315,7 +371,7 @@ std::vector<std::string> test_names() {
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
           "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
-          "top_redirect_race",    "top_value_rename_early", "top_redirect_waiting"};
+          "top_redirect_race",    "top_value_rename_early", "top_redirect_waiting", "top_ret_no_stack"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
@@ -390,6 +446,19 @@ bool find_test(const std::string &name, TestSpec &spec) {
     spec.seed = 15;
     core.extra_redirect = 0.02;
     spec.bounds = {{"max_return_misses_one_pc", 2}};
+  } else if (name == "top_ret_no_stack") {
+    // Without the return stack a return has no target, because the BTB
+    // stores none for it, so it must fall through
+    spec.programs = {"calls"};
+    spec.seed = 55;
+    spec.max_insts = 20000;
+    spec.ctrl_clear = SBP_CTRL_RAS_EN;
+    core.extra_redirect = 0.02;
+    auto watch = std::make_shared<SelfTargetWatch>();
+    spec.watch = [watch](const Trace &, const ref::RefTop &top, uint64_t cycle) {
+      watch_self_targets(*watch, top, cycle);
+    };
+    spec.checks.push_back(self_target_check(watch));
   } else if (name == "top_ras_recursion") {
     spec.programs = {"recursion"};
     spec.seed = 27;

@@ -33,6 +33,7 @@ HARNESS_TESTS += top_value_pick
 HARNESS_TESTS += top_value_rename_early
 HARNESS_TESTS += top_value_index
 HARNESS_TESTS += top_redirect_waiting
+HARNESS_TESTS += top_ret_no_stack
 
 # The tests that measure a stated target judge the design alone, so that a
 # met target keeps failing CI on its own when it regresses. Each runs again in
