@@ -234,6 +234,11 @@ The update engine keeps recently updated BTB rows in its write-back buffer and o
 
 A row that the update engine is filling is not offered yet, so a lookup of that row in S2 uses the macro row. When the engine takes that same macro output as its fill (``bank_rdata_o[b].lookup`` with a matching row), the lookup and the buffer start from identical contents, and the buffered copy is offered from the next cycle.
 
+Known limitations
+-----------------
+
+A far slot that moves from one slot position to the other keeps no target (see the update engine chapter, BTB). The target table's bank of its new position can still hold a valid entry written for another far CFI of the same window, and the entry's tag covers only the window, so the moved slot answers that CFI's target until the slot is taken and its own target is written. A slot whose kind changes at one offset, through a partial tag alias or new code at the same address, keeps the distance of the old slot when the new CFI carries no target, and answers the old target. Both cost a misprediction and corrupt nothing. A CFI that jumps to itself is never predicted taken (see `Target formation`_).
+
 Verification
 ------------
 
