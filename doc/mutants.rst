@@ -688,6 +688,33 @@ Each of these mutants was run alone with ``make BUILD_DIR=build/mutants/infra te
      - killed (assertion)
      - 30
 
+Row 20 left the table when the update engine's micro-BTB mask port became the install pulse (see `Survivors`_), and row 53 was drawn with seed ``starboard-mutants-11`` from commit ``c01ffce`` as one control line, so that the table again holds 22 rows of each class.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 18 18 8 8 5
+
+   * - Id
+     - Unit
+     - Line at draw
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Time (s)
+   * - 53
+     - vp
+     - ``sbp_vp.sv:638``
+     - control
+     - reset_value
+     - ``assign perf_train_drop_o = drop_backlog_q != '0 || drop_count != '0 || discarded != '0;``
+     - ``assign perf_train_drop_o = '0;``
+     - unit_vp
+     - killed
+     - 39
+
 Mutant 49 adds all ones to the FTQ read count (``SRAM_RD_FTQ``) in every cycle without a retire. ``top_random_1`` reads that counter over APB and fails on the answer in cycle 6,358. Mutant 50 sets the corrected end of a block to the end of its window when the redirect names an offset, instead of the redirected instruction's last halfword. ``unit_ftq`` fails on the update record of entry 43 in cycle 291. Mutant 51 keeps the synchronized reset asserted, so ``top_reset`` finds no block on the fetch port in the first cycle after reset (cycle 6). Mutant 52 never marks a dirty victim for write-back, so a fill that needs one never starts, and the drain property ``LaneWait_A`` fires in ``unit_upd``.
 
 Survivors
@@ -696,6 +723,8 @@ Survivors
 Mutants 09 and 10 showed that the ITTAGE testbench compares ``rsp_o.target`` and the provider fields only when a table hits, although the ITTAGE chapter gives them as zero with no provider. The test ``unit_ittage_ports`` binds ``dv/mutants/sbp_ittage_ports.sv`` into that testbench. It asserts the zero answer in every cycle without a provider, and it fails when no such cycle was checked. It kills both mutants.
 
 Mutant 15 showed that the TAGE testbench then kept ``fwd_i`` idle. The test ``unit_tage_fwd`` (``dv/mutants/tb_sbp_tage_fwd.sv``) waits for the sweep, then looks up 400 random blocks on each of seeds 1 and 2. While each block is in S2 it offers the block's row from the buffer, valid or not, with both ways matching and counting strongly taken. A valid row must give ``taken`` and ``from_tagged`` in both slots, and an invalid row must leave the swept answer (not taken, no tagged hit). It kills the mutant.
+
+Mutant 53 never reports a lost training, so ``TRAIN_DROP`` stays at zero. ``unit_vp`` passed on it (57 s), because it only failed a scenario that must not drop and never checked the report where drops are allowed. The testbench now counts the trainings that the training queue drops and that the commit stage discards in every cycle, and at the end of each scenario, after the drain, the cycles that reported a lost training must equal that count unless the report's backlog saturated. The ``overflow`` scenario loses 465 trainings on seed 1, and the mutant fails it (39 s). The check reads the two counts inside ``sbp_vp``, so it tests the serialized report against the unit's own drop decisions, not the decisions themselves.
 
 Mutant 20 sets ``mask_owner_valid`` in every cycle. It was proved equivalent while the mask port's owner was found by a priority search, because the signal then only gated ``tage_ready`` when no buffer hit. Since the lane PCs are compared pairwise and a one-hot owner selects the result, the mutant stops every allocation that hits, and ``unit_upd`` kills it through the drain assertion ``UpdDrained_A``, so it was taken off ``dv/mutants/equivalent.tsv``. Its line is gone since the mask port became the install pulse to the presence filter, with no start PC and no owner, so the row was removed.
 

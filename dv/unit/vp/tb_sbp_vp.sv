@@ -318,6 +318,8 @@ module tb_sbp_vp;
   int        n_used_wrong;
   int        n_flush;
   int        n_drop;
+  int        n_lost_trainings;
+  bit        drop_backlog_full;
   int        n_redirects;
   int        n_replays;
   int        n_blocks;
@@ -1014,7 +1016,7 @@ module tb_sbp_vp;
     next_pc = va_t'(windows[next_win].base + 2 * next_start);
 
     // Execute the oldest block that left S5
-    exec_b = null;
+    exec_b  = null;
     if (stall_at >= 0 && n_blocks == stall_at && stall_left == 0) begin
       stall_left = stall_len;
       stall_at   = -1;
@@ -1077,6 +1079,13 @@ module tb_sbp_vp;
     end
   endtask
 
+  // Count the lost trainings and the cycles that report one
+  task automatic count_drops();
+    if (train_drop) n_drop++;
+    n_lost_trainings += int'(u_vp.drop_count) + int'(u_vp.discarded);
+    if (u_vp.drop_backlog_q == '1) drop_backlog_full = 1'b1;
+  endtask
+
   // Check outputs and update the tracker model
   task automatic drain_check();
     int idle;
@@ -1090,8 +1099,10 @@ module tb_sbp_vp;
     load_wb = '0;
     sweep_req = 1'b0;
     idle = 0;
+    #1 count_drops();
     while (vp_busy && idle < VpRows + 64) begin
       @(negedge clk);
+      #1 count_drops();
       idle++;
     end
     if (vp_busy) begin
@@ -1205,7 +1216,7 @@ module tb_sbp_vp;
         end
       end
     end
-    if (train_drop) n_drop++;
+    count_drops();
 
     // A discard in the paused cycle starts a sweep in the next cycle, and nothing else does
     if (pause_at >= 0 && u_vp.sweep_start) begin
@@ -1308,7 +1319,7 @@ module tb_sbp_vp;
         block_c b = by_idx[release_lanes[l].ftq_idx];
         int slot = -1;
         if (b != null) begin
-          b.released[release_lanes[l].offset]  = 1'b1;
+          b.released[release_lanes[l].offset] = 1'b1;
           b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
           b.rel_context[release_lanes[l].offset] = u_vp.s5_lane_q[l].use_context;
           if (int'(release_lanes[l].offset) > b.cut) begin
@@ -1964,7 +1975,7 @@ module tb_sbp_vp;
       found = vp_find(row_after, op.tag, op.offset);
       entry = vp_way_entry(row_after, found.way);
       n_gaps++;
-      last_gap_inst[pc]  = inst;
+      last_gap_inst[pc] = inst;
       last_gap_limit[pc] = found.hit ? int'(entry.meta.run_limit) : -1;
       last_gap_flagged[pc] = op.mark || op.unhold;
     end
@@ -2025,8 +2036,9 @@ module tb_sbp_vp;
       end
       $display(
           "tb_sbp_vp: %s: load %0d last gap at instance %0d (%s) with run limit %0d, released %0d of %0d instances from 512 later",
-          scenario, pc, last_gap_inst[pc], last_gap_flagged[pc] ? string'("flagged") : string'("not flagged"),
-          last_gap_limit[pc], released, checked);
+          scenario, pc, last_gap_inst[pc],
+          last_gap_flagged[pc] ? string'("flagged") : string'("not flagged"), last_gap_limit[pc],
+          released, checked);
       if (last_gap_flagged[pc]) begin
         flagged++;
         if (checked < 100 || 2 * released < checked) begin
@@ -2251,6 +2263,11 @@ module tb_sbp_vp;
     if (coverage < min_coverage_pct) begin
       errors++;
       $display("ERROR: coverage %0d%% below %0d%%", coverage, min_coverage_pct);
+    end
+    if (!drop_backlog_full && n_drop != n_lost_trainings) begin
+      errors++;
+      $display("ERROR: %0d cycles reported a lost training, %0d trainings were lost", n_drop,
+               n_lost_trainings);
     end
     if (!allow_drops && n_drop != 0) begin
       errors++;
