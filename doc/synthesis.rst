@@ -178,7 +178,7 @@ Layout flow
    ``SDC_FILE``, ``syn/pnr/constraint.sdc``
    ``PRE_CTS_TCL``, "``syn/pnr/tree_timing.tcl``, which removes the reset false path and moves the port delays to the virtual clock ``clk_core``"
    ``POST_CTS_TCL``, "``syn/pnr/clock_timing.tcl``, which propagates the clocks"
-   "``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``", "20 ps each, because the repairs work on estimated wires and the final figures come from the routed ones"
+   "``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``", "20 ps and 50 ps, because the repairs work on estimated wires and the final figures come from the routed ones. Hold aims higher because the detailed route took 25.3 ps and 23.3 ps from output ports of ``sbp_ittage`` and ``sbp_vpv`` after a 20 ps repair, and the runs up to commit ``49ab6be`` used 20 ps."
    ``GLOBAL_ROUTE_ARGS``, "The flow's arguments with ``-allow_congestion``, so that the detailed router, whose violation count decides the run, clears the few overflowed edges that the global route of ``sbp_btb`` stopped on (28, beside its pins)"
    ``PLACE_DENSITY_LB_ADDON``, "0.10, to leave room for the repair buffers"
    ``PLACE_PINS_ARGS``, "``-min_distance 1 -min_distance_in_tracks``, because a unit alone has far more ports per cell than the whole design (the 1,888 pins of ``sbp_pipe`` did not fit its die at the default two tracks)"
@@ -371,6 +371,8 @@ Layout figures
    ``sbp_ras``, ``f44665f``, "30,133", 526.1, 9.1, 0, 0, Pass
    ``sbp_pwr``, ``5599281``, "17,096", "1,064.9", 35.5, 0, 0, Pass
    "``sbp_ubtb``, ``HintWindows 256``", ``f980b86``, "32,232", 205.9, 45.7, 0, 0, Pass
+   "``sbp_vpv``, ``Depth 16``", ``49ab6be``, "19,362", 192.7, -3.3, 0, 0, "Fail, hold at the output ``vflush_o[6]``"
+   "``sbp_hist``, ``Tables 7 GlobalBits 512``", ``49ab6be``, "32,114", 450.7, 2.0, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -396,7 +398,11 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 
 ``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 35 minutes into routing and 42 minutes after the run started, to free the machine. It is the unit's first attempt.
 
-The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. ``make pnr-ubtb``, the first layout at a reduced size (256 hint windows, see `Unit by unit and at reduced size`_), passes on commit ``f980b86``. It routed every net with no router DRC violation, and its worst slacks are 205.9 ps setup at WC (from ``lookup_i[30]`` to ``rsp_o[55]``, the S1 loop from port to port, with 600 ps of each budget outside the unit), 45.7 ps hold at BC, 493.8 ps recovery at WC and 252.2 ps removal at BC. It has 32,232 cells against the estimate of about 23,100 in `Unit by unit and at reduced size`_. The run took 41 s for synthesis, 46 s for the floorplan, 204 s for placement, 77 s for CTS, 1,448 s for routing and 153 s for the finish on four cores, with a peak of 12.5 GB. The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
+The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. ``make pnr-ubtb``, the first layout at a reduced size (256 hint windows, see `Unit by unit and at reduced size`_), passes on commit ``f980b86``. It routed every net with no router DRC violation, and its worst slacks are 205.9 ps setup at WC (from ``lookup_i[30]`` to ``rsp_o[55]``, the S1 loop from port to port, with 600 ps of each budget outside the unit), 45.7 ps hold at BC, 493.8 ps recovery at WC and 252.2 ps removal at BC. It has 32,232 cells against the estimate of about 23,100 in `Unit by unit and at reduced size`_. The run took 41 s for synthesis, 46 s for the floorplan, 204 s for placement, 77 s for CTS, 1,448 s for routing and 153 s for the finish on four cores, with a peak of 12.5 GB. The first run of ``make pnr-vpv``, at 16 entries on commit ``49ab6be``, routed every net with no router DRC violation and meets setup with 192.7 ps at WC (1,206.8 ps at BC), but it misses hold at BC by 3.3 ps on the output ``vflush_o[6]``, in the same way as the third run of ``sbp_ittage``. The unit's tree reaches that flop 100.2 ps after the clock pin at BC, against the 270 ps of ``clk_core``, and the detailed route took the 20 ps margin of the hold repair below zero. Its worst setup path ends at the flop ``vflush_pending_idx_o[3]``. Recovery has 2,007.7 ps at WC and removal 270.4 ps at BC. It has 19,362 cells and no macro. The run took 24 s for synthesis, 48 s for the floorplan, 182 s for placement, 42 s for CTS, 1,691 s for routing and 98 s for the finish on four cores, with a peak of 8.2 GB. After these two misses of a few picoseconds, the hold repair now aims 50 ps above the limit instead of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and every later run uses that margin.
+
+``make pnr-hist``, with seven tables over 512 history bits on commit ``49ab6be``, passes. It routed every net with no router DRC violation, and its worst slacks are 450.7 ps setup at WC (from ``redirect_i[38]`` to a flop of ``folds_o[66]``, the restore of a fold on a redirect), 2.0 ps hold at BC (the output ``folds_o[51]``), 1,268.5 ps recovery at WC and 263.9 ps removal at BC. It has 32,114 cells and no macro. The run took 45 s for synthesis, 43 s for the floorplan, 244 s for placement, 67 s for CTS, 1,400 s for routing and 116 s for the finish on four cores, with a peak of 10.8 GB.
+
+The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
 Netlist
 ~~~~~~~
@@ -465,3 +471,5 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``f44665f``, ``make pnr-ras``, Pass, "526.1 setup at WC, 9.1 hold at BC", "30,133 cells, 11.5 GB"
    ``5599281``, ``make pnr-pwr``, Pass, "1,064.9 setup at WC, 35.5 hold at BC", "17,096 cells, 7.3 GB"
    ``f980b86``, ``make pnr-ubtb``, Pass, "205.9 setup at WC, 45.7 hold at BC", "``HintWindows 256``, 32,232 cells, 12.5 GB"
+   ``49ab6be``, ``make pnr-vpv``, Fail, "192.7 setup at WC, -3.3 hold at BC, 0 DRC", "``Depth 16``, output ``vflush_o[6]`` against ``clk_core``"
+   ``49ab6be``, ``make pnr-hist``, Pass, "450.7 setup at WC, 2.0 hold at BC", "``Tables 7 GlobalBits 512``, 32,114 cells, 10.8 GB"

@@ -105,10 +105,13 @@ No known issue corrupts data or hangs the block.
 - A load that gains the value pick stays uncounted until the blocks in flight retire, so a pick that moves between the loads of a window costs releases. The pattern table gives each load 16 entries, so some value sequences that are not cycles of up to four distinct values lose a context that the earlier index kept (see `doc/units/vp.rst`, Known limitations, and `doc/design_review.rst`, DR-27 to DR-31).
 - The training queue head's wait bound and the hold of releases after a discarded training are reached by few tests, and no mutant lies on them, on the drop marks or on the run limit yet (see `doc/units/vp.rst`, Verification, and `doc/mutants.rst`).
 - `top_value_mark_burst` starts only two holds with a confident pick in S4 or S5, and two wide-way cases have no top-level test (see `doc/verification.rst`, Known issues).
-- The lockstep comparison sees the pattern table index only where two loads meet on one entry, so no top-level test pins the index on its own (see `doc/verification.rst`, Known issues).
+- `top_value_index` pins the pattern table index only on the entries of its own eight loads (see `doc/verification.rst`, Known issues).
 - The whole-set misprediction rise with gating depends on the workload seeds (see `doc/units/pwr.rst`, Choice of scheme).
-- The mutant draw reads every RTL file, but `sbp_reset_sync`, `sbp_ftq_redirect`, `sbp_upd_wbb` and `sbp_top` have no row yet, and the assertion files, `sbp_ftq_pkg` and the macro models have no line a mutant can take (see `doc/mutants.rst`).
+- Every RTL file with a line a mutant can take has a row in the mutant table. The assertion files, `sbp_ftq_pkg` and the macro models have no such line (see `doc/mutants.rst`).
 - Mutant 30 is waived (see `doc/mutants.rst`, Survivors), and the move onto `sbp_bank_port` was not proved equivalent (see `doc/units/btb.rst`, Bank ports).
+- A far BTB slot that moves to the other slot position, or a slot whose kind changes at one offset, can answer another CFI's target of the same window until it is taken. A CFI that jumps to itself is never predicted taken (see `doc/units/btb.rst`, Known limitations).
+- Every clock gate has its test enable tied low, and the top has no test-enable port, so no scan path is provided through the gates. The requirements name no DFT, and the choice is left to the chip.
+- `top_ret_no_stack` counts self-targeted predictions in the reference model, so a design fault shows as a lockstep mismatch rather than as that count (see `doc/verification.rst`, Known issues).
 - The coverage exclusions of `sbp_hist` name line ranges (see `doc/verification.rst`, Coverage).
 - The macro models in `dv/netlist/models` were generated once and are kept as source (see `doc/synthesis.rst`, Netlist simulation).
 - The unit testbenches are not independent of the RTL, unlike the top-level harness and reference model. The micro-BTB's testbench was written from its chapter, but its faults were planted after reading the unit's body (see `doc/verification.rst`, Known issues).
