@@ -30,7 +30,7 @@ Tests are named as ``make list-tests`` prints them, and you run one with ``make 
    * - No covering test
      - No test or proof checks the case.
 
-The statuses come from the CI run of commit ``f980b86`` (``bash .ci/run``), which ended with ``226 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set (reads, mispredictions and dropped updates) are those of the README's measured results, from that run, and the other figures come from the chapters that the rows name. ``make synth`` ran on ``578edf2``, and its slacks below are after the floorplan repair (see :doc:`synthesis`). The whole design has not been synthesized on the release RTL, in which the value predictor's pick, pattern table index and record end and the update engine's busy flag changed after ``578edf2``. ``make synth-vp`` on ``8901bc8``, which has the new pick and index, passed with a worst setup slack of 290.8 ps.
+The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), which ended with ``237 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set quoted in the rows (reads, mispredictions and dropped updates) come from the earlier CI run of ``f980b86``, and the README's measured results give those of ``98f00b6``. The other figures come from the chapters that the rows name. Rows that name ``make synth`` on ``578edf2`` give the slacks of that run after the floorplan repair (see :doc:`synthesis`). ``make synth`` on ``98f00b6`` also passes, with a worst setup slack of 329.6 ps and no class under 300 ps.
 
 .. list-table::
    :header-rows: 1

@@ -255,45 +255,45 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``578edf2`` passed. Later commits change the RTL only in the training queue, by a comment and by a helper function that builds a drop mark (``af10d54``). A Yosys equivalence check of the queue before and after that change, at its package size (``equiv_make``, ``equiv_struct`` and ``equiv_simple`` after ``async2sync``), proved all 3,150 compared signals equal. The check was run by hand and is not part of the project. The commits after ``af10d54`` change the value predictor's pick, its pattern table index and its record end, and the update engine's busy flag, and the whole design has not been synthesized on them. ``make synth-vp`` ran on ``8901bc8``, which has the new pick and index (see `Runs`_). The Yosys step took 1,779 s with a peak of 3.0 GB, the timing as synthesized 182 s and the floorplan repair 1,172 s with a peak of 5.3 GB, on four cores of a machine that ran a CI run on two others. The design has 910,871 cells, 93,450 registers as synthesized (93,263 after the repair) and 46 macros, and no flop array is over 4,096 bits (363 arrays and memories, the largest 4,096 bits). The worst setup slack is 256.4 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. One class, ``unit_u_vp``, has less than 300 ps (see `Failing and at-risk paths`_).
+``make synth`` on commit ``98f00b6`` passes. Its RTL holds the value predictor's confident-first pick, pattern table index and record end, the update engine's busy flag and install pulse, and the BTB's rule that a near slot with a zero distance has no target. The Yosys step took 1,438 s, the timing as synthesized 185 s, the floorplan repair 1,145 s and its timing 196 s, on four cores of a machine that ran a CI run on two others, with a peak of 5.2 GB. The design has 898,158 cells, 92,682 registers as synthesized (92,490 after the repair) and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits). The worst setup slack is 329.6 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. Every class has at least 300 ps (see `Failing and at-risk paths`_).
 
-.. csv-table:: Worst path of each class, ``make synth`` on ``578edf2``, after the floorplan repair
+.. csv-table:: Worst path of each class, ``make synth`` on ``98f00b6``, after the floorplan repair
    :header-rows: 1
    :widths: 24 10 7 29 30
 
    Class, Slack, Cells, Start, End
-   ``unit_u_vp``, 256.4, 74, ``u_vp/u_trainq/head_o[82]``, ``u_vp/u_trainq/level_q[4]``
-   ``without_reset_sync``, 256.4, 74, ``u_vp/u_trainq/head_o[82]``, ``u_vp/u_trainq/level_q[4]``
-   ``unit_u_pwr_filter``, 559.8, 64, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[7].set_q[400]``
-   ``unit_u_vpv``, 588.9, 55, ``u_ftq/head_o[5]``, ``u_vpv/pending_off_q[2]``
-   ``unit_u_hist``, 609.9, 63, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[112]``
-   ``unit_u_upd``, 668.0, 62, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[7].g_lane.u_tage_wbb/state_q[3]``
-   ``value_s3``, 734.5, 59, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[636]``
-   ``unit_u_pwr``, 778.0, 59, ``u_btb/sweep_busy_o``, ``u_pwr/increment[135]``
-   ``unit_u_ubtb``, 782.5, 43, ``u_vpv/vflush_pending_idx_o[1]``, ``u_ubtb/entry_q[762]``
-   ``unit_u_tage``, 800.4, 58, ``u_btb/sweep_busy_o``, ``u_tage/g_table[7].g_bank[0]`` macro
-   ``unit_u_ftq``, 841.0, 61, ``u_btb/sweep_busy_o``, ``u_ftq/head_ready_q``
-   ``s1_fold_advance``, 887.5, 57, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[127]``
-   ``unit_u_ittage``, 905.6, 55, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
-   ``unit_u_btb``, 944.3, 55, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
+   ``unit_u_vp``, 329.6, 71, ``u_vp/u_trainq/head_o[81]``, ``u_vp/u_trainq/level_q[4]``
+   ``without_reset_sync``, 329.6, 71, ``u_vp/u_trainq/head_o[81]``, ``u_vp/u_trainq/level_q[4]``
+   ``unit_u_pwr_filter``, 519.9, 67, ``u_btb/sweep_busy_o``, ``u_pwr_filter/g_table[5].set_q[400]``
+   ``value_s3``, 520.8, 67, ``u_btb/sweep_busy_o``, ``u_vp/s4_lane_q[697]``
+   ``unit_u_vpv``, 548.6, 56, ``u_ftq/head_o[5]``, ``u_vpv/vflush_pending_idx_o[4]``
+   ``unit_u_upd``, 552.7, 65, ``u_btb/sweep_busy_o``, ``u_upd/g_tage[2].g_lane.u_tage_wbb/state_q[1]``
+   ``unit_u_hist``, 579.7, 63, ``u_btb/sweep_busy_o``, ``u_hist/ghist_q[112]``
+   ``unit_u_pwr``, 700.0, 62, ``u_btb/sweep_busy_o``, ``u_pwr/increment[135]``
+   ``unit_u_tage``, 723.0, 60, ``u_btb/sweep_busy_o``, ``u_tage/g_table[2].g_bank[0]`` macro
+   ``unit_u_ftq``, 801.9, 62, ``u_btb/sweep_busy_o``, ``u_ftq/head_ready_q``
+   ``unit_u_ubtb``, 816.3, 47, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_ubtb/entry_q[762]``
+   ``s1_fold_advance``, 857.3, 57, ``u_btb/sweep_busy_o``, ``u_hist/folds_o[127]``
+   ``unit_u_ittage``, 882.6, 56, ``u_btb/sweep_busy_o``, ``u_ittage/g_table[1]`` macro
+   ``unit_u_btb``, 921.2, 56, ``u_btb/sweep_busy_o``, ``u_btb/g_btb_bank[1]`` macro
    ``unit_u_pipe``, "1,016.5", 36, ``boot_addr_i[11]``, ``u_pipe/s1_pc_q[47]``
-   ``redirect_to_folds``, "1,036.2", 48, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_hist/folds_o[82]``
-   ``redirect_to_pc``, "1,043.2", 43, ``u_ftq/u_redirect.entry_idx_o[0]``, ``u_pipe/s1_pc_q[7]``
-   ``unit_u_ras``, "1,115.9", 49, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[27][45]``
-   ``s1_index_hash``, "1,156.4", 37, ``u_pipe/s1_pc_q[14]``, ``u_vp/u_store/g_bank[0]`` macro
+   ``redirect_to_folds``, "1,055.7", 49, ``u_ftq/u_redirect.entry_idx_o[1]``, ``u_hist/folds_o[82]``
+   ``unit_u_ras``, "1,095.8", 49, ``u_btb/sweep_busy_o``, ``u_ras/spec_q[27][45]``
+   ``redirect_to_pc``, "1,096.8", 43, ``u_ftq/head_o[1]``, ``u_pipe/s1_pc_q[5]``
+   ``s1_index_hash``, "1,116.2", 38, ``u_pipe/s1_pc_q[14]``, ``u_vp/u_store/g_bank[0]`` macro
    ``s1_loop_pc``, "1,555.3", 36, ``u_pipe/s1_pc_q[11]``, ``u_pipe/s1_pc_q[47]``
-   ``s3_tables_to_pc``, "1,591.9", 49, ``u_tage/meta_o[41]``, ``u_pipe/s1_pc_q[27]``
-   ``s3_to_ftq``, "1,597.7", 38, ``u_pipe/s3_q[77]``, ``u_ftq/head_ready_q``
-   ``value_s4``, "1,617.5", 38, ``u_vp/s4_lane_q[285]``, ``u_vp/s5_lane_q[110]``
-   ``s1_index_hash_folds``, "1,865.3", 28, ``u_hist/folds_o[150]``, ``u_tage/g_table[6].g_bank[0]`` macro
-   ``reset_as_data``, "1,879.9", 24, ``u_reset_sync.ready_o``, ``u_pwr_filter/g_table[7].set_q[400]``
-   ``s1_loop_ubtb``, "1,894.4", 29, ``u_ubtb/valid_q[57]``, ``u_pipe/s1_pc_q[47]``
-   ``value_s5``, "2,052.3", 24, ``u_vp/s5_idx_q[0]``, ``u_vpv/tag_q[289]``
-   ``s3_override_pc``, "2,070.9", 30, ``u_pipe/s3_q[79]``, ``u_pipe/s1_pc_q[27]``
+   ``s3_to_ftq``, "1,571.2", 39, ``u_pipe/s3_q[77]``, ``u_ftq/head_ready_q``
+   ``s3_tables_to_pc``, "1,588.6", 49, ``u_tage/meta_o[20]``, ``u_pipe/s1_pc_q[35]``
+   ``value_s4``, "1,617.2", 35, ``u_vp/s4_lane_q[660]``, ``u_vp/s5_lane_q[256]``
+   ``reset_as_data``, "1,859.7", 22, ``u_reset_sync.ready_o``, ``u_vp/u_store/g_bank[0]`` macro
+   ``s1_index_hash_folds``, "1,862.7", 28, ``u_hist/folds_o[105]``, ``u_tage/g_table[1].g_bank[0]`` macro
+   ``s1_loop_ubtb``, "1,894.3", 29, ``u_ubtb/valid_q[57]``, ``u_pipe/s1_pc_q[47]``
+   ``value_s5``, "1,986.2", 26, ``u_vp/s5_idx_q[0]``, ``u_vpv/tag_q[1012]``
+   ``s3_override_pc``, "2,070.9", 30, ``u_pipe/s3_q[79]``, ``u_pipe/s1_pc_q[35]``
 
-The micro-BTB's S1 loop is unchanged: ``s1_loop_pc`` has 1,555.3 ps against 1,558.3 ps on ``a3a5d62`` and 1,547.7 ps on ``d59c67c``, and ``s1_loop_ubtb`` 1,894.4 ps in both of the last two runs.
+The micro-BTB's S1 loop is unchanged: ``s1_loop_pc`` has 1,555.3 ps as on ``578edf2``, against 1,558.3 ps on ``a3a5d62`` and 1,547.7 ps on ``d59c67c``, and ``s1_loop_ubtb`` 1,894.3 ps against 1,894.4 ps in the runs before.
 
-The two runs before, on ``d319da2`` and ``a3a5d62``, also passed. On ``a3a5d62`` the worst path ran from the BTB's sweep flag through the S3 override and the FTQ to ``fetch_block_o[4]`` (289.7 ps as synthesized, 321.3 ps after the repair, 913,818 cells). On ``d319da2``, which holds the FTQ change, the ports have more than 400 ps, and the worst path was the training queue's drop-mark path (208.6 ps as synthesized and after the repair, 917,766 cells, Yosys 1,760 s, floorplan 1,182 s). The run of ``d59c67c`` passed with 76.0 ps (Yosys 1,602 s, floorplan 1,099 s, 918,804 cells, 93,211 registers). Its worst classes were the training queue's drop-mark path (76.0 ps, ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]``), the update engine's read count in front of ``u_pwr/rd_update_q`` (141.1 ps) and ``unit_u_hist`` (497.7 ps).
+The runs on ``578edf2``, ``d319da2`` and ``a3a5d62`` also passed. On ``578edf2`` the worst setup slack was 256.4 ps as synthesized and after the repair, on the same class as now (74 cells), with 910,871 cells and 93,450 registers, and ``make synth-vp`` on ``8901bc8`` gave that class 290.8 ps. On ``a3a5d62`` the worst path ran from the BTB's sweep flag through the S3 override and the FTQ to ``fetch_block_o[4]`` (289.7 ps as synthesized, 321.3 ps after the repair, 913,818 cells). On ``d319da2``, which holds the FTQ change, the ports have more than 400 ps, and the worst path was the training queue's drop-mark path (208.6 ps as synthesized and after the repair, 917,766 cells, Yosys 1,760 s, floorplan 1,182 s). The run of ``d59c67c`` passed with 76.0 ps (Yosys 1,602 s, floorplan 1,099 s, 918,804 cells, 93,211 registers). Its worst classes were the training queue's drop-mark path (76.0 ps, ``u_vp/u_store/sweep_busy_o`` to ``u_vp/u_trainq/marks_q[62]``), the update engine's read count in front of ``u_pwr/rd_update_q`` (141.1 ps) and ``unit_u_hist`` (497.7 ps).
 
 .. csv-table:: Cells of each unit, ``make synth`` on ``d59c67c``
    :header-rows: 1
@@ -323,7 +323,7 @@ No class fails, and a class with less than 300 ps before placement is treated as
 - The update engine's SRAM read count ran through the lookups' chip enables and the bank grants into a serial count (141.1 ps on ``d59c67c``). The update engine now hands the power unit one flag per bank port, which the power unit counts in a tree in the next cycle, and ``unit_u_pwr`` has 778.0 ps.
 - The fetch port path ran from the BTB's sweep flag through the S3 override into the FTQ's field select of ``fetch_block_o`` (289.7 ps on ``a3a5d62``). The FTQ now selects the fields on its queue state alone, so the override reaches only ``fetch_valid_o``. On the netlist of ``a3a5d62`` the worst port outside ``fetch_block_o`` was ``fetch_flush_valid_o`` with 412.8 ps (an STA run by hand), and on ``d319da2`` and ``578edf2`` no port is among the 40 worst endpoints.
 
-On ``578edf2`` the one class under 300 ps is ``unit_u_vp``, with 256.4 ps over 74 cells from the training queue's head entry ``u_trainq/head_o`` through the value store's landing decision (whether the head lands, and whether the second entry lands with it, which needs the head's trained entry) into the pop and the queue level ``u_trainq/level_q``. The next endpoints are the queue's other pop-dependent registers at 411.2 ps and more. It is the second restructure of this unit's worst class, so the class is listed as a known issue. The level could be formed for a pop of zero, one and two in parallel, with the pop selecting one at the end, as the other pop-dependent registers already are. The value store's macro inputs have 1,156.4 ps (``s1_index_hash``), because the store's S1 set and its buffer compares are registered from the next-PC select.
+On ``98f00b6`` no class is under 300 ps. The worst, ``unit_u_vp``, has 329.6 ps over 71 cells from the training queue's head entry ``u_trainq/head_o`` through the value store's landing decision (whether the head lands, and whether the second entry lands with it, which needs the head's trained entry) into the pop and the queue level ``u_trainq/level_q``. The same class had 256.4 ps on ``578edf2`` and 290.8 ps in ``make synth-vp`` on ``8901bc8``, and no change since was aimed at it, so a later run can give it less. The level could be formed for a pop of zero, one and two in parallel, with the pop selecting one at the end, as the other pop-dependent registers already are. The value store's macro inputs have 1,116.2 ps (``s1_index_hash``), because the store's S1 set and its buffer compares are registered from the next-PC select.
 
 The new drop-mark logic was checked against the old one by simulation (``unit_vp``, whose overflow scenario loses hundreds of marks on each seed, and the top-level value tests in lockstep with the reference model, which was not changed). A bounded equivalence check of the two queues at four entries (``abc bmc3``, every output and the marks compared) found no difference in the first five cycles from reset and was stopped at the sixth after 25 minutes, and a Yosys ``equiv_simple`` run at full size did not finish in 25 minutes. Neither check is part of the project.
 
@@ -473,3 +473,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``f980b86``, ``make pnr-ubtb``, Pass, "205.9 setup at WC, 45.7 hold at BC", "``HintWindows 256``, 32,232 cells, 12.5 GB"
    ``49ab6be``, ``make pnr-vpv``, Fail, "192.7 setup at WC, -3.3 hold at BC, 0 DRC", "``Depth 16``, output ``vflush_o[6]`` against ``clk_core``"
    ``49ab6be``, ``make pnr-hist``, Pass, "450.7 setup at WC, 2.0 hold at BC", "``Tables 7 GlobalBits 512``, 32,114 cells, 10.8 GB"
+   ``98f00b6``, ``make synth``, Pass, "329.6, then 329.6", "Every class at least 300 ps, 898,158 cells"

@@ -469,7 +469,7 @@ Every scenario fails on a wrong release outside the allowance above and on a use
 Known limitations
 -----------------
 
-* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level, and it is listed as a known issue. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. ``make synth-vp`` on commit ``8901bc8``, with the confident-first pick and the folded pattern table index, passes with 290.8 ps of setup slack as synthesized and after the floorplan repair, 16,071 registers, 12 macros and a largest flop array of 3,168 bits. Its worst path is the same class as on ``578edf2``, from the queue's head entry through the store's landing decision into the queue level (69 cells). The landing's update of the pattern table is the worst path of class ``unit_u_pattern`` (417.5 ps), and the pick is on none of the reported paths. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
+* ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. ``make synth-vp`` on commit ``8901bc8``, with the confident-first pick and the folded pattern table index, passes with 290.8 ps of setup slack as synthesized and after the floorplan repair, 16,071 registers, 12 macros and a largest flop array of 3,168 bits. Its worst path is the same class as on ``578edf2``, from the queue's head entry through the store's landing decision into the queue level (69 cells). The landing's update of the pattern table is the worst path of class ``unit_u_pattern`` (417.5 ps), and the pick is on none of the reported paths. ``make synth`` of the whole design on commit ``98f00b6`` gives the queue class 329.6 ps (71 cells), ``value_s3`` 520.8 ps and ``s1_index_hash`` 1,116.2 ps, so no class of the predictor is under 300 ps. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
 * Dropped confidence resets are counted but have no mark.
 * A drop mark is freed only by the next accepted training of its load or by a sweep. A mark of a load that stops running stays, so four such loads use up the marks, and every later drop then loses its mark and holds its set.
 * The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.

@@ -62,43 +62,41 @@ Spike, which the requirements name for the commit logs, is not served by any pac
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit (outside CI) |
 | `make netlist-test` | Simulates the netlist of `make synth` (outside CI) |
 
-`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `f980b86` and two cores it took 2,519 s (42.0 minutes, against the aim of 60) and ended with `226 passed, 0 failed` (see `doc/verification.rst`, Continuous integration).
+`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `98f00b6` and two cores it took 3,202 s (53.4 minutes) and ended with `237 passed, 0 failed` (see `doc/verification.rst`, Continuous integration).
 
 ## Measured results
 
-The test figures come from the CI run of `f980b86` above, with fixed seeds and the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run with gating on and off.
+The test figures come from the CI run of `98f00b6` above, with fixed seeds and the reference model off (`+no_ref`). "Whole set" is every workload trace of `make traces`, run with gating on and off.
 
 | Target | Limit | Measured | Make target |
 | --- | --- | --- | --- |
 | Fetch blocks per unstalled cycle, micro-BTB-resident loop | at least 0.95 | 0.985 (synthetic loop), 0.982 (`ubtb_loop`) | `make test-top_zero_bubble` |
-| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,480 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
-| SRAM reads per 1,000 instructions, gating on over off | at most 50% | 41.1% over the whole set (3,421.3 against 8,330.5), with the update engine's and the FTQ's reads, and 29.7% to 51.8% per program | `make test-top_power_reads` |
-| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | +0.40% over the whole set (20,171 against 20,090) | `make test-top_power_mispredict` |
+| Backend redirect to first corrected block on the fetch port | at most 2 cycles | 2 cycles in every one of 14,551 samples | `make test-top_redirect_latency` (and `top_latency_full` for a full FTQ) |
+| SRAM reads per 1,000 instructions, gating on over off | at most 50% | 41.2% over the whole set (3,413.1 against 8,287.0), with the update engine's and the FTQ's reads, and 31.2% to 51.8% per program | `make test-top_power_reads` |
+| Conditional mispredictions per 1,000 instructions, rise with gating | at most 1% | -0.23% over the whole set (19,057 against 19,101) | `make test-top_power_mispredict` |
 | Value storage against a full-tag full-width table of 4,096 entries | at most 50% | 45.6% (742,400 against 1,629,184 bits, pattern table and the wide way's recency bits included) | `make test-vp_storage` |
-| Correct used value predictions over the workload set | at least 99.5% | 99.862% of 73,732 validated predictions | `make test-top_value_accuracy` |
-| Dropped updates per 1,000 blocks, gating on and off together | reported | 0.08 | `make test-top_power_reads` |
-| Setup at 333 MHz, before placement | slack not negative | Whole design: worst setup slack 256.4 ps as synthesized and after the floorplan repair, no failing endpoint. Value predictor alone with its new pick and index: 290.8 ps | `make synth` on `578edf2`, `make synth-vp` on `8901bc8` |
-| Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits | `make synth` on `578edf2` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps) and `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) pass, the design as a whole does not | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86` |
+| Correct used value predictions over the workload set | at least 99.5% | 99.847% of 73,702 validated predictions | `make test-top_value_accuracy` |
+| Dropped updates per 1,000 blocks, gating on and off together | reported | 0.09 | `make test-top_power_reads` |
+| Setup at 333 MHz, before placement | slack not negative | Worst setup slack 329.6 ps as synthesized and after the floorplan repair, no failing endpoint, every path class at least 300 ps | `make synth` on `98f00b6` |
+| Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `98f00b6` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) and `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps) pass. `sbp_vpv` at 16 entries misses hold at BC by 3.3 ps, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` and `make pnr-vpv` on `49ab6be` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis and layout run in `doc/synthesis.rst`, Runs.
 
 ## Release 1.0
 
-Release 1.0 is the RTL, tests and scripts of commit `f980b86`. Later commits change only documents and one comment in an assertion file. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 70 tests, 9 proofs, 40 mutants and 106 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, the tests in the CI run of `f980b86` and `make synth` on `578edf2`. The whole design has not been synthesized since the value predictor's pick, its pattern table index and its record end and the update engine's busy flag changed. `make synth-vp` ran on `8901bc8`, which has the new pick and index. The release falls short of the specification's sign-off in four places, each a known issue:
+The release candidate is the RTL, tests and scripts of commit `98f00b6`. Later commits change only documents. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 73 tests, 9 proofs, 44 mutants and 110 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, in the CI run of `98f00b6` and `make synth` on `98f00b6`. It falls short of the specification's sign-off in two places, each a known issue:
 
-- `make pnr` does not pass as a whole.
+- `make pnr` does not pass as a whole: `sbp_btb`, `sbp_ittage` and `sbp_vpv` miss, and `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter` and the four value predictor submodules have not been laid out yet.
 - The gate-level lockstep test (`make netlist-harness`) has no result.
-- One class of `make synth` keeps 256.4 ps before placement, under the 300 ps aimed at.
-- `make synth` has not been run on the release's RTL.
 
 No known issue corrupts data or hangs the block.
 
 ## Known issues
 
-- `make synth` has not been run on the release's RTL. On `578edf2` the value predictor's landing class keeps 256.4 ps before placement, under the 300 ps aimed at, after two restructures, and `make synth-vp` on `8901bc8` gives the same class 290.8 ps (see `doc/synthesis.rst`, Failing and at-risk paths).
-- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb` only. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the other units at reduced size have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- The value predictor's landing class has 329.6 ps before placement in `make synth` on `98f00b6`, but it had 256.4 ps on `578edf2` with no change aimed at it, so a later run can fall under the 300 ps aimed at (see `doc/synthesis.rst`, Failing and at-risk paths).
+- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb` and `sbp_hist` only. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the first run of the reduced `sbp_vpv` misses hold at BC by 3.3 ps on an output in the same way. The hold repair now aims 50 ps above the limit, and the reduced `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter` and value predictor submodules have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried (see `doc/synthesis.rst`, Netlist).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
