@@ -416,7 +416,7 @@ The testbench does not check the cycle in which an operation lands, only the fin
 Synthesis
 ~~~~~~~~~
 
-``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes. A later run with ``SYNTH_CORES=2`` (synthesis step only) reported +635.1 ps on the same BTB path and +828.0 ps on the install pulse, then named ``ubtb_mask_set_o.valid``. Both runs were made while the engine still had the micro-BTB mask port, with a start PC in every queue slot, an owner choice among the TAGE lanes and a compare of their start PCs, and the unit has not been synthesized since that logic was removed.
+``make synth-upd`` synthesizes the unit alone on ASAP7 with 600 ps port delays. After synthesis it reports a worst setup slack of +667.9 ps at the slow corner for the 3.0 ns clock, no failing endpoint, 18,769 registers and a largest flop array of 3,120 bits (the queued BTB operations). The worst path runs from ``sweep_busy_i.btb`` through the BTB lane's flush and bank requests to ``perf_sram_rd_o``. The path classes of the submodules have from +763.9 ps (the BTB lane) upwards, the queue +856.4 ps and the TAGE lanes at least +910.4 ps. After the floorplan step the slacks are the same, and the run ends with its path-class check passed. The run used ``SYNTH_CORES=1`` and took about 55 minutes. A later run with ``SYNTH_CORES=2`` (synthesis step only) reported +635.1 ps on the same BTB path and +828.0 ps on the install pulse, then named ``ubtb_mask_set_o.valid``. Both runs were made while the engine still had the micro-BTB mask port, with a start PC in every queue slot, an owner choice among the TAGE lanes and a compare of their start PCs, and the unit alone has not been synthesized since that logic was removed. In ``make synth`` of the whole design on commit ``98f00b6``, which has the install pulse, the unit has 144,325 cells after the floorplan repair and its worst class (``unit_u_upd``, from the BTB's sweep flag into a TAGE lane's buffer state) has 552.7 ps.
 
 Known limitations
 -----------------
