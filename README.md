@@ -82,7 +82,7 @@ The test figures come from the CI run of `98f00b6` above, with fixed seeds and t
 | Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) and `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps) pass. `sbp_vpv` at 16 entries misses hold at BC by 3.3 ps, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` and `make pnr-vpv` on `49ab6be` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
-Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis and layout run in `doc/synthesis.rst`, Runs.
+Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the earlier CI runs that they name (`f980b86` and `578edf2`), and every synthesis and layout run is in `doc/synthesis.rst`, Runs.
 
 ## Release 1.0
 
