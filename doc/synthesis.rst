@@ -373,6 +373,7 @@ Layout figures
    "``sbp_ubtb``, ``HintWindows 256``", ``f980b86``, "32,232", 205.9, 45.7, 0, 0, Pass
    "``sbp_vpv``, ``Depth 16``", ``49ab6be``, "19,362", 192.7, -3.3, 0, 0, "Fail, hold at the output ``vflush_o[6]``"
    "``sbp_hist``, ``Tables 7 GlobalBits 512``", ``49ab6be``, "32,114", 450.7, 2.0, 0, 0, Pass
+   "``sbp_ftq``, ``Depth 16``", ``c92fc6e``, "36,924", 720.7, 38.9, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -401,6 +402,8 @@ The first runs of ``sbp_tage`` and ``sbp_btb``, on commit ``b4abde4``, still tim
 The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and CTS. Detailed routing was in its first iteration (30 %, 4,284 violations) after about an hour of global and detailed routing when its figures were taken, and that run has no result. The second run, on commit ``f44665f``, passes. It routed every net with no router DRC violation, and its worst slacks are 526.1 ps setup at WC (from ``redirect_i[18]`` to ``redirect_top_o[28]``, port to port), 9.1 ps hold at BC, 2,168.0 ps recovery at WC and 246.5 ps removal at BC. It has 30,133 cells and no macro. The run took 28 s for synthesis, 78 s for the floorplan, 414 s for placement, 64 s for CTS, 1,632 s for routing and 131 s for the finish on four cores, with a peak of 11.5 GB. The second run of ``make pnr-pwr``, on commit ``5599281``, passes. It routed every net with no router DRC violation, and its worst slacks are 1,064.9 ps setup at WC, 35.5 ps hold at BC, 1,216.1 ps recovery at WC and 222.9 ps removal at BC. It has 17,096 cells and no macro. The run took 48 s for synthesis, 47 s for the floorplan, 145 s for placement, 40 s for CTS, 1,913 s for routing and 78 s for the finish on four cores, with a peak of 7.3 GB. ``make pnr-ubtb``, the first layout at a reduced size (256 hint windows, see `Unit by unit and at reduced size`_), passes on commit ``f980b86``. It routed every net with no router DRC violation, and its worst slacks are 205.9 ps setup at WC (from ``lookup_i[30]`` to ``rsp_o[55]``, the S1 loop from port to port, with 600 ps of each budget outside the unit), 45.7 ps hold at BC, 493.8 ps recovery at WC and 252.2 ps removal at BC. It has 32,232 cells against the estimate of about 23,100 in `Unit by unit and at reduced size`_. The run took 41 s for synthesis, 46 s for the floorplan, 204 s for placement, 77 s for CTS, 1,448 s for routing and 153 s for the finish on four cores, with a peak of 12.5 GB. The first run of ``make pnr-vpv``, at 16 entries on commit ``49ab6be``, routed every net with no router DRC violation and meets setup with 192.7 ps at WC (1,206.8 ps at BC), but it misses hold at BC by 3.3 ps on the output ``vflush_o[6]``, in the same way as the third run of ``sbp_ittage``. The unit's tree reaches that flop 100.2 ps after the clock pin at BC, against the 270 ps of ``clk_core``, and the detailed route took the 20 ps margin of the hold repair below zero. Its worst setup path ends at the flop ``vflush_pending_idx_o[3]``. Recovery has 2,007.7 ps at WC and removal 270.4 ps at BC. It has 19,362 cells and no macro. The run took 24 s for synthesis, 48 s for the floorplan, 182 s for placement, 42 s for CTS, 1,691 s for routing and 98 s for the finish on four cores, with a peak of 8.2 GB. After these two misses of a few picoseconds, the hold repair now aims 50 ps above the limit instead of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``), and every later run uses that margin.
 
 ``make pnr-hist``, with seven tables over 512 history bits on commit ``49ab6be``, passes. It routed every net with no router DRC violation, and its worst slacks are 450.7 ps setup at WC (from ``redirect_i[38]`` to a flop of ``folds_o[66]``, the restore of a fold on a redirect), 2.0 ps hold at BC (the output ``folds_o[51]``), 1,268.5 ps recovery at WC and 263.9 ps removal at BC. It has 32,114 cells and no macro. The run took 45 s for synthesis, 43 s for the floorplan, 244 s for placement, 67 s for CTS, 1,400 s for routing and 116 s for the finish on four cores, with a peak of 10.8 GB.
+
+``make pnr-ftq``, at a depth of 16 entries on commit ``c92fc6e`` (the RTL of ``98f00b6``) and the first run with the 50 ps hold margin, passes. It routed every net with no router DRC violation, and its worst slacks are 720.7 ps setup at WC (from ``vflush_pending_idx_i[2]`` to ``fetch_flush_valid_o``, port to port), 38.9 ps hold at BC (from ``head_o[5]`` to a metadata macro), 2,070.2 ps recovery at WC and 212.6 ps removal at BC. It has 36,924 cells and 5 macros. The detailed router went from 13,020 violations after its first iteration to 2,487 and 1,674 after the next two, and to none at the end. The run took 72 s for synthesis, 131 s for the floorplan, 457 s for placement, 117 s for CTS, 3,213 s for routing and 234 s for the finish on four cores, beside a CI run on two others for part of it, with a peak of 16.7 GB.
 
 The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
@@ -474,3 +477,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``49ab6be``, ``make pnr-vpv``, Fail, "192.7 setup at WC, -3.3 hold at BC, 0 DRC", "``Depth 16``, output ``vflush_o[6]`` against ``clk_core``"
    ``49ab6be``, ``make pnr-hist``, Pass, "450.7 setup at WC, 2.0 hold at BC", "``Tables 7 GlobalBits 512``, 32,114 cells, 10.8 GB"
    ``98f00b6``, ``make synth``, Pass, "329.6, then 329.6", "Every class at least 300 ps, 898,158 cells"
+   ``c92fc6e``, ``make pnr-ftq``, Pass, "720.7 setup at WC, 38.9 hold at BC", "``Depth 16``, 36,924 cells, 16.7 GB, hold margin 50 ps"
