@@ -221,7 +221,7 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the install pulse keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. Of these copies only the micro-BTB has been laid out, at 32,232 ASAP7 cells. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. Of these copies the micro-BTB (32,232 ASAP7 cells), the history unit (32,114), the tracker (19,362) and the FTQ (36,924) have been laid out, and the others have not. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
