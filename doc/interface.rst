@@ -1,7 +1,7 @@
 Interface
 =========
 
-Starboard-BPU has one clock, ``clk_i``, and one active-low reset, ``rst_ni``. Every input is sampled at the rising edge of ``clk_i``. The reset is asserted asynchronously and released through a two-stage synchronizer, so the block leaves reset on the second rising edge after ``rst_ni`` rises. All types below are from ``sbp_pkg``, and every struct is packed with its first field in the most significant bits. Addresses are 48-bit virtual addresses (``va_t``). Bit 0 of an address is never used, so you must drive it as 0 on every input, and the block drives it as 0 on every output.
+Starboard-BPU has one clock, ``clk_i``, and one active-low reset, ``rst_ni``. Every input is sampled at the rising edge of ``clk_i``. The reset is asserted asynchronously and released through a two-stage synchronizer (see `Reset`_). All types below are from ``sbp_pkg``, and every struct is packed with its first field in the most significant bits. Addresses are 48-bit virtual addresses (``va_t``). Bit 0 of an address is never used, so you must drive it as 0 on every input, and the block drives it as 0 on every output.
 
 A *window* is a 32-byte aligned region of code. An *offset* is the halfword position (0 to 15) of an instruction inside its window. A *fetch block* starts at any halfword of a window and ends at the window's end or just after the first CFI predicted taken. A 4-byte CFI that starts at offset 15 belongs to the block in which it starts, and the block then *straddles* into the next window by 2 bytes.
 
@@ -173,7 +173,7 @@ Fetch port
 
 When ``taken`` is clear, ``cfi_off`` and ``cfi_kind`` are 0 and ``CFI_NONE``, except in a block that a redirect corrected, where they are the offset and kind of the redirect in the form that the FTQ applies (see the FTQ chapter), for example 15 and ``CFI_NONE`` after a predecode correction without a CFI. A block that is not taken ends at offset 15, unless a backend redirect that is not taken (a not-taken branch, an instruction that is not a CFI, or a replay) corrected it. Such a block then ends at the redirect's instruction, and it reaches the fetch port only when the redirect names the block that waits there.
 
-A block is transferred in a cycle in which ``fetch_valid_o`` and ``fetch_ready_i`` are both set. ``fetch_valid_o`` and ``fetch_block_o`` do not depend on ``fetch_ready_i``, and the fields of ``fetch_block_o`` are defined only while ``fetch_valid_o`` is set. You may hold ``fetch_ready_i`` low for any number of cycles. The FTQ then fills, and prediction stops (``STATUS.IDLE``) until blocks are taken and retire. Blocks are offered in increasing index order modulo 48, and after an override flush the port goes back to the overridden block. A block that is offered stays on the port unchanged until it is transferred or a fetch flush voids it. The one exception is a redirect that names the block waiting on the port. From the cycle in which the redirect is applied, the port shows the same index with the corrected range, and the flush of that redirect starts at the next index.
+A block is transferred in a cycle in which ``fetch_valid_o`` and ``fetch_ready_i`` are both set. ``fetch_valid_o`` and ``fetch_block_o`` do not depend on ``fetch_ready_i``, and the fields of ``fetch_block_o`` are defined only while ``fetch_valid_o`` is set. You may hold ``fetch_ready_i`` low for any number of cycles. The FTQ then fills, and prediction stops (``STATUS.IDLE``) until blocks are taken and retire. S1 allocates a block only while the FTQ holds fewer than 47 blocks. The 48th entry is kept for the first block after a redirect, so the FTQ holds 48 blocks only after a redirect of the youngest of 47. Blocks are offered in increasing index order modulo 48, and after an override flush the port goes back to the overridden block. A block that is offered stays on the port unchanged until it is transferred or a fetch flush voids it. The one exception is a redirect that names the block waiting on the port. From the cycle in which the redirect is applied, the port shows the same index with the corrected range, and the flush of that redirect starts at the next index.
 
 The next block in FTQ order starts at the next PC of the block before it. That is the target of the taken CFI, or the window end (plus 2 when the block straddles) for a block that is not taken. For a block that a redirect corrected, it is the redirect's target. A 4-byte instruction at offset 15 that is not a CFI belongs to the block in which it starts, and the block is not marked as straddling. The next block then starts at the window end, inside that instruction, and the fetch unit takes the instruction's second half from there.
 
@@ -193,9 +193,9 @@ The next block in FTQ order starts at the next PC of the block before it. That i
      - *s*
      - *s* is offered again with its new range, and every younger block is squashed.
 
-An S3 override of a block that has not yet been on the port raises no flush. When a redirect and an override fall in the same cycle, only the redirect's flush is raised. On a flush, the fetch unit must drop block *f* and every younger block that it has taken, including a block transferred in the flush cycle. The one exception is a redirect of the youngest block of a full queue. Its flush index is then the index of the oldest block in flight, and nothing is dropped.
+An S3 override of a block that has not yet been on the port raises no flush. When a redirect and an override fall in the same cycle, only the redirect's flush is raised. On a flush, the fetch unit must drop block *f* and every younger block that it has taken, including a block transferred in the flush cycle. The one exception is a redirect of the youngest of 48 blocks. Its flush index is then the index of the oldest block in flight, and nothing is dropped.
 
-After a redirect (backend or predecode) presented in cycle *t* and applied, the first block of the corrected path is on the fetch port no later than cycle *t* + 2, provided that the redirected block has been transferred. This also holds for a redirect to the youngest entry of a full FTQ. A second redirect to the youngest entry before any block retires waits for a retire. Its corrected block is then on the fetch port no later than two cycles after the cycle in which the last instruction of the oldest block commits (retire in the next cycle, allocation and transfer in the cycle after), or two cycles after the redirect if that is later, unless a value flush request holds the oldest block.
+After a redirect (backend or predecode) presented in cycle *t* and applied, the first block of the corrected path is on the fetch port no later than cycle *t* + 2, provided that the redirected block has been transferred. This also holds for a redirect to the youngest of 47 blocks. A second redirect to the youngest entry before any block retires finds 48 blocks and waits for a retire. Its corrected block is then on the fetch port no later than two cycles after the cycle in which the last instruction of the oldest block commits (retire in the next cycle, allocation and transfer in the cycle after), or two cycles after the redirect if that is later, unless a value flush request holds the oldest block.
 
 These bounds count the cycle in which the block is first offered, whether ``fetch_ready_i`` is set or not, and the block then waits on the port like any other. When the redirected block itself waits on the port in *t* + 1 (it was never taken, or an S3 override sent it again), it shows its corrected range there, the first block of the corrected path follows it, and the bound moves by one cycle for every cycle in which it waits.
 
@@ -262,9 +262,9 @@ Backend redirect
      - 48
      - The next PC after the instruction, where the corrected path starts.
 
-A redirect presented in cycle *t* is applied in cycle *t* + 1 when its index was in flight in *t* and is still in flight in *t* + 1. A redirect whose block first appears on the fetch port in *t*, is squashed in *t*, or retires in *t* or *t* + 1 is therefore ignored, and so is a redirect for an index that is not in flight. An ignored redirect changes nothing at the ports except ``REDIRECT_IGNORED``, which counts it in *t* + 1. No fetch flush is raised for it, fetch goes on with the blocks it would have squashed, and the first block of its corrected path never comes.
+A redirect presented in cycle *t* is applied in cycle *t* + 1 when its index was in flight in *t* and is still in flight in *t* + 1. A redirect whose block first appears on the fetch port in *t*, is squashed in *t*, or retires in *t* or *t* + 1 is therefore ignored, and so is a redirect for an index that is not in flight. An ignored redirect changes nothing at the ports, and only ``REDIRECT_IGNORED`` counts it. No fetch flush is raised for it, fetch goes on with the blocks it would have squashed, and the first block of its corrected path never comes.
 
-An applied redirect ends its block at the instruction. ``end_off`` becomes ``offset`` for a 2-byte instruction and ``offset`` + 1 for a 4-byte one, except at offset 15, where ``end_off`` is 15 and ``straddle`` is set only for a CFI. Every younger block is squashed, and the next block starts at ``target``. The instruction at ``offset`` is then the last instruction of the block. When the block has committed an instruction at or after ``offset``, it is complete at once and retires in order, because its remaining instructions were squashed. An applied backend redirect counts in ``REDIRECT_BACKEND``. It is a misprediction when it names a CFI and differs from the block's prediction, with a different direction at that offset or taken with a different target. A misprediction counts in ``MISPREDICT_COND`` for ``CFI_COND``, in ``MISPREDICT_IND`` for ``CFI_IND`` and ``CFI_ICALL``, and in ``MISPREDICT_RET`` for ``CFI_RET``. Direct jumps and calls have no misprediction counter.
+An applied redirect ends its block at the instruction. ``end_off`` becomes ``offset`` for a 2-byte instruction and ``offset`` + 1 for a 4-byte one. A 4-byte instruction at offset 15 gives ``end_off`` 15, and ``straddle`` is then set only when the instruction is a CFI and the redirect is not a replay. Every younger block is squashed, and the next block starts at ``target``. The instruction at ``offset`` is then the last instruction of the block. When the block has committed an instruction at or after ``offset``, it is complete at once and retires in order, because its remaining instructions were squashed. An applied backend redirect counts in ``REDIRECT_BACKEND``. It is a misprediction when it names a CFI and differs from the block's prediction, with a different direction at that offset or taken with a different target. A misprediction counts in ``MISPREDICT_COND`` for ``CFI_COND``, in ``MISPREDICT_IND`` for ``CFI_IND`` and ``CFI_ICALL``, and in ``MISPREDICT_RET`` for ``CFI_RET``. Direct jumps and calls have no misprediction counter.
 
 A redirect presented in cycle *t* must not name an instruction older than one committed in *t* or earlier, because committed instructions cannot be squashed, and from *t* + 1 on no commit lane may carry an instruction that it squashes. An assertion in the FTQ flags a redirect below a committed instruction.
 
@@ -313,7 +313,7 @@ Each lane carries one committed instruction of interest, in program order across
 
 The commit port has no ready. It accepts every lane in every cycle out of reset, and the lanes of one cycle are applied from lane 0 up. A block is complete when its last instruction commits or when a redirect completes it. A complete block retires at the earliest in the next cycle, one block per cycle in FTQ order, unless a value flush request holds it (see `Value flush`_). A block keeps at most two committed CFIs for training, and a third replaces the second. A commit for an index that is not in flight is a protocol error and is flagged by an assertion. After a block's last instruction has committed, or a redirect has completed the block, no lane may name it again. ``commit_count_i`` must not be less than the number of valid lanes.
 
-Two rules tie the commit of a load to the value port. A load whose predicted value the core used must not commit before the cycle of its writeback, so that a mismatch holds its block before the block can retire (see `Value flush`_). No load may commit earlier than four cycles after the first cycle in which its block was offered on the fetch port. The block can release predictions until then, and a prediction released in or after the cycle in which its block retires is not freed with the block, so it stays in the tracker under an index that is no longer in flight.
+Two rules tie commits to the value port. No instruction of a block may commit earlier than four cycles after the first cycle in which the block was offered on the fetch port. The block can release predictions until then, also for an offset that holds no load when a partial tag aliases, and a prediction released in or after the cycle in which its block retires is not freed with the block. It would stay in the tracker under an index that is no longer in flight, and a later block at that index could then find two predictions for one load. A load whose predicted value the core used must not commit before the cycle of its writeback, so that a mismatch holds its block before the block can retire (see `Value flush`_).
 
 Rename port
 -----------
@@ -363,7 +363,7 @@ Load writeback
      - 64
      - Loaded value, in the form of the commit lane's ``value``.
 
-A writeback to a tag that the tracker holds frees the entry and compares all 64 bits with the prediction. A match completes the entry, and ``VP_CORRECT`` counts it one cycle later unless the redirect presented in the writeback cycle squashes the load. A mismatch raises ``vflush_valid_o`` exactly one cycle after the writeback, unless the load is squashed by the redirect applied in that cycle (the one presented in the cycle of the writeback). When several writebacks of one cycle mismatch, the request names the oldest load, and the others wait for the resulting redirect, which squashes them. A writeback whose tag no entry holds is ignored. The three ports never carry the same tag in one cycle. The core may send the writeback of a load in the cycle in which it presents the redirect that squashes the load, and never later.
+A writeback to a tag that the tracker holds frees the entry and compares all 64 bits with the prediction. A match completes the entry, and it is counted in ``VP_CORRECT`` unless the redirect presented in the writeback cycle squashes the load. A mismatch raises ``vflush_valid_o`` exactly one cycle after the writeback, unless the load is squashed by the redirect applied in that cycle (the one presented in the cycle of the writeback). When several writebacks of one cycle mismatch, the request names the oldest load, and the others wait for the resulting redirect, which squashes them. A writeback whose tag no entry holds is ignored. The three ports never carry the same tag in one cycle. The core may send the writeback of a load in the cycle in which it presents the redirect that squashes the load, and never later.
 
 A tag is free from the cycle after its writeback. A release in that cycle can take it, and the new load then holds the tag from the next cycle, so a second writeback with the same tag is a protocol error. In the cycle after the first writeback it is ignored, and later it can validate the other load.
 
@@ -412,7 +412,7 @@ APB port
      - Write transfer.
    * - ``apb_req_i.paddr``
      - 12
-     - Byte address. Bits 1:0 are ignored.
+     - Byte address of the register.
    * - ``apb_req_i.pwdata``
      - 32
      - Write data.
@@ -464,13 +464,15 @@ The table gives the outcome wherever two requests meet on one block, load, track
    * - Redirect applied to the block that waits on the fetch port
      - The port shows the corrected range of that block in the same cycle, and the flush starts at the next index.
    * - Predecode correction presented in the cycle in which S3 overrides the same block
-     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t* + 3). Each cycle in which the block sent again waits on a stalled fetch port moves that bound by one cycle. The bound of a backend redirect is unaffected. When the FTQ holds 48 blocks, the correction names the youngest entry of a full queue, so it also waits for a retire and is held to the later of this bound and the bound of a second redirect to the youngest entry (see `Fetch port`_).
+     - The override is applied first and the block is transferred again. The correction follows, and the first block of the corrected path may come one cycle later than the two-cycle bound (cycle *t* + 3). Each cycle in which the block sent again waits on a stalled fetch port moves that bound by one cycle. The bound of a backend redirect is unaffected. When the override leaves 48 blocks in the FTQ, the correction names the youngest of them, so it also waits for a retire and is held to the later of this bound and the bound of a second redirect to the youngest entry (see `Fetch port`_).
    * - Fetch flush and a transfer
      - A block transferred in the flush cycle is dropped like any other when it is block *f* or younger.
    * - Redirect while ``fetch_ready_i`` is low
      - A waiting block younger than the redirected one is voided by the flush. A redirected block that waits shows its corrected range and stays, and the corrected path follows it (see `Fetch port`_).
    * - Several commit lanes of one block
      - Lane 0 first. The highest committed offset is that of the last of them.
+   * - Update of a BTB, bimodal, TAGE or ITTAGE row and a lookup of that row
+     - The lookup sees the row as it stands at the start of the block's S2 cycle, including the changes that the update engine still holds in its write-back buffers. A change made in that cycle or later is seen only by blocks that reach S2 after it. The time from a retire to its change is not fixed, because the update engine uses only the bank cycles that lookups leave free, and a record that finds the update queue full is dropped and counted in ``UPDATE_DROP`` (see Update engine, Buffered rows and lookups).
    * - Two rename lanes for the same load
      - Both get the same answer, with the same value and tag. The core writes the load back once.
    * - Rename request and the release of the same load
@@ -499,6 +501,12 @@ The table gives the outcome wherever two requests meet on one block, load, track
      - The writeback is judged as usual. On a mismatch the hold starts in the next cycle, which is the earliest retire cycle of the block, so the block does not retire before the redirect that ends the hold.
    * - Release into a full tracker
      - The release is dropped, and requests for that load miss.
+   * - Release of a load and a redirect applied in the same cycle that squashes it
+     - The release is dropped, and requests for that load miss.
+   * - Two trainings of one value set
+     - Trainings and confidence resets of one set land in the order in which the training queue accepted them, which is commit order for the trainings. Each is applied to the row that the one before it left, also when two land in one cycle. One that the full queue drops is lost and counted in ``TRAIN_DROP`` (see Value Predictor, Write-back buffer and landing).
+   * - Training of a value set and a lookup of that set
+     - The lookup uses the set's row as it stands at the start of the block's S3 cycle, so it sees every training of the set that landed before that cycle and none that lands later.
    * - Write that clears ``CTRL.VP_EN``, or ``CMD.SWEEP``, while predictions are held
      - The tracker keeps its predictions, answers rename with them and validates them as usual, because it follows neither the enables nor the sweeps.
    * - Reset in the middle of traffic
@@ -524,7 +532,7 @@ Reset
    * - Every other field
      - Not defined, because its valid bit is low.
 
-The block is in reset from the assertion of ``rst_ni`` until the second rising edge at which ``rst_ni`` is high. Every input is ignored in that time, and an APB transfer in progress is lost (see :doc:`registers`). ``boot_addr_i`` is read in the first cycle after the reset is released and must hold its value from the assertion of ``rst_ni`` to the end of that cycle. The first block after reset has index 0, starts at ``boot_addr_i`` and is on the fetch port in that first cycle. The micro-BTB is empty after reset, so that block runs to its window end and is not taken. In that cycle nothing is in flight, so a redirect or correction is ignored and counted, a rename request misses and a writeback is ignored. The tables are then cleared by a sweep of one row per bank per cycle, which takes 256 cycles. Until a table's sweep ends, its lookups miss and its updates are discarded and counted.
+The block is in reset from the assertion of ``rst_ni`` until the second rising edge at which ``rst_ni`` is high. Every input is ignored in that time, and an APB transfer in progress is lost (see :doc:`registers`). ``boot_addr_i`` is read in the first cycle after the reset is released and must hold its value from the assertion of ``rst_ni`` to the end of that cycle. The first block after reset has index 0, starts at ``boot_addr_i`` and is on the fetch port in that first cycle. The micro-BTB is empty after reset, so that block runs to its window end and is not taken. In that cycle nothing is in flight, so a redirect or correction is ignored and counted, a rename request misses and a writeback is ignored. The tables then clear themselves with the sweep that ``STATUS`` shows (see :doc:`registers`). Until a table's sweep ends, its lookups miss and its updates are discarded and counted.
 
 A reset in the middle of traffic drops every block in flight, every held prediction, every outstanding value flush request and its hold, and every redirect that is not yet applied. No fetch flush or value flush marks this, so you must forget every FTQ index and tracker tag handed out before the reset and send no commit, writeback or replay for them afterwards. The registers return to their reset values and the counters to zero (see :doc:`registers`).
 

@@ -6,6 +6,14 @@
 
 namespace sbp {
 
+namespace {
+
+// A block is taken at or after its first offer, and no instruction of it may
+// commit within four cycles of that offer (Interface, Commit port)
+constexpr uint64_t kCommitAfterFetch = 4;
+
+}  // namespace
+
 Core::Core(const Trace &trace, const CoreConfig &config, uint64_t seed, Log &log,
            PortModel &model)
     : trace_(trace), config_(config), rng_(seed), log_(log), model_(model) {
@@ -436,6 +444,9 @@ void Core::commit(uint64_t cycle, PortsIn &in) {
     if (block.complete) continue;
     if (!block.on_path || !block.resolved) break;
     if (block.redirected && block.redirect_cycle >= cycle) break;
+
+    // Commit nothing before the block's releases are in the tracker
+    if (cycle < block.fetched + kCommitAfterFetch) break;
     if (block.tpos0 + block.committed != commit_pos_) {
       log_.error(cycle, "harness lost the commit position");
       return;

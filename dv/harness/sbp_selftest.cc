@@ -395,7 +395,7 @@ int broken_sequences() {
 
   // Load commits: block 0 is first offered in cycle 1 and transferred in cycle 3,
   // and its load at offset 3 hits in cycle 3 and is written back in cycle 6
-  auto load_run = [&](uint64_t commit_at, bool hit) {
+  auto load_run = [&](uint64_t commit_at, bool hit, bool is_load = true) {
     Log log;
     log.max_printed = 0;
     PortModel model(log);
@@ -410,7 +410,7 @@ int broken_sequences() {
       PortsIn in = ready;
       if (hit && cycle == 6) in.wb[0] = LoadWb{true, 9, 5};
       if (cycle == commit_at) {
-        in.commit[0] = CommitLane{true, 0, 3, Kind::None, true, false, 0, true, 5, true};
+        in.commit[0] = CommitLane{true, 0, 3, Kind::None, true, false, 0, is_load, 5, true};
         in.commit_count = 1;
       }
       model.step(cycle, in, cycle == 4 ? answer : PortsOut{});
@@ -420,6 +420,8 @@ int broken_sequences() {
   expect_clean("load committed in the writeback cycle, six cycles after the first offer", load_run(6, true));
   expect_clean("load without a prediction committed four cycles after the first offer", load_run(5, false));
   expect_error("load committed three cycles after the first offer of its block", load_run(4, false));
+  expect_clean("other instruction committed four cycles after the first offer", load_run(5, false, false));
+  expect_error("other instruction committed three cycles after the first offer of its block", load_run(4, false, false));
   expect_error("load with a used prediction committed before its writeback", load_run(5, true));
 
   // Meet the override of block 1 with a correction and show the corrected block at t+4

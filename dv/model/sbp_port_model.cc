@@ -14,8 +14,8 @@ namespace {
 // its first cycle on the fetch port, and is held from the cycle after
 constexpr uint64_t kHeldAfterOffer = 5;
 
-// No load commits before its block can have released its predictions
-constexpr uint64_t kLoadCommitAfterOffer = 4;
+// No instruction commits before its block can have released its predictions
+constexpr uint64_t kCommitAfterOffer = 4;
 
 bool same_answer(const RenameRsp &a, const RenameRsp &b) {
   return a.hit == b.hit && (!a.hit || (a.value == b.value && a.tag == b.tag));
@@ -280,8 +280,16 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
     }
     block.high_committed = lane.offset;
 
-    // Check the two commit rules of a load
-    if (lane.is_load) check_load_commit(cycle, in, lane, block);
+    // No commit within four cycles of the block's first offer
+    if (cycle < block.first_offered + kCommitAfterOffer) {
+      log_.error(cycle, "commit at block " + std::to_string(lane.ftq_idx) + " offset " + std::to_string(lane.offset) +
+                            " " + std::to_string(static_cast<int64_t>(cycle - block.first_offered)) +
+                            " cycles after its block was first offered on the fetch port, in cycle " +
+                            std::to_string(block.first_offered) + " (at least 4)");
+    }
+
+    // Hold a load with a used prediction until its writeback
+    if (lane.is_load) check_load_commit(cycle, in, lane);
     if (lane.last) {
       block.complete = true;
       block.complete_cycle = cycle;
@@ -300,17 +308,11 @@ void PortModel::apply_commits(uint64_t cycle, const PortsIn &in) {
   }
 }
 
-// A load commits no earlier than four cycles after its block was first offered,
-// and a load with a used prediction not before the cycle of its writeback. The
-// ports do not show whether the core used a hit, so every hit counts as used,
-// which holds for the harness core.
-void PortModel::check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane, const Block &block) {
+// A load with a used prediction commits not before the cycle of its writeback.
+// The ports do not show whether the core used a hit, so every hit counts as
+// used, which holds for the harness core.
+void PortModel::check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane) {
   std::string where = "load at block " + std::to_string(lane.ftq_idx) + " offset " + std::to_string(lane.offset);
-  if (cycle < block.first_offered + kLoadCommitAfterOffer) {
-    log_.error(cycle, where + " committed " + std::to_string(static_cast<int64_t>(cycle - block.first_offered)) +
-                          " cycles after its block was first offered on the fetch port, in cycle " +
-                          std::to_string(block.first_offered) + " (at least 4)");
-  }
   for (const LoadAnswer &load : answers_) {
     if (load.idx != lane.ftq_idx || load.offset != lane.offset || !load.rsp.hit || load.written_back) continue;
     if (load.hit_seen >= cycle) continue;

@@ -148,7 +148,7 @@ class PortModel {
   int position(int idx, bool include_complete) const;
   void apply_commits(uint64_t cycle, const PortsIn &in);
   void apply_redirect(uint64_t cycle, const PortsIn &in);
-  void check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane, const Block &block);
+  void check_load_commit(uint64_t cycle, const PortsIn &in, const CommitLane &lane);
   void accept_redirect(uint64_t cycle, int pos, const Redirect &redirect, int offset);
   bool kept_in_flush(int idx, int redirected) const;
   bool resend_pending() const;
