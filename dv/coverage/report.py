@@ -52,8 +52,10 @@ def read_points(path):
 
 
 def excluded_lines(table, files):
-    """Map each file to the lines the exclusion table takes out, and print the rules."""
+    """Map each file to the lines the exclusion table takes out, list the files
+    expected to hold no point, and print the rules."""
     excluded = defaultdict(set)
+    pointless = set()
     for number, line in enumerate(table.read_text().splitlines(), start=1):
         if not line.strip() or line.startswith(("#", "file\t")):
             continue
@@ -65,7 +67,9 @@ def excluded_lines(table, files):
             raise ValueError(f"{table}:{number}: {pattern} names no shipped file")
         for name in matched:
             text = (ROOT / name).read_text().split("\n")
-            if region.startswith("`ifdef "):
+            if region == "no points":
+                pointless.add(name)
+            elif region.startswith("`ifdef "):
                 # Every line from the ifdef to its matching endif
                 depth, inside = 0, False
                 for index, source in enumerate(text, start=1):
@@ -83,7 +87,7 @@ def excluded_lines(table, files):
                 first, _, last = region.partition("-")
                 excluded[name].update(range(int(first), int(last or first) + 1))
         print(f"exclusion: {pattern} {region}: {reason}")
-    return excluded
+    return excluded, pointless
 
 
 def ranges(numbers):
@@ -106,7 +110,9 @@ def figure(hit, total):
 
 
 def cover_points(table, tests, logs):
-    """Counts of the listed cover points and of every other cover line, as (test, point, count, least)."""
+    """Counts of the listed cover points and of every other cover line, as
+    (test, point, count, least, note). A cover line gives its own least count,
+    and every other source needs at least one."""
     found = []
     listed = set()
     rows = [line.split("\t") for line in table.read_text().splitlines()
@@ -114,18 +120,19 @@ def cover_points(table, tests, logs):
     for test_pattern, point, source in rows:
         names = [name for name in tests if fnmatch.fnmatch(name, test_pattern)]
         if not names:
-            found.append((test_pattern, point, None, "test not registered"))
+            found.append((test_pattern, point, None, 1, "test not registered"))
         for name in names:
             listed.add((name, point))
             log = logs / f"{name}.log"
             if not log.is_file():
-                found.append((name, point, None, "no log"))
+                found.append((name, point, None, 1, "no log"))
                 continue
             text = log.read_text(errors="replace").splitlines()
+            least = 1
             if source == "cover":
-                counts = [int(m.group(3)) for m in map(COVER_LINE.match, text)
+                counts = [(int(m.group(3)), int(m.group(4))) for m in map(COVER_LINE.match, text)
                           if m and m.group(1) == name and m.group(2) == point]
-                count = counts[-1] if counts else None
+                count, least = counts[-1] if counts else (None, 1)
             elif source.startswith("count:"):
                 count = sum(1 for line in text if re.search(source[6:], line))
             elif source.startswith("regex:"):
@@ -133,7 +140,7 @@ def cover_points(table, tests, logs):
                 count = min(counts) if counts else None
             else:
                 raise ValueError(f"{table}: unknown source {source}")
-            found.append((name, point, count, "" if count is not None else "not printed"))
+            found.append((name, point, count, max(least, 1), "" if count is not None else "not printed"))
 
     # Cover lines that the table does not list are reported too
     for name in tests:
@@ -142,7 +149,8 @@ def cover_points(table, tests, logs):
             for match in map(COVER_LINE.match, log.read_text(errors="replace").splitlines()):
                 if match and match.group(1) == name and (name, match.group(2)) not in listed:
                     listed.add((name, match.group(2)))
-                    found.append((name, match.group(2), int(match.group(3)), "not in the table"))
+                    found.append((name, match.group(2), int(match.group(3)), max(int(match.group(4)), 1),
+                                  "not in the table"))
     return found
 
 
@@ -171,7 +179,7 @@ def main():
     # Read the points of the shipped files
     files = shipped(args.filelist)
     try:
-        excluded = excluded_lines(args.exclusions, files)
+        excluded, pointless = excluded_lines(args.exclusions, files)
         points = read_points(args.data)
     except (OSError, ValueError) as error:
         print(f"coverage: FAIL {error}")
@@ -189,6 +197,17 @@ def main():
         print("coverage: FAIL the data holds no point of a shipped file")
         print("0 passed, 1 failed")
         return 1
+
+    # Check that only the files listed as such hold no point
+    with_points = {name for (_, name, *_) in totals}
+    silent = [name for name in files if name not in with_points and name not in pointless]
+    listed = sorted(pointless & with_points)
+    for name in silent:
+        print(f"coverage: FAIL no point from {name}")
+    for name in listed:
+        print(f"coverage: FAIL {name} is listed as holding no point but has points")
+    checks.append(("a point from every shipped file not listed as holding none", not silent))
+    checks.append(("no point from the files listed as holding none", not listed))
 
     # Sum per unit, lines first and branches second
     per_unit = defaultdict(lambda: [0, 0, 0, 0])
@@ -226,9 +245,9 @@ def main():
         print(f"coverage: points not reached written to {args.gaps}")
 
     # Cover points
-    for test, point, count, note in cover_points(args.cover_points, args.tests, args.logs):
-        hit = count is not None and count > 0
-        shown = "missing" if count is None else str(count)
+    for test, point, count, least, note in cover_points(args.cover_points, args.tests, args.logs):
+        hit = count is not None and count >= least
+        shown = ("missing" if count is None else str(count)) + (f" of at least {least}" if least > 1 else "")
         print(f"cover {test} {point} = {shown}{' (' + note + ')' if note else ''}{'' if hit else '  FAIL'}")
         checks.append((f"cover {test} {point}", hit))
 
