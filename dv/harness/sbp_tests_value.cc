@@ -33,6 +33,9 @@ constexpr uint32_t kSettle = 64;
 constexpr uint64_t kTakeAtFull = 5;
 constexpr uint64_t kTakeBelowFull = 4;
 
+// keep of the wide way after a training that leaves its load there
+constexpr uint8_t kKeepSet = 3;
+
 // A sweep clears 256 rows; STATUS must show it ended by 272 cycles after the write
 constexpr uint64_t kSweepLimit = 272;
 
@@ -1282,6 +1285,428 @@ void add_value_index(TestSpec &spec) {
     fflush(stdout);
   };
 }
+
+// A resident of the wide way aged by other loads that want it
+
+// Loop window of the age program and its three loads, in program order
+constexpr uint64_t kAgeBoot = 0x80000000;
+constexpr uint64_t kAgeWindow = kAgeBoot + 0x400;
+constexpr uint64_t kAgeResident = kAgeWindow;
+constexpr uint64_t kAgeEarlier = kAgeWindow + 4;
+constexpr uint64_t kAgeLater = kAgeWindow + 8;
+
+// Rounds of each kind and the length of their phases in iterations
+constexpr int kAgeRounds = 6;
+constexpr int kAgeCool = 8;
+constexpr int kAgeShortWarm = 5;
+constexpr int kAgeLongWarm = 300;
+constexpr int kAgeRun = 150;
+
+// Least counts of the cases over the run
+constexpr uint64_t kAgePairs = 20;
+constexpr uint64_t kAgeTurned = 10;
+constexpr uint64_t kAgeFourth = 10;
+
+// Least releases of the new resident after each counted case, so that the
+// lockstep comparison sees the training at which it took the way
+constexpr uint64_t kAgeReleases = 20;
+
+enum class AgeValue : uint8_t { Narrow, Wide, Stride };
+
+struct AgeStep {
+  bool resident = false;
+  AgeValue earlier = AgeValue::Narrow;
+  AgeValue later = AgeValue::Narrow;
+};
+
+// Each round ends with narrow values for every load, so that the wide entry
+// moves back and the resident takes the free wide way in the next round. A
+// short warm-up leaves the resident below full confidence, because every
+// training raises it by one at most. The earlier and later loads turn wide
+// for one iteration at a time from narrow entries that the iteration before
+// allocated again.
+Trace make_age_program() {
+  std::vector<AgeStep> steps;
+  auto add = [&steps](int count, bool resident, AgeValue earlier, AgeValue later) {
+    for (int i = 0; i < count; i++) steps.push_back(AgeStep{resident, earlier, later});
+  };
+  for (int round = 0; round < kAgeRounds; round++) {
+    // Resident at full confidence: one ageing, a pair that ages it twice, then
+    // a pair whose earlier load ages its confidence to 6 and whose later load takes it
+    add(kAgeCool, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeLongWarm, true, AgeValue::Narrow, AgeValue::Narrow);
+    add(1, false, AgeValue::Wide, AgeValue::Narrow);
+    add(1, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(1, false, AgeValue::Wide, AgeValue::Wide);
+    add(1, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeRun, false, AgeValue::Wide, AgeValue::Stride);
+
+    // Resident below full confidence: a pair that ages it twice, then a pair
+    // whose earlier load ages keep to 0 and whose later load takes it as the fourth
+    add(kAgeCool, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeShortWarm, true, AgeValue::Narrow, AgeValue::Narrow);
+    add(1, false, AgeValue::Wide, AgeValue::Wide);
+    add(1, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeRun, false, AgeValue::Wide, AgeValue::Stride);
+
+    // Resident below full confidence, taken by the fourth training of one load
+    add(kAgeCool, false, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeShortWarm, true, AgeValue::Narrow, AgeValue::Narrow);
+    add(kAgeRun, false, AgeValue::Stride, AgeValue::Narrow);
+  }
+
+  Trace trace;
+  trace.name = "value_wide_age";
+  std::mt19937_64 rng(77);
+  uint64_t pc = kAgeBoot;
+  auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
+    Inst inst;
+    inst.pc = pc;
+    inst.size = size;
+    inst.kind = kind;
+    inst.taken = target != 0;
+    inst.target = target;
+    inst.is_load = is_load;
+    inst.value = value;
+    trace.insts.push_back(inst);
+    pc = inst.next_pc();
+  };
+
+  // Values of one load, with a new stride base for every stride run
+  struct Source {
+    uint64_t pc;
+    uint64_t instances = 0;
+    uint64_t runs = 0;
+    uint64_t step = 0;
+    AgeValue last = AgeValue::Narrow;
+  };
+  Source earlier{kAgeEarlier}, later{kAgeLater};
+  uint64_t resident_instances = 0;
+  auto value_of = [&](Source &source, AgeValue kind) -> uint64_t {
+    if (source.instances > 0 && kind != source.last) trace.value_breaks[source.pc].push_back(source.instances);
+    if (kind == AgeValue::Stride && (source.instances == 0 || source.last != AgeValue::Stride)) {
+      source.runs++;
+      source.step = 0;
+    }
+    source.last = kind;
+    source.instances++;
+    switch (kind) {
+      case AgeValue::Narrow:
+        return static_cast<uint64_t>(static_cast<int64_t>(rng() % 60001) - 30000);
+      case AgeValue::Wide:
+        return 0x100000000000ull | (rng() & 0xffffffffffull);
+      default:
+        return 0x567800000000ull + 0x10000000ull * source.runs + 24 * source.step++;
+    }
+  };
+
+  put(4, Kind::None, 0, false, 0);
+  put(4, Kind::Jump, steps.front().resident ? kAgeResident : kAgeEarlier, false, 0);
+  for (size_t i = 0; i < steps.size(); i++) {
+    const AgeStep &step = steps[i];
+    if (step.resident) put(4, Kind::None, 0, true, 0x123400000000ull + 8 * resident_instances++);
+    put(4, Kind::None, 0, true, value_of(earlier, step.earlier));
+    put(4, Kind::None, 0, true, value_of(later, step.later));
+    const bool last = i + 1 == steps.size();
+    const bool again_resident = !last && steps[i + 1].resident;
+    put(2, Kind::Cond, again_resident ? kAgeResident : 0, false, 0);
+    if (!again_resident) put(2, Kind::Cond, last ? 0 : kAgeEarlier, false, 0);
+  }
+  trace.build_static();
+  return trace;
+}
+
+// Way of a load in a row, -1 when it has none
+int row_way(const ref::VpRow &row, const LoadId &load) {
+  for (unsigned way = 0; way < ref::VpNarrowWays; way++) {
+    const ref::VpMeta &meta = row.narrow[way].meta;
+    if (meta.valid && meta.tag == load.tag && meta.offset == load.offset) return static_cast<int>(way);
+  }
+  const ref::VpMeta &wide = row.wide.meta;
+  if (wide.valid && wide.tag == load.tag && wide.offset == load.offset) return static_cast<int>(ref::VpWideWay);
+  return -1;
+}
+
+bool same_meta(const ref::VpMeta &a, const ref::VpMeta &b) {
+  return a.valid == b.valid && a.tag == b.tag && a.offset == b.offset && a.conf == b.conf && a.chooser == b.chooser &&
+         a.state == b.state && a.stride == b.stride && a.run == b.run && a.run_limit == b.run_limit &&
+         a.rank == b.rank && a.pattern == b.pattern;
+}
+
+bool same_row(const ref::VpRow &a, const ref::VpRow &b) {
+  if (a.keep != b.keep || !same_meta(a.wide.meta, b.wide.meta) || a.wide.values != b.wide.values) return false;
+  for (unsigned way = 0; way < ref::VpNarrowWays; way++) {
+    if (!same_meta(a.narrow[way].meta, b.narrow[way].meta) || a.narrow[way].values != b.narrow[way].values) {
+      return false;
+    }
+  }
+  return true;
+}
+
+// Wide way after a training that wants it, by the rule of the value predictor chapter
+struct WideOutcome {
+  bool takes = false;
+  uint8_t keep = 0;
+  uint8_t conf = 0;  // of the resident that stays
+};
+
+WideOutcome wide_rule(const ref::VpRow &row) {
+  const ref::VpMeta &resident = row.wide.meta;
+  if (!resident.valid || (resident.conf < ref::VpConfMax && row.keep == 0)) return WideOutcome{true, kKeepSet, 0};
+  if (row.keep > 0) return WideOutcome{false, static_cast<uint8_t>(row.keep - 1), resident.conf};
+  return WideOutcome{false, 0, static_cast<uint8_t>(resident.conf - 1)};
+}
+
+struct AgeWatch {
+  bool model = false;
+  LoadId loads[3];  // resident, earlier, later
+
+  // The load in the wide way since its own last training
+  bool holder = false;
+  LoadId holder_load;
+  uint8_t holder_conf = 0;      // after that training
+  uint64_t others = 0;          // trainings of other loads that wanted the way since then
+  bool disturbed = false;       // a confidence reset of the holder landed since then
+  uint64_t generation = 0;      // counts the holders
+  std::vector<uint64_t> holder_releases;
+
+  // The last landing of the set, when it was a narrow entry that turned wide and lost
+  bool earlier_valid = false;
+  ref::VpLanded earlier;
+
+  uint64_t wanting = 0;         // trainings that wanted the wide way, each checked
+  uint64_t pairs = 0;           // the earlier lost, the later landed next on the row it left
+  uint64_t pairs_taken = 0;     // of those, the later took the way
+  uint64_t turned = 0;          // and only because of the earlier's ageing
+  uint64_t takeovers = 0;
+  uint64_t fourth = 0;          // a resident below full confidence taken by the fourth
+  uint64_t fifth = 0;           // a resident at full confidence taken by the fifth
+  uint64_t disturbed_takes = 0;
+  struct Case {
+    uint64_t cycle;
+    uint64_t generation;
+    const char *what;
+  };
+  std::vector<Case> cases;
+  uint64_t strays = 0;
+  ref::VpTotals totals;
+  std::vector<std::string> problems;
+};
+
+void age_take(AgeWatch &watch, const ref::VpLanded &note, const LoadId &load, uint64_t cycle) {
+  watch.takeovers++;
+  const uint64_t at = watch.others + 1;
+  if (watch.disturbed) {
+    watch.disturbed_takes++;
+    return;
+  }
+  const uint64_t bound = watch.holder_conf < ref::VpConfMax ? kTakeBelowFull : kTakeAtFull;
+  if (at != bound) {
+    watch.problems.push_back("cycle " + std::to_string(cycle) + ": load " + hex(load.pc) +
+                             " took the wide way from a resident at conf " + std::to_string(watch.holder_conf) +
+                             " with training " + std::to_string(at) + " of other loads after the resident's last, " +
+                             "expected " + std::to_string(bound));
+    return;
+  }
+  if (bound == kTakeAtFull) {
+    watch.fifth++;
+    return;
+  }
+  watch.fourth++;
+  watch.cases.push_back(AgeWatch::Case{cycle, watch.generation + 1, "fourth"});
+  printf("  model: cycle %" PRIu64 ", load %s took the wide way with training 4 after the resident's last "
+         "(resident conf %u, keep %u before it)\n",
+         cycle, hex(load.pc).c_str(), watch.holder_conf, note.before.keep);
+}
+
+void age_watch(AgeWatch &watch, const Trace &, const ref::RefTop &top, uint64_t cycle) {
+  watch.model = true;
+  const ref::RefVp &vp = top.vp();
+  watch.totals = vp.totals();
+  const int wide = static_cast<int>(ref::VpWideWay);
+
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (note.op.set != watch.loads[0].set) continue;
+    const LoadId *load = nullptr;
+    for (const LoadId &candidate : watch.loads) {
+      if (candidate.is(note.op)) load = &candidate;
+    }
+    if (!load) {
+      watch.strays++;
+      continue;
+    }
+    const bool own = watch.holder && watch.holder_load.is(note.op);
+    if (note.op.op == ref::VpOp::Reset) {
+      if (own) watch.disturbed = true;
+      watch.earlier_valid = false;
+      continue;
+    }
+
+    // A narrow entry or a miss whose trained values are wide wants the wide way
+    const bool narrow_hit = note.from_way >= 0 && note.from_way != wide;
+    const bool wants = note.from_way != wide && wide_value(note.op.value);
+    const WideOutcome expected = wide_rule(note.before);
+    const int after_way = row_way(note.after, *load);
+    const bool took = wants && after_way == wide;
+    const std::string where = "cycle " + std::to_string(cycle) + ": load " + hex(load->pc);
+    if (after_way == wide && note.after.keep != kKeepSet) {
+      watch.problems.push_back(where + " is in the wide way after its training, but keep is " +
+                               std::to_string(note.after.keep));
+    }
+    if (wants) {
+      watch.wanting++;
+      const ref::VpMeta &stays = note.after.wide.meta;
+      if (expected.takes && after_way != wide) {
+        watch.problems.push_back(where + " should have taken the wide way (resident conf " +
+                                 std::to_string(note.before.wide.meta.conf) + ", keep " +
+                                 std::to_string(note.before.keep) + ")");
+      }
+      if (!expected.takes) {
+        ref::VpMeta aged = note.before.wide.meta;
+        aged.conf = expected.conf;
+        if (after_way >= 0) watch.problems.push_back(where + " lost the wide way but kept a way of its own");
+        if (note.after.keep != expected.keep || !same_meta(stays, aged) ||
+            note.after.wide.values != note.before.wide.values) {
+          watch.problems.push_back(where + " lost the wide way, but the resident was not aged by one step (keep " +
+                                   std::to_string(note.before.keep) + " to " + std::to_string(note.after.keep) +
+                                   ", conf " + std::to_string(note.before.wide.meta.conf) + " to " +
+                                   std::to_string(stays.conf) + ")");
+        }
+      }
+    }
+
+    // A pair: the earlier lost, and the later is judged on the row it left
+    if (watch.earlier_valid && narrow_hit && wants &&
+        !(note.op.tag == watch.earlier.op.tag && note.op.offset == watch.earlier.op.offset) &&
+        same_row(note.before, watch.earlier.after)) {
+      watch.pairs++;
+      const WideOutcome unaged = wide_rule(watch.earlier.before);
+      if (took) watch.pairs_taken++;
+      if (took && !unaged.takes) {
+        watch.turned++;
+        watch.cases.push_back(AgeWatch::Case{cycle, watch.generation + 1, "turned"});
+        printf("  model: cycle %" PRIu64 ", the earlier load aged the resident from keep %u conf %u to keep %u "
+               "conf %u, and the later load took the wide way\n",
+               cycle, watch.earlier.before.keep, watch.earlier.before.wide.meta.conf, note.before.keep,
+               note.before.wide.meta.conf);
+      }
+    }
+    watch.earlier_valid = narrow_hit && wants && !took;
+    if (watch.earlier_valid) watch.earlier = note;
+
+    // Follow the holder of the wide way
+    if (took && watch.holder && !own && note.before.wide.meta.valid) age_take(watch, note, *load, cycle);
+    if (after_way == wide && (own || took)) {
+      if (!own || !watch.holder) {
+        watch.generation++;
+        watch.holder_releases.push_back(0);
+      }
+      watch.holder = true;
+      watch.holder_load = *load;
+      watch.holder_conf = note.after.wide.meta.conf;
+      watch.others = 0;
+      watch.disturbed = false;
+    } else if (wants && watch.holder) {
+      watch.others++;
+    } else if (own && after_way != wide) {
+      watch.holder = false;
+    }
+  }
+
+  for (const ref::VpRelease &release : top.wires().vp.release) {
+    if (release.valid && watch.holder && watch.holder_load.is(release)) watch.holder_releases.back()++;
+  }
+}
+
+void add_wide_age(TestSpec &spec) {
+  auto program = std::make_shared<Trace>(make_age_program());
+  auto watch = add_watched<AgeWatch>(spec, "", 77, age_watch, [program](const AgeWatch &watch, const Trace &run_trace,
+                                                                       const PhaseResult &run, const Fail &fail) {
+    const CoreStats &core = run.core;
+    const Trace &trace = *program;
+    if (run_trace.insts.size() != trace.insts.size()) fail("the run did not follow the generated program");
+    printf("  TRAIN_DROP %.0f\n", counter_of(run, "train_drop"));
+
+    // Used values must be right away from a change of kind
+    for (uint64_t pc : {kAgeResident, kAgeEarlier, kAgeLater}) {
+      LoadFigures whole = load_figures(trace, core, pc, 0, ~0u);
+      printf("  load %s: %" PRIu64 " committed, %" PRIu64 " used, %" PRIu64 " wrong, %" PRIu64
+             " wrong outside a change\n",
+             hex(pc).c_str(), whole.committed, whole.used, whole.wrong, whole.wrong_late);
+      if (whole.wrong_late > 0) fail("load " + hex(pc) + " used a wrong value away from any change of its values");
+    }
+
+    if (!watch.model) {
+      fail("the reference model did not run (+no_ref), so the wide way was not followed");
+      return;
+    }
+    printf("  model: %" PRIu64 " trainings wanted the wide way; %" PRIu64 " pairs in which the earlier lost it and "
+           "the later was judged on the aged resident (at least %" PRIu64 "), %" PRIu64 " of them taken by the later, "
+           "%" PRIu64 " only because of the ageing (at least %" PRIu64 ")\n",
+           watch.wanting, watch.pairs, kAgePairs, watch.pairs_taken, watch.turned, kAgeTurned);
+    printf("  model: %" PRIu64 " takeovers of a resident, %" PRIu64 " below full confidence by the fourth training "
+           "(at least %" PRIu64 "), %" PRIu64 " at full confidence by the fifth, %" PRIu64
+           " after a confidence reset of the resident\n",
+           watch.takeovers, watch.fourth, kAgeFourth, watch.fifth, watch.disturbed_takes);
+    printf("  model: %" PRIu64 " trainings offered during a sweep, %" PRIu64 " dropped by a full queue\n",
+           watch.totals.sweep_losses, watch.totals.dropped);
+    for (size_t i = 0; i < watch.problems.size() && i < 10; i++) fail(watch.problems[i]);
+    if (watch.problems.size() > 10) fail(std::to_string(watch.problems.size() - 10) + " more wide-way problems");
+    if (watch.strays > 0) fail("the model landed operations of loads that the program does not have in its set");
+    if (watch.totals.dropped > 0) fail("the training queue dropped trainings, so the rounds did not run as planned");
+    if (watch.pairs < kAgePairs) {
+      fail("fewer than " + std::to_string(kAgePairs) +
+           " pairs in which the earlier narrow entry lost the wide way and the later was judged on the aged resident");
+    }
+    if (watch.turned < kAgeTurned) {
+      fail("fewer than " + std::to_string(kAgeTurned) +
+           " pairs in which the later load took the wide way only because the earlier aged the resident");
+    }
+    if (watch.fourth < kAgeFourth) {
+      fail("fewer than " + std::to_string(kAgeFourth) +
+           " residents below full confidence were taken by the fourth training of other loads");
+    }
+
+    // Each new resident of a counted case must be released, so that the lockstep
+    // comparison depends on the training at which it took the way
+    uint64_t fewest = ~uint64_t{0};
+    for (const AgeWatch::Case &taken : watch.cases) {
+      const uint64_t released = watch.holder_releases[taken.generation - 1];
+      fewest = std::min(fewest, released);
+      if (released < kAgeReleases) {
+        fail("the load that took the wide way at cycle " + std::to_string(taken.cycle) + " (" + taken.what +
+             ") was released " + std::to_string(released) + " times while it held it, fewer than " +
+             std::to_string(kAgeReleases));
+      }
+    }
+    if (!watch.cases.empty()) {
+      printf("  model: every new resident of a counted case released at least %" PRIu64 " times (at least %" PRIu64
+             ")\n",
+             fewest, kAgeReleases);
+    }
+  });
+
+  // Write the program to a trace file of its own and remove it after the check
+  const std::filesystem::path folder =
+      std::filesystem::temp_directory_path() / ("sbp_value_wide_age_" + std::to_string(getpid()));
+  std::filesystem::create_directories(folder);
+  const std::string path = (folder / "value_wide_age.trace").string();
+  if (!program->save(path)) printf("ERROR cannot write %s\n", path.c_str());
+  spec.programs = {path};
+  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
+    std::error_code ignored;
+    std::filesystem::remove_all(folder, ignored);
+  });
+  watch->loads[0] = load_id(kAgeResident);
+  watch->loads[1] = load_id(kAgeEarlier);
+  watch->loads[2] = load_id(kAgeLater);
+
+  // Commit one load a cycle at most. Three loads a block at full fetch fill
+  // the training queue, and a dropped training of the new resident lets the
+  // other load take the way before it is ever released.
+  spec.core.load_commit_gap = 1;
+}
+
 }  // namespace
 
 bool find_value_test(const std::string &name, TestSpec &spec) {
@@ -1309,12 +1734,16 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
     add_value_index(spec);
     return true;
   }
+  if (name == "top_value_wide_age") {
+    add_wide_age(spec);
+    return true;
+  }
   return false;
 }
 
 std::vector<std::string> value_test_names() {
   return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause", "top_value_pick",
-          "top_value_index"};
+          "top_value_index", "top_value_wide_age"};
 }
 
 }  // namespace sbp

@@ -34,11 +34,13 @@ HARNESS_TESTS += top_value_rename_early
 HARNESS_TESTS += top_value_index
 HARNESS_TESTS += top_redirect_waiting
 HARNESS_TESTS += top_ret_no_stack
+HARNESS_TESTS += top_value_wide_age
 
 # The tests that measure a stated target judge the design alone, so that a
-# met target keeps failing CI on its own when it regresses. Each runs again in
-# lockstep with the reference model as its own test, named with a _ref suffix.
-# A twin runs the whole workload of its target unless a limit is named here.
+# met target keeps failing CI on its own when it regresses. Three of them run
+# again in lockstep with the reference model as their own test, named with a
+# _ref suffix. A twin runs the whole workload of its target unless a limit is
+# named here.
 # top_power_reads_ref runs the first 40,000 instructions of each workload
 # trace, because the target itself is judged by top_power_reads.
 TARGET_TESTS := top_zero_bubble top_redirect_latency top_value_accuracy top_power_reads top_power_mispredict

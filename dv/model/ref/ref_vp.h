@@ -57,6 +57,8 @@ struct VpLanded {
   int to_way = -1;    // way that holds the entry afterwards, -1 when none
   bool lost_wide = false;
   bool second = false;  // landed as the second entry beside the head
+  VpRow before;         // row of the set as the operation found it
+  VpRow after;          // and as it left it
 };
 
 // A pick in S4 or S5, for test reports

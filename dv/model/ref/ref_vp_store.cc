@@ -465,6 +465,7 @@ void RefVp::land(unsigned slot, const VpTrain &op, bool second) {
   note.hit = note.from_way >= 0;
   note.to_way = note.from_way;
   note.second = second;
+  note.before = entry.row;
   if (op.op == VpOp::Train && op.unhold) unheld_.push_back(op.set);
   if (op.op == VpOp::Reset) {
     entry.row = reset_conf(entry.row, op);
@@ -480,6 +481,7 @@ void RefVp::land(unsigned slot, const VpTrain &op, bool second) {
     lfsr_ = lfsr_next(lfsr_);
     check_row(entry.set, entry.row);
   }
+  note.after = entry.row;
   landed_.push_back(note);
   totals_.landed++;
   entry.dirty = true;
