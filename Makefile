@@ -71,7 +71,7 @@ $(VERILATOR) --binary --timing --assert +define+SBP_ASSERT_ON \
   --x-initial unique --x-assign unique $(TB_BUILD) $(4) \
   -Irtl/include lint/sbp.vlt $(3) --top-module $(2) \
   --Mdir $(1) -o V$(2) > $(1)/build.log 2>&1 \
-  || { tail -n 40 $(1)/build.log; exit 1; }
+  || { tail -n 40 $(1)/build.log; echo "build failed: $(1)"; exit 1; }
 endef
 
 define unit_tb

@@ -10,11 +10,11 @@ You run every mutant with::
 
    make mutants
 
-CI runs this target last, after the tests, the coverage check and the proofs, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. Only ``make mutants`` reads that list.
+CI runs this target last, after the tests, the coverage check and the proofs, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. The reason starts with the result that the list expects (``survived``), and a listed mutant whose log ends in any other result, such as a build error or a time-out, fails the target. Only ``make mutants`` reads that list.
 
 ``make test-mutant_<id>`` runs one mutant through ``dv/mutants/run.py``. The script copies the files that git tracks or does not ignore into ``build/infra/mutants/<id>/`` (under ``BUILD_DIR``), replaces the line that matches the row's old text, and runs ``make test-<test>`` inside the copy, so the test builds from the copy's ``rtl/``. It stops with an error when the old text is found other than once in its file.
 
-A mutant whose test is a top-level test (``top_*``) needs the harness and the workload traces. The script links ``build/traces`` of the project into the copy, builds the harness in the copy with ``make harness-sim``, and then runs the test. The build and the test share the test limit. A harness that does not build is an error, never a kill.
+A mutant whose test is a top-level test (``top_*``) needs the harness and the workload traces. The script links ``build/traces`` of the project into the copy, builds the harness in the copy with ``make harness-sim``, and then runs the test. The build and the test share the test limit. A harness that does not build is an error, never a kill. A unit testbench whose Verilator build fails prints ``build failed: <directory>``, and the script counts that as an error too, before it looks for a check message, because the compiler's ``%Error`` lines would otherwise read as one.
 
 .. list-table::
    :header-rows: 1

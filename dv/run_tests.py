@@ -25,6 +25,15 @@ def read_known(path):
     return known
 
 
+def known_matches(log, reason):
+    """A reason that starts with a mutant result holds only when the log ends in that result."""
+    result = reason.split(",")[0].strip()
+    if result not in ("survived", "equivalent"):
+        return True
+    text = log.read_text(errors="replace") if log.exists() else ""
+    return any(line.startswith("mutant ") and f": {result} (" in line for line in text.splitlines())
+
+
 def run(name, logs, timeout, env):
     start = time.monotonic()
     status = launch(name, logs, timeout, env)
@@ -83,7 +92,7 @@ def main():
                 passed.append(name)
                 print(f"PASS   {name} {seconds:.0f} s" + (" (listed as a known failure)" if name in known else ""),
                       flush=True)
-            elif name in known:
+            elif name in known and known_matches(args.logs / f"{name}.log", known[name]):
                 known_failed.append(name)
                 print(f"KNOWN  {name} {seconds:.0f} s ({status})", flush=True)
             else:

@@ -7,6 +7,7 @@ abc pdr
 [script]
 read_slang -D SBP_FORMAL -I . sbp_pkg.sv sbp_ftq_pkg.sv sbp_rf_1r1w.sv sbp_ftq_retire.sv sbp_ftq_redirect.sv sbp_ftq.sv sbp_ftq_props.sv sbp_ftq_formal.sv --top sbp_ftq_formal
 prep -top sbp_ftq_formal
+select -assert-min 1 t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/include/sbp_assert.svh

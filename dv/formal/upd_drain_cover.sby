@@ -25,6 +25,7 @@ prep -top sbp_upd_formal
 flatten
 chformal -assert -remove
 chformal -cover -remove c:*UpdFullRows_C
+select -assert-min 1 t:$check r:FLAVOR=cover %i
 memory_map
 techmap
 opt -fast

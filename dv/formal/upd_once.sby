@@ -13,6 +13,7 @@ abc pdr
 read_slang -D SBP_FORMAL -I . sbp_pkg.sv sbp_hash_pkg.sv sbp_upd_pkg.sv sbp_upd_wbb.sv sbp_upd_decode.sv sbp_upd_queue.sv sbp_upd.sv sbp_upd_props.sv sbp_upd_queue_props.sv sbp_upd_formal.sv --top sbp_upd_formal
 prep -top sbp_upd_formal
 flatten
+select -assert-min 1 t:$check r:FLAVOR=assert %i
 memory_map
 techmap
 opt -fast

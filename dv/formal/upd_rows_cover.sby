@@ -21,6 +21,7 @@ prep -top sbp_upd_formal
 flatten
 chformal -assert -remove
 chformal -cover -remove c:*UpdFullDrain_C
+select -assert-min 1 t:$check r:FLAVOR=cover %i
 memory_map
 techmap
 opt -fast

@@ -21,6 +21,7 @@ flatten
 abstract -value w:u_upd.btb_result w:u_upd.g_tage[*].g_lane.result w:u_upd.u_bim_wbb.op_line_i w:u_upd.g_itt[*].u_itt_wbb.op_line_i w:*line_q
 chformal -cover -remove
 chformal -assert -remove t:$check c:*LaneWait_A %d
+select -assert-min 1 t:$check r:FLAVOR=assert %i
 memory_map
 techmap
 opt -fast

@@ -69,7 +69,7 @@ def judge(copy, code, log, limit):
         return "error", f"wall-clock limit of {limit} s"
     if code == 0:
         return "survived", "the test passed"
-    if built and not any(path.is_file() for path in (copy / built.group(1)).glob("V*")):
+    if "build failed: " in output or (built and not any(path.is_file() for path in (copy / built.group(1)).glob("V*"))):
         return "error", "does not build"
     if SIM_BROKEN.search(output):
         return "error", f"simulator failure: {SIM_BROKEN.search(output).group(0)}"

@@ -1374,9 +1374,7 @@ module tb_sbp_upd #(
   always @(posedge clk) begin
     watchdog++;
     if (watchdog > WatchdogCycles) begin
-      $display("ERROR: cycle watchdog expired");
-      $display("FAIL: tb_sbp_upd");
-      $finish;
+      $fatal(1, "tb_sbp_upd: FAIL, cycle watchdog expired");
     end
   end
 
