@@ -30,7 +30,7 @@ Tests are named as ``make list-tests`` prints them, and you run one with ``make 
    * - No covering test
      - No test or proof checks the case.
 
-The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), which ended with ``237 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set quoted in the rows (reads, mispredictions and dropped updates) come from the earlier CI run of ``f980b86``, and the README's measured results give those of ``98f00b6``. The other figures come from the chapters that the rows name. Rows that name ``make synth`` on ``578edf2`` give the slacks of that run after the floorplan repair (see :doc:`synthesis`). ``make synth`` on ``98f00b6`` also passes, with a worst setup slack of 329.6 ps and no class under 300 ps.
+The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), which ended with ``237 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set quoted in the rows (reads, mispredictions and dropped updates) come from the same CI run, as printed by ``make test-top_power_reads`` and ``make test-top_power_mispredict``. The other figures come from the chapters that the rows name. Rows that name ``make synth`` on ``578edf2`` give the slacks of that run after the floorplan repair (see :doc:`synthesis`). ``make synth`` on ``98f00b6`` also passes, with a worst setup slack of 329.6 ps and no class under 300 ps.
 
 .. list-table::
    :header-rows: 1
@@ -95,13 +95,13 @@ The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), whic
      - high
      - A presence filter in flops (the valid bit and one tag bit of every tagged way) skips a tagged table only when it cannot hit, and micro-BTB entries keep their kind hints for their whole life (see the power chapter). The earlier per-block mask raised conditional mispredictions by 1.50%.
      - ``top_power_reads`` (gated reads at most 50% of ungated over the workload set), ``top_power_mispredict`` (a rise of at most 1% over the set)
-     - Fixed. Passes in CI for the whole set, which reads 41.1% of its ungated reads with a rise of +0.40%. Per-program figures are reported, not checked. They range from 29.7% to 51.8%, so some programs read more than half.
+     - Fixed. Passes in CI for the whole set, which reads 41.2% of its ungated reads with a rise of −0.23%. Per-program figures are reported, not checked. They range from 31.2% to 51.8%, so some programs read more than half.
    * - DR-10
      - A one-window loop leaves 0.05 free bank cycles for updates that need 1.9, so almost every record drops.
      - high
      - A write-back buffer of hot rows per table with forwarding to lookups, and updates that prediction-time metadata proves silent are skipped.
      - ``unit_upd`` (``hot`` phase, one window at 95% bank load, and ``hotrow`` phase, lookups on the record's rows every cycle, both failing on any drop), ``top_new_branch`` (a one-window loop at one block a cycle, whose new branch must never be mispredicted from 64 instances after its first taken one)
-     - Fixed. Partly covered. The named tests pass. At the top level no test checks ``UPDATE_DROP``. ``top_new_branch`` prints its drops, and ``top_power_reads`` reports 0.08 per 1,000 blocks over the set, gated and ungated runs together.
+     - Fixed. Partly covered. The named tests pass. At the top level no test checks ``UPDATE_DROP``. ``top_new_branch`` prints its drops, and ``top_power_reads`` reports 0.09 per 1,000 blocks over the set, gated and ungated runs together.
    * - DR-11
      - The value arithmetic of the plan needs about 4.1 ns in one stage.
      - high
@@ -173,7 +173,7 @@ The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), whic
      - high
      - Change rejected. The store keeps 1,024 sets of three narrow ways and one wide way, in three-macro rows.
      - ``top_power_reads``, with every read enable counted
-     - Rejected. Passes in CI, at 41.1% over the whole set. The loop of the row is not measured on its own.
+     - Rejected. Passes in CI, at 41.2% over the whole set. The loop of the row is not measured on its own.
    * - DR-23
      - With six-macro rows the 12 value macros form two banks. A lookup in one bank leaves one bank for a row fetch and a write-back, so two wide loads a window over more than eight windows fill the training queue in 16 cycles and lose drop marks.
      - high

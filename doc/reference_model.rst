@@ -1,12 +1,12 @@
 Reference model
 ===============
 
-The reference model is a cycle-level C++17 model of ``sbp_top`` in ``dv/model/ref/``. It is written from the unit chapters, :doc:`interface`, :doc:`registers` and the types of ``sbp_pkg`` and ``sbp_vp_pkg``, and it reads nothing from the design. Its predictions, table updates and value flush requests are meant to be bit-exact, and it computes bank arbitration and the cycle in which each update and training lands from the port inputs and its own state.
+The reference model is a cycle-level C++17 model of ``sbp_top`` in ``dv/model/ref/``. It is written from the unit chapters, :doc:`interface`, :doc:`registers` and the types of ``sbp_pkg`` and ``sbp_vp_pkg``, and it reads nothing from the design. It takes the register offsets and counter indexes from ``sw/sbp_regs.h`` and the port structs from ``dv/model/sbp_ports.h``, which the harness also uses. Its predictions, table updates and value flush requests are meant to be bit-exact, and it computes bank arbitration and the cycle in which each update and training lands from the port inputs and its own state.
 
 Structure
 ---------
 
-The model is split into one class per design unit, so that each class can be read against its chapter. Every class keeps the state of its unit, including its table arrays in the documented row layout, and has an evaluate step that forms the outputs of a cycle from its state and inputs, and a clock step for the rising edge. The signals between the units use the structs of ``ref_pkg.h``, which mirrors every type of the two packages in namespace ``sbp::ref`` under the SV names.
+The model is split into one class per design unit, so that each class can be read against its chapter. Every class keeps the state of its unit, including its table arrays in the documented row layout, and has an evaluate step that forms the outputs of a cycle from its state and inputs, and a clock step for the rising edge. The signals between the units use the structs of ``ref_pkg.h``, which mirrors the types of the two packages in namespace ``sbp::ref``. A type keeps its SV name in camel case without the suffix (``fetch_block_t`` is ``FetchBlock``), and its fields keep their SV names. ``cfi_kind_e`` is the trace's ``Kind`` (``dv/model/sbp_trace.h``), with the same values. ``upd_reads_t`` and the value store's internal types ``vp_ctx_plan_t``, ``vp_find_t`` and ``vp_landing_t`` have no mirror.
 
 .. list-table::
    :header-rows: 1
@@ -70,16 +70,18 @@ Every top-level test except the five that measure a target runs the design and t
    * - ``apb_rsp_o``
      - ``pready`` in every cycle, ``pslverr`` and ``prdata`` in the cycle that completes a transfer. Every counter read over APB, including ``UPDATE_DROP``, ``UPDATE_DISCARD`` and ``TRAIN_DROP``, is therefore compared exactly.
    * - ``upd_valid``, ``upd_record`` (wires of ``sbp_top``)
-     - In every cycle. Every field of the record while it is valid. The offset, kind, size and taken bit of a slot in ``pred_slot`` or ``slot`` are skipped when the slot is invalid on both sides.
+     - In every cycle. Every field of the record while it is valid. The offset, kind, size and taken bit of a slot in ``pred_slot`` or ``slot`` are skipped when the slot is invalid on both sides. Both entries of ``target`` are always compared.
 
-The predictions, overrides and redirects of each FTQ entry reach the ports as fetch blocks and flushes, and the counters carry the update and training drops, so all of them are covered by these comparisons. The update record is the one internal signal that is compared. The FTQ sends it to the update engine one cycle after each retire, and the design marks the two wires ``verilator public_flat_rd`` so that the harness can read them. The harness takes the record from the Verilated model as a packed ``upd_record_t`` and ``ref_record`` unpacks both sides with the field layout of ``sbp_pkg``, first field at the most significant bit, so that a lost, extra or wrong record is reported in the cycle it leaves the FTQ.
+The predictions, overrides and redirects of each FTQ entry reach the ports as fetch blocks and flushes, and the counters carry the update and training drops, so all of them are covered by these comparisons. The update record is the one internal signal that is compared. The FTQ sends it to the update engine one cycle after each retire, and the design marks the two wires ``verilator public_flat_rd`` so that the harness can read them. The harness takes the record from the Verilated model as a packed ``upd_record_t``. ``ref_record`` packs the model's record into the same layout, the field order of ``sbp_pkg`` with the first field at the most significant bit, and reads every field of both sides by its position, so that a lost, extra or wrong record is reported in the cycle it leaves the FTQ.
 
-To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you pass ``+no_ref`` to the simulator. A run in lockstep ends with a line that gives the number of cycles and of update records compared.
+To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you run the simulator command that the target prints and add ``+no_ref``, for example ``build/harness/obj/Vsbp_top +test=top_apb +traces=build/traces +no_ref``. A run in lockstep ends with a line that gives the number of cycles and of update records compared.
+
+Nine tests take part of their checks from the model's state and fail with ``+no_ref``: ``top_tage_useful``, ``top_value_rename_early``, ``top_ret_no_stack``, ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_wide_age``, ``top_value_mark_burst`` and ``top_value_pause`` follow the model's tables or releases, and ``top_value_inflight`` counts its ``young_redirects`` cover from the model's pipeline. ``top_value_pick`` and ``top_value_index`` print their model figures only in lockstep and pass without them. ``make test`` runs none of these with ``+no_ref``.
 
 Reading a mismatch report
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A mismatch prints the cycle (counted from the first cycle of the run, reset included), the FTQ index where one applies, the field, the value on each side and the last eight blocks that fetch took from the design:
+A mismatch prints the cycle, the FTQ index (-1 for the rename and APB outputs, which name none), the field, the value on each side and the last eight blocks that fetch took from the design:
 
 .. code-block:: text
 
@@ -90,23 +92,25 @@ A mismatch prints the cycle (counted from the first cycle of the run, reset incl
        cycle 19013: idx 2 start 0x800101c0 end 15 cfi 0 kind 0
        cycle 19014: idx 3 start 0x800101e0 end 15 cfi 0 kind 0
 
-``kind`` is the ``cfi_kind_e`` value (1 conditional, 2 jump, 3 call, 4 return, 5 indirect, 6 indirect call). To see the redirects and commits that led there, you run the same test with ``SBP_VERBOSE=1`` and look at the cycles before the mismatch. A wrong start address usually comes from a redirect or an S3 override two cycles earlier, a wrong range or direction from the tables of the block's S3 cycle, and a wrong counter from the unit that owns its event.
+``kind`` is the ``cfi_kind_e`` value (1 conditional, 2 jump, 3 call, 4 return, 5 indirect, 6 indirect call), and a block that is straddling or taken shows ``straddle`` or ``taken`` after its end offset. The cycle is counted from the first cycle of the test, reset included, and runs on through every program and gating phase of the test. To see the redirects and commits that led there, you run the same test with ``SBP_VERBOSE=1`` and look at the cycles before the mismatch. The verbose trace counts its cycles from the start of each phase, so its cycle numbers equal those of the report only in the first phase. A wrong start address usually comes from a redirect or an S3 override two cycles earlier, a wrong range or direction from the tables of the block's S3 cycle, and a wrong counter from the unit that owns its event.
 
 A difference in the update record names the first differing field (for example ``upd_record.mispredict`` or ``upd_record.meta.tage.idx[3]``), lists every differing field with its value on each side, and adds the block, the committed slots and the flags of each record.
 
 Invariant checks
 ----------------
 
-The model checks the three invariants of the requirements on its own state in every cycle and fails the test on a breach, with the text ``reference model invariant``:
+The model checks the three invariants of the requirements, and a few of its own, on its own state in every cycle. A breach fails the test with the text ``reference model invariant``, followed by the cycle and what was found.
 
-* After a redirect, ``RefHist`` compares its positions with the checkpoint of the redirected entry plus the corrected push and recomputes every fold from its buffer, and ``RefRas`` compares its pointers and top with a 32-level stack kept for that entry plus the corrected call or return.
-* ``RefVp`` checks after every landing that no set holds two entries of one load across the narrow and wide ways.
+* ``RefHist`` recomputes every fold from its buffer after each S1 push, override and redirect and compares it with the fold it keeps. After a redirect it also compares its positions and its global and path history with the S1 history of the redirected entry plus the corrected outcome.
+* ``RefRas`` keeps a 32-level stack beside its pointers, with a copy for each FTQ entry at S3. After every S3 push or pop, every redirect (from the entry's copy plus the corrected call or return) and every other cycle, it compares its pointers and top with that stack. It also reports a push past the 48 entries of the speculative queue and a retired push that finds the queue empty.
+* ``RefVp`` checks after every training that lands that no set holds two entries of one load across the narrow and wide ways.
+* ``RefVpv`` reports a load inserted into the tracker twice, and two writeback ports that carry one tracker tag in one cycle, which the interface forbids the core.
 * ``RefTop`` keeps the allocation order of the live FTQ entries. Every retire must name the oldest live entry, every redirect and override must name a live entry and squash exactly the younger ones, and the number of live entries must equal the valid entries of ``RefFtq``.
 
 Self-test
 ---------
 
-``make test-harness_selftest`` builds the harness with the model and no RTL. It runs the bench against ``RefTop`` alone on a shortened version of the top-level tests, with every counter compared, and it checks the comparison itself: a model with one output changed in one cycle (fetch valid, block, flush, rename hit, value flush, ``pready``, ``upd_valid``) or with one bit of its first valid update record changed must be reported, and an unchanged model must not. The short run of this check commits its first block, so that a record is sent and compared.
+``make test-harness_selftest`` builds the harness with the model and no RTL. It checks that every synthetic program of the harness is one consistent path and that the port model reports a set of broken port sequences. It then checks the comparison itself: a model with one output changed in one cycle (fetch valid, block, flush, rename hit, value flush, ``pready``, ``upd_valid``) or with one bit of its first valid update record changed must be reported, and an unchanged model must not. The short run of this check commits its first block, so that a record is sent and compared. Last, it runs 15 of the top-level tests against ``RefTop`` alone, each cut to at most 30,000 instructions, with their checks but without their bounds and their two override covers.
 
 Readings of the specification
 -----------------------------
@@ -135,4 +139,4 @@ Limits
 * The simulated design starts from random flop state, and an asynchronous reset acts in simulation only on an edge of the synchronized reset net. The design opens every clock gate while the synchronized reset is asserted, so a flop behind a gate is cleared by the clock edges in reset even when that net starts low at power-on. Should a gated flop ever keep its random value, the model reports the difference where it first reaches a compared output, for example on the first counter read.
 * ``prdata`` is not compared while ``pready`` is low.
 * The bank requests, write-back buffers and table rows of the design are not compared, because they are not visible at the ports. A record that arrives right but is applied wrong shows only when it changes a later prediction or a counter.
-* The update record is compared only while it is valid, and the members of an invalid slot are not compared.
+* The update record is compared only while it is valid, and the offset, kind, size and taken bit of a slot that is invalid on both sides are not compared.

@@ -17,7 +17,7 @@ A read returns the value that the register holds in the capture cycle. A counter
 
 A read that fails returns zero. ``prdata`` is zero when a write completes, and you should sample it only in the cycle in which ``pready`` is high. Reads have no side effect, except that a read of a counter's low word loads the 64-bit read latch (see `Reading 64-bit values`_).
 
-``pstrb`` selects the bytes that a write changes. A bit of ``CMD`` acts only when the strobe of its byte is set. A write with ``pstrb`` all zero completes without error and changes no register value. A write to a counter word still empties the 64-bit read latch when all its strobes are zero, because the latch is emptied by every completed counter write.
+``pstrb`` selects the bytes that a write changes. A bit of ``CMD`` acts only when the strobe of its byte is set. A write with ``pstrb`` all zero to a writable register completes without error and changes no register value. A write to a counter word still empties the 64-bit read latch when all its strobes are zero, because the latch is emptied by every completed counter write.
 
 Register map
 ------------
@@ -388,7 +388,7 @@ The table gives the outcome of every meeting on one register, and the test that 
    * - Low-word read of a counter, then a write to any counter or ``CMD.CLEAR``, then the high-word read
      - The write empties the latch, so the high-word read returns the live value.
      - No directed check. The ``unit_pwr`` model follows the rule in every cycle, and its random traffic can reach the sequence, but how often it does is not reported.
-   * - Write with ``pstrb`` all zero
+   * - Write with ``pstrb`` all zero to ``CTRL``, ``CMD`` or a counter
      - Completes without error. No register value changes. A write to a counter word empties the latch, and a write to ``CTRL`` or ``CMD`` leaves it.
      - ``unit_pwr`` (``CTRL`` and ``CMD`` directed, counters in random traffic only), ``top_random_1`` to ``top_random_4`` (``CMD``)
    * - Access to an unmapped address, or a write to a read-only register
@@ -401,7 +401,7 @@ The table gives the outcome of every meeting on one register, and the test that 
      - The value tables start a sweep one or two cycles later (see `STATUS`_).
      - ``top_value_pause``, ``unit_vp`` (``pause`` scenario)
    * - ``CMD.SWEEP`` pulse and the start of the value tables' own sweep
-     - They never fall in one cycle. The own sweep starts one or two cycles after the ``CTRL`` write that sets ``VP_EN`` completes, and a ``CMD`` write completes at least two cycles before or after that write, so its pulse comes at least three cycles after it or before it.
+     - They never fall in one cycle. The own sweep starts one or two cycles after the ``CTRL`` write that sets ``VP_EN`` completes. A ``CMD`` write completes at least two cycles before or after that write, and its pulse follows one cycle later, so the pulse comes at least two cycles before the own sweep starts or at least one cycle after it.
      - Needs no test, because the spacing of APB transfers rules it out
    * - ``CMD.SWEEP`` while a sweep is in progress
      - Every table restarts its sweep from the first row. ``STATUS`` stays busy until the restarted sweep ends.
@@ -436,7 +436,7 @@ Reset
 Verification
 ------------
 
-``make test-unit_pwr`` first compares 63 constants of ``sw/sbp_regs.h`` with ``sbp_pwr_pkg`` (offsets, field bits, reset and identification values, every counter index, and ``SBP_STATUS_SWEEP_MASK`` and ``SBP_STATUS_CLK_MASK`` against the ``STATUS`` fields they cover). The register testbench then runs seeds 1 to 3 and compares ``pready``, ``pslverr``, ``prdata``, ``cfg_o``, ``sweep_req_o`` and the clock enables with its own model in every cycle. Its directed steps read every register after reset (``CYCLE`` and four gated-cycle counters are read but not compared, because they count from reset), write every read-only register and eleven unmapped addresses, write ``CTRL``, ``CMD`` and both words of a counter with partial strobes, pulse ``CMD.SWEEP``, preset every counter near the carry into its high word and read it through the latch, and reset the block in the access phase of a write, which then completes with one wait state. 4,000 random transfers with random events follow on each seed.
+``make test-unit_pwr`` first compares 63 constants of ``sw/sbp_regs.h`` with ``sbp_pwr_pkg`` (offsets, field bits, reset and identification values, every counter index, and ``SBP_STATUS_SWEEP_MASK`` and ``SBP_STATUS_CLK_MASK`` against the ``STATUS`` fields they cover). The register testbench then runs seeds 1 to 3 and compares ``pready``, ``pslverr``, ``prdata``, ``cfg_o``, ``sweep_req_o`` and the clock enables with its own model in every cycle. Its directed steps read every register after reset (``CYCLE`` and four gated-cycle counters are read but not compared, because they count from reset), write every read-only register and eleven unmapped addresses, write ``CTRL``, ``CMD`` and both words of a counter with partial strobes, pulse ``CMD.SWEEP``, preset every counter near the carry into its high word and read it through the latch, and reset the block in the access phase of a write, which then completes with one wait state. 4,000 random transfers with random events follow on each seed. The same target then runs the testbench of the presence filter on seeds 1 to 3.
 
 ``make test-top_apb`` reads ``ID`` and the ``CTRL`` reset value, writes ``CTRL`` and reads it back, writes one byte of ``CTRL`` with ``pstrb`` 0x2, reads 0xFFC and writes ``ID`` (both must answer ``pslverr``), nine accesses in all, and its run in lockstep compares every APB answer with the reference model. The random top-level tests add random accesses (see the harness in :doc:`verification`).
 

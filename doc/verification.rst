@@ -3,7 +3,7 @@ Verification
 
 The top-level testbench is a C++ harness on Verilator 5.052 that drives ``sbp_top`` as the core around it would. It follows a commit trace, so it always knows the correct path, and it feeds the block wrong-path fetches, predecode corrections, backend redirects, value replays, stalls, APB traffic and resets. A port-level model watches the same ports and reports every departure from the port rules of :doc:`interface`. Every test also checks its own figures: counts, targets and bounds taken from the trace and the specification, and every counter read over APB against its definition in :doc:`registers`. Expected values come from the trace, the specification and the reference model, never from the design.
 
-By default the design also runs in lockstep with the reference model of :doc:`reference_model`, which compares every port output in every cycle. The checks of a test do not depend on it, so a test keeps its meaning with the model turned off. The five tests that measure a target (``top_zero_bubble``, ``top_redirect_latency``, ``top_value_accuracy``, ``top_power_reads`` and ``top_power_mispredict``) run with ``+no_ref``, so that each target is judged on the design alone. Three twins named with a ``_ref`` suffix (``top_zero_bubble_ref``, ``top_redirect_latency_ref`` and ``top_power_reads_ref``) repeat the first, second and fourth of them in lockstep, ``top_power_reads_ref`` on the first 40,000 instructions of each workload trace (``TARGET_TESTS`` and ``REF_TWINS`` in ``dv/harness/tests.mk``).
+By default the design also runs in lockstep with the reference model of :doc:`reference_model`, which compares every port output in every cycle. Most tests check the design by their own means and keep their meaning with the model turned off. Some take counts from the model and fail with ``+no_ref`` (see :doc:`reference_model`). The five tests that measure a target (``top_zero_bubble``, ``top_redirect_latency``, ``top_value_accuracy``, ``top_power_reads`` and ``top_power_mispredict``) run with ``+no_ref``, so that each target is judged on the design alone. Three twins named with a ``_ref`` suffix (``top_zero_bubble_ref``, ``top_redirect_latency_ref`` and ``top_power_reads_ref``) repeat the first, second and fourth of them in lockstep, ``top_power_reads_ref`` on the first 40,000 instructions of each workload trace (``TARGET_TESTS`` and ``REF_TWINS`` in ``dv/harness/tests.mk``).
 
 Running the tests
 -----------------
@@ -112,7 +112,7 @@ The port model is exact for these rules:
 * a 4-byte non-CFI at offset 15 stays in the block where it starts, that block is not marked as straddling, and the next block starts at the window end inside the instruction;
 * with every predictor disabled by ``CTRL``, every block is a next-line block and no SRAM read counter moves;
 * never more than 64 used predictions wait for their writeback (``test-top_value_tracker_full``);
-* no load commits earlier than four cycles after the first cycle in which its block was offered on the fetch port, and no load with a rename hit commits before the cycle of the writeback with that hit's tag. The ports do not show whether the core used a hit, so the model counts every hit as used, which holds for the harness core;
+* no instruction commits earlier than four cycles after the first cycle in which its block was offered on the fetch port, and no load with a rename hit commits before the cycle of the writeback with that hit's tag. The ports do not show whether the core used a hit, so the model counts every hit as used, which holds for the harness core;
 * no output is active while the block is in reset, from the second cycle of the power-on reset on.
 
 ``test-top_redirect_waiting`` sends backend redirects to a block held on a stalled fetch port and to a block that an S3 override sends again in the cycle of the redirect. Predecode corrections of a waiting block are checked by ``test-harness_selftest`` only.
@@ -292,7 +292,7 @@ Tests
      - ``mixed`` and ``jumptable`` with fetch never stalled and redirects at 5% of blocks. The longest time from a backend redirect to the first block of the corrected path must be at most two cycles.
      - 1,000 latency samples
    * - ``test-top_value_accuracy``
-     - Every workload trace once, with the reset configuration. At least 99.5% of the used predictions must be correct over the set. Coverage and accuracy are printed per program.
+     - Every workload trace once, with the reset configuration. At least 99.5% of the validated predictions must be correct over the set. Every used value is validated by one writeback, also on a path that is squashed later. Coverage and accuracy are printed per program.
      -
    * - ``test-top_power_reads``
      - Every workload trace with ``GATE_EN`` set and clear. Gated ``SRAM_RD_TOTAL`` per 1,000 committed instructions must be at most 50% of ungated over the set. Per-program figures are printed.
@@ -390,6 +390,9 @@ Tests
    * - ``test-top_value_wide_pair``
      - Program ``wide_pair``: two loads of one window with random narrow values that turn wide in the same iteration, and narrow again, in segments of 500 iterations. For every cycle in which both commit their first wide values from narrow entries, the reference model must land both trainings from two different narrow ways and leave exactly one of them in the wide way and the other in no way of the set. No used value may be wrong outside the 64 instances after a change.
      - 6 such pairs, 200 releases of the load in the wide way
+   * - ``test-top_value_wide_age``
+     - A program that the test builds itself: one window with a wide stride load (the resident) ahead of two loads that turn wide together from narrow entries, one iteration at a time, run at full fetch with at most one load committed a cycle. In six rounds the resident reaches full confidence, and the earlier load then ages it to ``keep`` 0 and confidence 6, so that the later load takes it. In six the resident trains only five times and stays below full confidence, and the later load takes it as the fourth training after the earlier ages ``keep`` to 0. In six more the earlier load alone takes it as the fourth. In the reference model every training that wants the wide way must take it or age the resident by one step as :doc:`units/vp` (Wide way) describes, and a loser must keep no way. Every training that leaves its load in the wide way must set ``keep`` to 3. When the earlier narrow entry loses, the later must be judged on the row that the earlier left. A resident must be taken by exactly the fourth training of other loads after its own last when it was below full confidence then, and by the fifth otherwise. Every new resident of a counted case must be released at least 20 times while it holds the way. No training may be dropped by a full queue, and no used value may be wrong outside the 64 instances after a change.
+     - 20 pairs whose earlier entry loses, 10 of them taken by the later only because of that ageing, 10 residents below full confidence taken by the fourth training
    * - ``test-top_value_mark_burst``
      - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance, and at least one hold must start with an eligible pick of its set in S4 or S5. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
      - 1 lost mark, 1 hold ended, 1 eligible pick in S4 or S5 at a hold start
@@ -471,7 +474,7 @@ Each target has its own test, so a target that is met keeps failing CI when it r
 Formal proofs
 -------------
 
-``make formal`` proves the properties below with SymbiYosys, reading the design through the ``read_slang`` front end of Yosys. It prints one line per proof with its status and run time, and ends with ``N passed, N failed``. Only a proof that SymbiYosys ends with ``PASS`` counts as passed. A counterexample, an undecided or aborted run, a missing status and a run stopped by the time limit (``FORMAL_LIMIT``, 900 s a proof) all count as failed, and ``make formal`` then exits non-zero. You can run one proof with ``make formal-<name>`` and find its log in ``build/formal/<name>/``.
+``make formal`` proves the properties below with SymbiYosys, reading the design through the ``read_slang`` front end of Yosys. It prints one line per proof with its status and run time, and ends with ``N passed, N failed``. Only a proof that SymbiYosys ends with ``PASS`` counts as passed, and every script first checks that its design still holds at least one assertion, or one cover point for a cover run, so that a renamed property cannot leave an empty proof that passes. A counterexample, an undecided or aborted run, a missing status and a run stopped by a time limit (``FORMAL_LIMIT``, 900 s of processor time for each process of a proof, and ``FORMAL_WALL``, 3,600 s on the clock) all count as failed, and ``make formal`` then exits non-zero. You can run one proof with ``make formal-<name>`` and find its log in ``build/formal/<name>/``.
 
 .. code-block:: sh
 
@@ -658,11 +661,11 @@ Only the files of ``rtl/sbp.f`` are counted. Verilator's ``--coverage-line`` pro
    * - Branch
      - Points of type ``branch``: the two arms of every ``if`` (the ``if`` arm and the ``else`` arm, which is counted even when the source has no ``else``) and the two arms of every ``?:`` conditional (``cond_then`` and ``cond_else``), including those in continuous assignments.
 
-A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan reads zero or cannot be found in its test's log. A unit below 90% is marked in the report and fails the check. The report ends with ``N passed, N failed`` over these checks: data from every test, the two whole-design figures, the figures of every unit and one check for each cover point.
+A point is identified by its file, line, column and arm, and its count is summed over every instance and every run, so a point is reached when any instance reaches it in any test. The check fails when a test that simulates RTL left no data, when the merged data cannot be read or holds no point of a shipped file, when either figure over the whole design is below 90%, or when a cover point of the test plan is below its least count or cannot be found in its test's log. A point read from a cover line must reach the least count that the line prints, and a point read with a pattern must be at least one. A unit below 90% is marked in the report and fails the check. The report ends with ``N passed, N failed`` over these checks: data from every test, the files that hold points, the two whole-design figures, the figures of every unit and one check for each cover point.
 
-Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The other three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. No unit is left out whole.
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The next three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. The last rows, with the region ``no points``, name the files that hold no coverage point at all: the packages, two property checkers without a procedural statement and ``sbp_top_sva``. The check fails when another shipped file has no point, so a file that drops out of the coverage data cannot pass unseen, and it fails when a file listed there has points. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_pause``, ``top_value_pick`` and ``top_value_index`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_pause``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1
@@ -804,7 +807,7 @@ The outputs in the first cycle of the power-on reset are not checked. Verilator 
 
 The per-program read ratio is reported but no longer checked, because the requirement applies to the whole set.
 
-``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. No top-level test has the earlier of two narrow entries that turn wide lose the wide way, or a wide-way takeover at the fourth training of a resident below full confidence. ``unit_vp`` covers the takeover at the bound.
+``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. ``top_value_wide_age`` reaches both the earlier of two narrow entries that turn wide losing the wide way and a takeover of a resident below full confidence by the fourth training, but it reads both from the reference model's state. The design is held to them only through the lockstep comparison of its releases and rename answers, and in that test the later entry of a pair always lands as the queue head, never beside one.
 
 The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check. The micro-BTB testbench (``unit_ubtb``) and its model were written from the micro-BTB chapter and the unit's port list, and the unit's body was read only afterwards, to plant the faults that showed each check can fail.
 

@@ -148,15 +148,15 @@ The sources are in ``dv/tests/cases/workloads/``. Programs written in C are buil
      - 256 small functions, each called directly and through a table of function pointers, which spreads the run over 744 distinct fetch blocks. It is the trace for the gating measurement on code that does not fit the micro-BTB.
      - 62,867
 
-The instruction counts were measured by ``make traces``. A fetch block here follows the architecture's rule on the committed path: it starts at a PC and ends after a taken CFI or at the end of its 32-byte window, and a 4-byte instruction at offset 30 belongs to the block in which it starts.
+The instruction counts were measured by ``make traces``, and ``make test-traces_purpose`` printed the same counts in the CI run of commit ``98f00b6``. A fetch block here follows the architecture's rule on the committed path: it starts at a PC and ends after a taken CFI or at the end of its 32-byte window, and a 4-byte instruction at offset 30 belongs to the block in which it starts.
 
 Pointer chases
 ~~~~~~~~~~~~~~
 
-``pointer_chase``, ``bump_list`` and ``hot_chain`` stand for the pointer-chasing server code of the requirements. The next pointers of ``pointer_chase`` follow neither a stride nor a short cycle, so no prediction is expected there. The next pointers of ``bump_list`` keep one stride, and the pointers that ``hot_chain`` loads repeat with a period of three. In ``make test-top_value_accuracy`` the predictor uses 10,989 of the 35,471 committed loads of ``bump_list`` (31.0%) and 7,678 of the 16,398 of ``hot_chain`` (46.8%), with no wrong value in either.
+``pointer_chase``, ``bump_list`` and ``hot_chain`` stand for the pointer-chasing server code of the requirements. The next pointers of ``pointer_chase`` follow neither a stride nor a short cycle, so no prediction is expected there. The next pointers of ``bump_list`` keep one stride, and the pointers that ``hot_chain`` loads repeat with a period of three. In the run of ``make test-top_value_accuracy`` within the CI run of commit ``98f00b6``, the predictor used 10,989 of the 35,471 committed loads of ``bump_list`` (31.0%) and 7,628 of the 16,398 of ``hot_chain`` (46.5%), with no wrong value in either.
 
 * In ``bump_list`` GCC places the next-pointer load at offset 14 of its window, behind the state load (offset 3) and the retry load (offset 11), whose values follow no stride or short cycle. The S3 pick takes the confident pointer load ahead of them (see the Lookup and prediction section of :doc:`units/vp`). The pointer load is 13,120 of the program's loads, so the 10,989 used values are at most 84% of its instances. Each pass over the list ends with a null pointer, which breaks the stride and resets the confidence, and the load is not released again until its confidence has climbed back to 7.
-* In ``hot_chain`` the bucket load and the chain load are both wide and lie in one window, so they share its single wide way. The bucket load keeps it, and the chain load never gets an entry. The key load of the same window turns over six values, more than the four that an entry holds, so it is not predicted. Coverage rose from 31.2% to 46.8% when the pattern table started to give every offset of a window its own entries, so that the bucket load no longer shares entries with the key load. The two narrow loads of the request loop and the bucket load are 49.4% of the program's loads, which bounds the coverage while the chain load has no entry.
+* In ``hot_chain`` the bucket load and the chain load are both wide and lie in one window, so they share its single wide way. The bucket load keeps it, and the chain load never gets an entry. The key load of the same window turns over six values, more than the four that an entry holds, so it is not predicted. Coverage was 31.2% in the CI run of commit ``af10d54``, before the pattern table gave every offset of a window its own entries, and 46.8% in that of ``f980b86``, after it, because the bucket load no longer shares entries with the key load. The two narrow loads of the request loop and the bucket load are 49.4% of the program's loads, which bounds the coverage while the chain load has no entry.
 
 The causes were found from the traces and the rules of the value predictor chapter. The test reports coverage per program, not per load.
 
@@ -172,18 +172,18 @@ Three top-level tests run the whole set, and each checks one requirement over it
    * - Test
      - Use of the set
    * - ``test-top_value_accuracy``
-     - Every trace once in the reset configuration. At least 99.5% of the used value predictions must be correct over the set, and the coverage of every program is printed.
+     - Every trace once in the reset configuration. At least 99.5% of the validated value predictions must be correct over the set, and the coverage of every program is printed.
    * - ``test-top_power_reads``
      - Every trace with ``CTRL.GATE_EN`` set and clear. Gated SRAM reads per 1,000 committed instructions must be at most 50% of ungated over the set.
    * - ``test-top_power_mispredict``
      - The same runs. Conditional mispredictions per 1,000 instructions must rise by at most 1% with gating over the set.
 
-``test-top_zero_bubble`` also runs ``ubtb_loop`` on its own for the blocks-per-cycle limit. The directed top-level tests use programs that the harness generates, so that each test owns the pattern it measures (see the programs section of :doc:`verification`).
+``test-top_power_reads_ref`` repeats ``test-top_power_reads`` on the first 40,000 instructions of each trace in lockstep with the reference model. ``test-top_zero_bubble`` also runs ``ubtb_loop`` on its own for the blocks-per-cycle limit. The directed top-level tests use programs that the harness generates, so that each test owns the pattern it measures (see the programs section of :doc:`verification`).
 
 Value coverage
 --------------
 
-The coverage of a program is the share of its committed loads whose predicted value was used, and its accuracy the share of used values that were correct. ``make test-top_value_accuracy`` prints both for every program. The figures below come from its run within the CI run of commit ``f980b86``, with gating on.
+The coverage of a program is the share of its committed loads whose predicted value was used. Its accuracy is the share of its validated predictions that were correct, where a prediction is validated when rename took it and the harness sent the load's writeback. A load that rename took can be squashed after its writeback, so a program can have more validated predictions than used values. ``make test-top_value_accuracy`` prints both figures for every program and for the whole set. The figures below are from its run within the CI run of commit ``98f00b6``, with gating on and the reference model not run.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +205,7 @@ The coverage of a program is the share of its committed loads whose predicted va
      - 54.0%
      - 99.67%
    * - ``hot_chain``
-     - 46.8%
+     - 46.5%
      - 100%
    * - ``bump_list``
      - 31.0%
@@ -214,16 +214,22 @@ The coverage of a program is the share of its committed loads whose predicted va
      - 12.1%
      - 99.88%
    * - ``recursion``
-     - 1.2%
-     - 87.76%
-   * - ``hash_probe``, ``many_functions``
-     - under 0.6%
-     - 88.0% to 100%
+     - 1.4%
+     - 84.23%
+   * - ``many_functions``
+     - 0.53%
+     - 100%
+   * - ``hash_probe``
+     - 0.18%
+     - 91.18%
    * - ``pointer_chase``, ``ubtb_loop``
      - 0%
      - no prediction used
+   * - Whole set
+     - 27.7%
+     - 99.85%
 
-``pointer_chase`` walks a 512-node ring and ``ubtb_loop`` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The causes in ``bump_list`` and ``hot_chain`` are given under `Pointer chases`_. The directed context tests reach 94.4% to 96.9% coverage with at most three wrong values each (``top_value_cycle3``, ``top_value_ring``, ``top_value_stride_cycle`` and ``top_value_cycle_cross``, with the reference model off).
+``pointer_chase`` walks a 512-node ring and ``ubtb_loop`` cycles through eight values, both more than the four values an entry holds, so neither gets a context prediction. The causes in ``bump_list`` and ``hot_chain`` are given under `Pointer chases`_. In the same CI run the directed context tests (``top_value_cycle3``, ``top_value_ring``, ``top_value_stride_cycle`` and ``top_value_cycle_cross``), which run in lockstep with the reference model, reached 94.4% to 96.9% coverage with at most three wrong values each.
 
 Purpose check
 -------------

@@ -121,7 +121,7 @@ The cause analysis below shows that the tagged-table mask accounted for 37 of th
 
 The number of filter tag bits was chosen by measurement over the workload set (seed 26) on an earlier state of the other units, with the workload test that ``top_power_reads`` and ``top_power_mispredict`` later replaced. With three tag bits (32,768 flops) the whole set read 0.222 of its ungated reads, with one (16,384 flops) 0.243, and the conditional mispredictions were the same (18,569 gated, 18,557 ungated), as they must be for an exact filter. One bit is used.
 
-The figures below are from the run of ``make test-top_power_mispredict`` (seed 26) within the CI run of commit ``578edf2``, which runs the same gated and ungated phases as ``make test-top_power_reads``, with the reference model not run.
+The table below was printed by ``make test-top_power_mispredict`` (seed 26) within the CI run of commit ``98f00b6``, with the reference model not run. ``make test-top_power_reads`` runs the same gated and ungated phases and printed the same figures in that run.
 
 .. list-table::
    :header-rows: 1
@@ -135,12 +135,12 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - Conditional mispredictions ungated
      - Rise
    * - ``bump_list``
-     - 2,790.4
-     - 7,495.5
+     - 2,775.0
+     - 7,459.5
      - 0.372
      - 341
-     - 344
-     - −0.87%
+     - 343
+     - −0.58%
    * - ``counter_loop``
      - 2,660.1
      - 5,702.3
@@ -149,29 +149,29 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - 95
      - −3.16%
    * - ``hash_probe``
-     - 4,484.6
-     - 10,944.1
+     - 4,422.6
+     - 10,786.1
      - 0.410
-     - 4,985
-     - 4,892
-     - 1.90%
+     - 4,700
+     - 4,740
+     - −0.84%
    * - ``hot_chain``
-     - 2,074.3
-     - 6,676.0
-     - 0.311
-     - 1,497
-     - 1,497
+     - 1,983.2
+     - 6,359.7
+     - 0.312
+     - 1,222
+     - 1,222
      - 0.00%
    * - ``jump_table``
-     - 1,271.8
-     - 3,714.3
-     - 0.342
+     - 1,273.0
+     - 3,702.4
+     - 0.344
      - 30
      - 30
      - 0.00%
    * - ``many_functions``
-     - 7,198.9
-     - 22,614.8
+     - 7,198.8
+     - 22,615.1
      - 0.318
      - 379
      - 377
@@ -184,18 +184,18 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - 167
      - −0.60%
    * - ``pointer_chase``
-     - 9,519.4
-     - 18,713.6
-     - 0.509
-     - 12,496
-     - 12,502
-     - −0.05%
+     - 9,568.6
+     - 18,669.5
+     - 0.513
+     - 11,908
+     - 11,908
+     - 0.00%
    * - ``recursion``
-     - 1,495.6
-     - 5,040.2
-     - 0.297
-     - 93
-     - 93
+     - 1,637.3
+     - 5,066.8
+     - 0.323
+     - 91
+     - 91
      - 0.00%
    * - ``strided_sum``
      - 3,317.1
@@ -205,11 +205,11 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - 66
      - 0.00%
    * - ``ubtb_loop``
-     - 2,295.4
-     - 5,344.5
-     - 0.429
-     - 46
-     - 46
+     - 2,150.9
+     - 5,388.1
+     - 0.399
+     - 42
+     - 42
      - 0.00%
    * - ``window_straddle``
      - 1,445.6
@@ -219,14 +219,14 @@ The figures below are from the run of ``make test-top_power_mispredict`` (seed 2
      - 20
      - 0.00%
    * - Whole set
-     - 3,421.9
-     - 8,337.1
-     - 0.410
-     - 20,211
-     - 20,129
-     - 0.41%
+     - 3,413.1
+     - 8,287.0
+     - 0.412
+     - 19,057
+     - 19,101
+     - −0.23%
 
-The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%. The whole-set rise also depends on the workload seeds, because each program takes the next seed in the order of the set, so a program added to the set changes the seeds of the programs after it. Adding ``bump_list`` and ``hot_chain`` moved the rise from −0.20% to about +0.4% (0.41% in the table).
+The limits apply to the whole set: a read ratio of at most 0.5 and a rise of at most 1%. Writing all ones for a window whose BTB missed (see `Kind hints`_) raised the whole-set read ratio from 0.241 to 0.330 and lowered the rise from 0.80% to 0.07%. The rise of a single program with few mispredictions is noisy, because a few branches that resolve in other cycles change its count. Giving the predicted slots past the end of a cut entry as invalid (see `Stale window hints`_) lowered the whole-set rise from 0.98% (18,603 against 18,423) to −0.20%. The whole-set rise also depends on the workload seeds, because each program takes the next seed in the order of the set, so a program added to the set changes the seeds of the programs after it. Adding ``bump_list`` and ``hot_chain`` moved the rise from −0.20% to about +0.4%, and the CI run of commit ``578edf2`` gave 0.41%. The CI run of ``98f00b6`` gives −0.23% (in the table) with the same seeds, after changes to the design and the testbench between the two commits.
 
 Causes of the misprediction rise
 --------------------------------
@@ -314,7 +314,7 @@ The SRAM read counters count read enables, one for each macro that is read in a 
 
 A granted update read is counted even when its row installs from a lookup read in the same cycle and the read data is ignored (see the update engine chapter), because the macro is still read. A lookup and an update never read one bank in the same cycle, because a lookup of a bank blocks its grant, so no read is counted twice.
 
-Over the whole workload set, ``make test-top_power_reads`` counted 3,421.9 reads per 1,000 instructions with gating and 8,337.1 without, a ratio of 0.410 against the limit of 0.5, and ``make test-top_power_mispredict``, which runs the same phases, counted 20,211 conditional mispredictions with gating and 20,129 without, a rise of 0.41% against the limit of 1% (both within the CI run of commit ``578edf2``). Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.518) and ``pointer_chase`` (0.509). The FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high or where the FTQ reads are large against the lookup reads. In an earlier run of the ten programs before ``bump_list`` and ``hot_chain``, the FTQ's metadata reads added about 1,111.5 and the update engine's reads 28.5 per 1,000 instructions to both runs, ``pointer_chase`` had 0.481 without them and ``narrow_wide`` had about 1,480 FTQ reads per 1,000 instructions.
+Over the whole workload set, ``make test-top_power_reads`` counted 3,413.1 reads per 1,000 instructions with gating and 8,287.0 without, a ratio of 0.412 against the limit of 0.5, and ``make test-top_power_mispredict``, which runs the same phases, counted 19,057 conditional mispredictions with gating and 19,101 without, a rise of −0.23% against the limit of 1% (both within the CI run of commit ``98f00b6``). Most update operations find their row in the write-back buffer or install it from a lookup read, which the lookup counters count. Two programs are above 0.5 on their own, ``narrow_wide`` (0.518) and ``pointer_chase`` (0.513). The FTQ and update reads are added to both runs, which moves every ratio towards 1, most where it was already high or where the FTQ reads are large against the lookup reads. In the same run the FTQ's metadata reads added about 1,116 and the update engine's reads about 25 per 1,000 instructions to both runs over the set. Without them ``pointer_chase`` would read 0.485 of its ungated reads and ``narrow_wide`` 0.404, and ``narrow_wide`` has about 1,485 FTQ reads per 1,000 instructions. These figures are computed from the ``SRAM_RD_FTQ``, ``SRAM_RD_UPDATE`` and ``SRAM_RD_TOTAL`` counters that ``make test-top_power_reads`` prints for each program and phase.
 
 Counter timing
 --------------
@@ -376,7 +376,7 @@ Verification
 
 ``make test-unit_pipe`` checks the read enables of every lookup against the enable table with a presence answer that the testbench drives, and covers the kept entry hints (``hint_keep``) and the tagged window hints (``hint_alias``) (see the pipeline chapter).
 
-``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both runs write ``CTRL`` and hold commits until the write completes, even when the gated run keeps the reset value, so the two runs see the same stimulus cycle for cycle until gating changes a prediction. Both pass (see `Stale window hints`_ for the cause of the earlier failure of ``top_gating_ubtb_overflow``).
+``make test-top_power_reads`` and ``make test-top_power_mispredict`` measure the two limits over the workload set (see `Choice of scheme`_). ``make test-top_idle`` and ``make test-top_idle_forced`` stall fetch in mid-traffic and check the read enables and the gated-cycle counters, without and with ``CLK_FORCE``. ``make test-top_gating_loop_exit`` and ``make test-top_gating_ubtb_overflow`` check the misprediction count of a loop exit held in one tagged table and of code larger than the micro-BTB against the same run without gating. Both runs write ``CTRL`` and hold commits until the write completes, even when the gated run keeps the reset value, so the two runs see the same stimulus cycle for cycle until gating changes a prediction. Both pass. In the CI run of commit ``98f00b6``, ``top_gating_loop_exit`` (seed 47) had 33 conditional mispredictions gated and 33 ungated, and ``top_gating_ubtb_overflow`` (seed 48) 316 and 316. `Stale window hints`_ gives the cause of the earlier failure of ``top_gating_ubtb_overflow``.
 
 The following was measured on copies of the design and the testbench, with seed 7 and the reference model not run. Forcing a table class on means reading it on every lookup whatever the hints say.
 
@@ -444,4 +444,4 @@ The slot had been lost to the update engine's stale-slot rule (see the update en
      - 317
      - 317
 
-Without the extra redirects no BTB way lost ``has_cond`` and the two runs were equal. The FTQ now gives every predicted slot past the end of its entry as invalid (see the FTQ chapter), so the rule no longer clears a slot that the block never reached. With that change ``make test-top_gating_ubtb_overflow`` has 316 conditional mispredictions gated and 316 ungated and passes in lockstep with the reference model.
+Without the extra redirects no BTB way lost ``has_cond`` and the two runs were equal. The FTQ now gives every predicted slot past the end of its entry as invalid (see the FTQ chapter), so the rule no longer clears a slot that the block never reached. With that change ``make test-top_gating_ubtb_overflow`` has 316 conditional mispredictions gated and 316 ungated in the CI run of commit ``98f00b6``, and it passes in lockstep with the reference model.

@@ -1102,7 +1102,7 @@ std::vector<std::string> print_results(const std::string &test, Target target, c
     };
     for (const ProgramRow &row : rows) line(row);
     line(all);
-    printf("Limit on the whole set: at least 99.5%% of used predictions correct. Coverage is reported only.\n\n");
+    printf("Limit on the whole set: at least 99.5%% of validated predictions correct. Coverage is reported only.\n\n");
     double accuracy = all.validated > 0 ? all.correct / all.validated : 0;
     if (all.validated <= 0) problems.push_back("no value prediction was used over the set");
     else if (accuracy < 0.995) problems.push_back("value accuracy below 99.5% over the set");
