@@ -439,6 +439,8 @@ Verification
      - A loop over two windows. Redirects name a first-window block while it is in S4 at offset 5, below its load at offset 12, while S3 holds a second-window block whose loads lie below offset 5. No load past a redirect may be released, and at least one such redirect must meet an eligible steady load past its offset.
    * - overflow
      - Eight windows of three loads, fetched every other cycle until the entries are confident, then a burst of 300 blocks at one block a cycle, which offers three trainings a cycle against at most two landings, so that drops lose their marks. At least one mark must be lost, no sweep may start, every entry that holds a load when the first mark is lost (at least one of them confident) must still hold it 512 cycles later, and every hold must end. At least 30% must be released. Drops are allowed.
+   * - markreset
+     - Eight windows of three stride loads, fetched every other cycle, with a burst of 300 blocks at one block a cycle. From the start of the burst until 200 blocks after it, the testbench adds a mismatch verdict on the third verdict port in 40% of the cycles in which the tracker leaves that port idle. Half of these verdicts name a load that holds a drop mark, when there is one, and the others a random load of the program. At least one confidence reset must be dropped and at least one must be accepted while its load has a drop mark. At least 20% released. Drops are allowed.
    * - holdpipe
      - Four windows of three loads in a random order, with a burst of 100 blocks at one block a cycle in every 400 blocks. At least one confident, counted pick of a load whose mark was lost must be in S3 in the cycle in which its set is becoming held, so that its block is in S4 when the hold starts. Every hold must end, no sweep may start, and at least 20% must be released. Drops are allowed.
    * - wideswap
@@ -450,21 +452,117 @@ Verification
    * - runlimit
      - Two windows in different sets with three stride loads each, and a burst of one block a cycle that drops trainings of predicted loads while their runs are short. For every load whose last dropped training was followed by a training that carries the drop mark or the unhold flag, at least 100 instances from 512 after the gap must be checked and at least half of them released. At least one such load must occur.
    * - pause
-     - The counter loop with ``en_vp`` clear in cycle 1000, which discards a commit lane. The sweep must start in cycle 1001, and no wrong value may be released. Drops are allowed, because lanes offered during the sweep are dropped.
+     - The counter loop with ``en_vp`` clear in cycles 1000 and 1001, which discards commit lanes, and again in cycle 2000 with no load committed in cycle 1999, so that only a queued training is discarded (in cycle 2001). The sweeps must start in cycles 1002 and 2002, a block must be in S3 between each discard and its sweep, and no wrong value may be released. Drops are allowed, because lanes offered during a sweep are dropped.
    * - third
      - One block with three loads, fetched every other cycle. The loads at offsets 2 and 6 take hashed narrow values and never become confident, and the load at offset 11 steps a wide pointer by 56, as the next-pointer load of ``bump_list`` does. At least 90% of the pointer load's instances from its 500th on must be released with the right value, and at least 25% of all committed loads.
    * - cycles
      - One-block loop at one block a cycle with two loads of one window at offsets 1 and 10, which cycle through two and three values. Their value slots repeat as 0, 3 and as 0, 3, 2, so the patterns 8'h33 of the first load and 8'h38 of the second differ in exactly the bits in which the offsets differ. At least 90% of the instances of each load from its 1,000th on must be released by the context component with the right value, and at least 50% of all committed loads.
    * - reuse
      - A directed case on a second ``sbp_vp_store`` driven without the pipeline. Eight sets fill the buffer, and the cleaner leaves two of them clean. In one cycle a lookup pins one clean slot, the head lands on the other and the second queue entry needs a fetch. The fetch must not take the landed slot, and every training must be found in its row afterwards.
+   * - waitbound
+     - A directed case on the second ``sbp_vp_store``. A training of set 72 (bank 0) heads the queue while lookups of set 76, in the same bank and never buffered, read the bank in every cycle, and the second entry, in set 73 of bank 1, fetches at once. Exactly the ninth lookup must yield, and the head's fetch must start in its cycle. A second head, in set 80, meets a lookup of the buffered set 68 of bank 0 in the cycle at the bound. No lookup may yield, and the head must fetch in that cycle.
 
-In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set, when a sweep starts after reset other than the one that the pause scenario must start in its cycle 1001, and when the training that ends a hold waited more than 16 landings in the queue.
+In every cycle of every scenario the testbench also checks three rules of the write-back buffer on the internal state of ``sbp_vp_store``: no fetch starts in a slot that a training lands on in the same cycle, a slot whose fetch started in the last cycle is not recently used, and when fewer than two slots are reusable the write-back takes the slot that the order of step 6 names. The multiset scenario checks more than 5,000 fetches and write-backs on each seed. The testbench also keeps a model of the holds (Holds), with a copy of the queue and its unhold flags, and compares the hold of every set and the sets becoming held with the design in every cycle. It fails when anything is released for a held set and when the training that ends a hold waited more than 16 landings in the queue.
+
+Four more models are compared with the design in every cycle of every scenario:
+
+* The wait count of the queue head is counted as step 5 of Write-back buffer and landing gives it and must equal the store's count. Every S1 block must look up unless it starts its cycle at the bound with an unbuffered set in the head's bank.
+* The drop marks follow Queue. The accepted offers, the marks held, the mark that each accepted operation carries and the lanes that lose their mark must agree with the model.
+* Every landed training must leave ``run`` and ``run_limit`` as step 6 of Landing a training gives them, and every lane in S4 must find the stride usable exactly when Stride value says so.
+* A sweep must start in the first cycle with ``en_vp`` set after a discarded commit lane or queue head (see Sweep), and in no other cycle after reset. A block that was in S3 between such a discard and its sweep must release nothing.
 
 Assertions in ``sbp_vp`` check in every cycle that the second pick lies above the first in offset order and that a confident candidate is left out only when both picks are confident.
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 86%, widen 81%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 45%, third 32%, twin 32% and holdpipe 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 37 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 82%, widen 81%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 45%, markreset 34%, third 32%, twin 32% and holdpipe 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 37 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. Only hammerpair reaches the head's wait bound among the scenarios with a program, with one yielded lookup on each seed. In flush and twin the run limit stops the stride in 1,491 and 1,980 lanes in S4 on seed 1. The markreset scenario drops 185 and 177 confidence resets on seeds 1 and 2 and accepts 33 and 48 while their load has a drop mark. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+The mutant table is drawn at random (see the Mutation testing chapter), and no row of it lies on the head's wait bound, the discard rule of Sweep, the drop marks or the run limit. These four were probed with the deliberate test bugs below instead. Each fault changes one line of the RTL in a copy of the project outside it, one fault to a copy, and ``make test-unit_vp`` was run in that copy. No fault is in ``rtl/``, and none can be switched on in the product. The line numbers are those of commit ``c6f3254``. Before gives the result with the testbench of that commit and After the result with the present one, each with the scenario, the cycle and the check that failed first on seed 1. Every kill comes from a check of the testbench, never from a design assertion. With the present testbench each run took 30 s to 62 s on two cores, most of it the build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 30 20 24
+
+   * - Mechanism
+     - Line
+     - Change
+     - Before
+     - After
+   * - Wait bound
+     - ``sbp_vp_store.sv:365``
+     - The count is full at ``FetchWaitLimit - 1``, so a lookup yields after seven cycles
+     - survived
+     - killed in hammerpair, cycle 21, by the S1 lookup check of the wait count model
+   * - Wait bound
+     - ``sbp_vp_store.sv:369``
+     - ``!(arb.fetch && arb.head_first)`` becomes ``!arb.fetch``, so a fetch for the second entry clears the count
+     - survived
+     - killed in hammer, cycle 16, by the wait count check
+   * - Wait bound
+     - ``sbp_vp_store.sv:376``
+     - ``!s1_hit &&`` is removed, so a buffered lookup yields too
+     - survived
+     - killed in waitbound by its second head
+   * - Discard rule
+     - ``sbp_vp.sv:473``
+     - ``&& !stale_q`` is removed from the eligibility
+     - killed in pause, cycle 1009, by a wrong release
+     - killed in pause, cycle 1003, by the release check after a discard
+   * - Discard rule
+     - ``sbp_vp.sv:600``
+     - ``|| (head_discard && !sweep_busy)`` is removed, so a discarded queue head starts no sweep
+     - survived
+     - killed in pause, cycle 2002, by the sweep check
+   * - Discard rule
+     - ``sbp_vp.sv:594``
+     - ``(cfg_i.en_vp && stale_q)`` becomes ``stale_q``, so the sweep starts while ``en_vp`` is clear
+     - survived
+     - killed in pause, cycle 1001, by the sweep check
+   * - Drop marks
+     - ``sbp_vp_trainq.sv:165``
+     - ``entry[k].mark = 1'b1`` becomes ``1'b0``, so the mark is freed but not carried
+     - killed in overflow, cycle 4842, by a wrong release
+     - killed in overflow, cycle 53, by the mark model
+   * - Drop marks
+     - ``sbp_vp_trainq.sv:215``
+     - ``rank[k] <`` becomes ``rank[k] <=``, so a drop with no free mark neither marks nor loses
+     - killed in overflow, cycle 4869, by a wrong release
+     - killed in overflow, cycle 4815, by the mark model
+   * - Drop marks
+     - ``sbp_vp_trainq.sv:186``
+     - ``&& offer[k].op == OP_TRAIN`` is removed, so a dropped confidence reset takes a mark
+     - survived
+     - killed in markreset, cycle 2422, by the mark model
+   * - Drop marks
+     - ``sbp_vp_trainq.sv:83``
+     - ``op.op == OP_TRAIN &&`` is removed from ``same_load``, so an accepted confidence reset takes the mark
+     - survived
+     - killed in markreset, cycle 2790, by the mark model
+   * - Run limit
+     - ``sbp_vp.sv:523``
+     - ``position <=`` becomes ``position <``
+     - survived
+     - killed in flush, cycle 826, by the S4 stride check
+   * - Run limit
+     - ``sbp_vp.sv:522``
+     - ``+ 1'b1`` is removed from ``position``
+     - survived
+     - killed in flush, cycle 828, by the S4 stride check
+   * - Run limit
+     - ``sbp_vp_pkg.sv:503``
+     - ``&& !after_drop`` is removed, so a training after a drop sets the limit
+     - killed in runlimit by its release floors
+     - killed in overflow, cycle 4839, by the run field check
+   * - Run limit
+     - ``sbp_vp_pkg.sv:504``
+     - ``run_limit`` takes ``run + 1``
+     - survived
+     - killed in flush, cycle 379, by the run field check
+
+The ten faults that survived the earlier testbench changed no value that it checked. Only hammerpair reached the wait bound, where a yield one cycle early or late changes no released value. The pause scenario discarded only commit lanes, in a single cycle with ``en_vp`` clear. No scenario offered a confidence reset while drop marks were held. Under a run limit, one release too many is one stride off, which flush and twin allow, and one release too few is not checked. The four models above and the scenarios waitbound and markreset close these gaps. With them ``make test-unit_vp`` took 23.1 s against 22.2 s before, on two cores with the build cached, and the scenarios alone took 35.3 s against 32.9 s in a run on shared cores.
 
 Known limitations
 -----------------
@@ -472,7 +570,7 @@ Known limitations
 * ``make synth-vp`` timed ``sbp_vp`` with 60.9 ps of setup slack at the slow corner, with the 600 ps port delays, before the queue's offers and the S1 set were registered. Its worst path ran from the store's ``sweep_busy_o`` flop through the training queue's accept chain and drop mark assignment into a drop mark flop, and the whole-design run of commit ``d59c67c`` had the same path as its worst (76.0 ps, 76 cells). In that run the value macros were reached from ``u_pipe/s1_pc_q`` through the S1 set in 40 cells with 1,077.9 ps (class ``s1_index_hash``). The whole-design synthesis of commit ``a3a5d62``, which registered the queue's offers and the S1 set, gave the drop-mark path 444.5 ps, and that of ``d319da2`` gave the same path 208.6 ps with no change to the queue. The drops now take their marks side by side, from counted ranks and free marks, and on ``578edf2`` no path into the marks is among the 40 worst endpoints. The worst class of the predictor there (``unit_u_vp``, 256.4 ps as synthesized and after the floorplan repair) runs from the queue's head entry through the store's landing decision into the pop and the queue level. ``s1_index_hash`` has 1,156.4 ps and ``value_s3`` 734.5 ps. The unit has not been placed. The holds add a 1,024-to-1 select and four set compares in S3 and four in S4, all from registered state into the S4 lane flops, and none of them is on a reported worst path. ``make synth-vp`` on commit ``8901bc8``, with the confident-first pick and the folded pattern table index, passes with 290.8 ps of setup slack as synthesized and after the floorplan repair, 16,071 registers, 12 macros and a largest flop array of 3,168 bits. Its worst path is the same class as on ``578edf2``, from the queue's head entry through the store's landing decision into the queue level (69 cells). The landing's update of the pattern table is the worst path of class ``unit_u_pattern`` (417.5 ps), and the pick is on none of the reported paths. ``make synth`` of the whole design on commit ``98f00b6`` gives the queue class 329.6 ps (71 cells), ``value_s3`` 520.8 ps and ``s1_index_hash`` 1,116.2 ps, so no class of the predictor is under 300 ps. The pick finds the first two candidates and the first two confident candidates side by side from one set of offset compares and adds one select level between them, ahead of the S4 lane flops and the record write. The index adds two XOR levels behind the pattern in S4. At a landing the index of every way is formed beside the tag compare and the found way selects one, so the pattern code stays off the compare.
 * Dropped confidence resets are counted but have no mark.
 * A drop mark is freed only by the next accepted training of its load or by a sweep. A mark of a load that stops running stays, so four such loads use up the marks, and every later drop then loses its mark and holds its set.
-* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds and the wide-way takeover bound are compared with a model.
+* The testbench checks released values against the program and the release rule only through them. It does not compare confidence, LFSR steps, pattern table counters, ``keep`` or the exact cycle of each landing with a model. Only the holds, the drop marks, the head's wait count, the run fields, the sweeps after a discard and the wide-way takeover bound are compared with a model.
 * The run limit holds every stride release past the length of the previous run. A load whose runs vary in length is therefore predicted less often than its confidence would allow. A training that follows a drop leaves the limit alone only when it carries the drop mark or the unhold flag, so after a lost mark whose hold was ended by another load, the load's next training sets the limit from a break that was only the missing instance, and the load is not released past that run length until its stride really breaks.
 * The context component predicts a repetition of four distinct values only when no older instance is in flight, and it never predicts a load that cycles through more than four values (a long pointer ring or an eight-entry table walk).
 * A second training lands with the head only when both are in the same set, so two loads a cycle from different windows land at one a cycle.

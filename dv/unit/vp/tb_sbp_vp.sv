@@ -9,6 +9,7 @@ module tb_sbp_vp;
   localparam int ExecLatency = 6;
   localparam int CommitAfterExec = 4;
   localparam int MaxCycles = 200000;
+  localparam int HeadWaitBound = 8;
 
   // Scenario knobs, set by +scenario=
   string scenario;
@@ -27,6 +28,9 @@ module tb_sbp_vp;
   int    burst_every;
   int    max_wrong;
   int    pause_at;
+  int    pause_len;
+  int    quiet_at;
+  int    reset_permille;
   int    settle_at;
 
   // Program: windows with loads, visited in order
@@ -53,6 +57,13 @@ module tb_sbp_vp;
     int     phase_len;
     longint cyc[2][4];
   } load_pc_t;
+
+  // Identity of a load in the table
+  typedef struct {
+    int set;
+    int tag;
+    int offset;
+  } load_id_t;
 
   window_t  windows   [$];
   load_pc_t pcs       [$];
@@ -107,6 +118,7 @@ module tb_sbp_vp;
     bit     has_value         [16];
     int     replay_off              = -1;
     bit     branch_done;
+    bit     after_discard;
   endclass
 
   block_c                             ftq                [       $];
@@ -134,6 +146,8 @@ module tb_sbp_vp;
   ftq_idx_t                           retire_idx;
   ftq_idx_t                           ftq_head;
   vp_verdict_t  [ WritebackPorts-1:0] verdict;
+  vp_verdict_t  [ WritebackPorts-1:0] verdict_extra;
+  vp_verdict_t  [ WritebackPorts-1:0] verdict_vp;
   vp_release_t  [VpLoadsPerBlock-1:0] release_lanes;
   logic                               sweep_req;
   logic                               sweep_busy;
@@ -168,7 +182,7 @@ module tb_sbp_vp;
       .retire_valid_i   (retire_valid),
       .retire_idx_i     (retire_idx),
       .ftq_head_i       (ftq_head),
-      .verdict_i        (verdict),
+      .verdict_i        (verdict_vp),
       .release_o        (release_lanes),
       .sweep_req_i      (sweep_req),
       .sweep_busy_o     (sweep_busy),
@@ -199,6 +213,13 @@ module tb_sbp_vp;
       .perf_correct_o      (perf_correct),
       .perf_flush_o        (perf_flush)
   );
+
+  // Add mismatch verdicts on ports that the tracker leaves idle
+  always_comb begin
+    for (int p = 0; p < WritebackPorts; p++) begin
+      verdict_vp[p] = verdict[p].valid ? verdict[p] : verdict_extra[p];
+    end
+  end
 
   // Store alone, for directed buffer cases
   logic                          reuse_s1_look;
@@ -340,6 +361,8 @@ module tb_sbp_vp;
   int        n_release_past_cut;
   int        n_phase_changes;
   int        n_pause_sweeps;
+  int        n_extra_resets;
+  load_id_t  model_marks            [$];
   bit        pause_discards;
 
   // Gaps left by dropped trainings, and the releases of each load
@@ -509,6 +532,9 @@ module tb_sbp_vp;
     burst_every = 0;
     max_wrong = -1;
     pause_at = -1;
+    pause_len = 0;
+    quiet_at = -1;
+    reset_permille = 0;
     settle_at = -1;
     case (scenario)
       "counter": begin
@@ -668,7 +694,7 @@ module tb_sbp_vp;
         min_context_pct[b] = 90;
         min_coverage_pct = 50;
       end
-      "reuse": begin
+      "reuse", "waitbound": begin
         blocks_to_run = 0;
       end
       "overflow": begin
@@ -686,6 +712,23 @@ module tb_sbp_vp;
         burst_to = 2700;
         allow_drops = 1'b1;
         min_coverage_pct = 30;
+      end
+      "markreset": begin
+        // Eight windows of three stride loads with a burst at one block a cycle, during which
+        // extra mismatch verdicts offer confidence resets while the queue drops trainings
+        for (int i = 0; i < 8; i++) begin
+          a = add_pc(64'h300 * i, 6 + i, 0, 0);
+          b = add_pc(-64'h300 * i, -5 - i, 0, 0);
+          c = add_pc(64'h9000 + 64'h100 * i, 3, 0, 0);
+          add_window(48'h0000_4007_0000 + 48'h20 * i, 2, a, 9, b, 15, c);
+        end
+        blocks_to_run = 2000;
+        fetch_every = 2;
+        burst_from = 1200;
+        burst_to = 1500;
+        reset_permille = 400;
+        allow_drops = 1'b1;
+        min_coverage_pct = 20;
       end
       "holdpipe": begin
         // Four windows of three loads in a random order with a burst in every 400 blocks, so that
@@ -758,11 +801,14 @@ module tb_sbp_vp;
         min_coverage_pct = 50;
       end
       "pause": begin
-        // The counter loop with en_vp clear for one cycle, which discards a registered lane
+        // The counter loop with en_vp clear for two cycles, which discards registered lanes, and
+        // later for one cycle in which no lane reads its record, which discards a queued training
         a = add_pc(64'h1000, 8, 0, 0);
         add_window(48'h0000_4000_0000, 6, a, -1, 0);
-        blocks_to_run = 3000;
+        blocks_to_run = 4000;
         pause_at = 1000;
+        pause_len = 2;
+        quiet_at = 2000;
         // Lanes offered during the sweep that follows are dropped and counted
         allow_drops = 1'b1;
         min_coverage_pct = 80;
@@ -797,7 +843,28 @@ module tb_sbp_vp;
     load_wb = '0;
     sweep_req = 1'b0;
     ftq_head = ftq_idx_t'(head);
-    cfg.en_vp = cycle != pause_at;
+    cfg.en_vp = !(cycle >= pause_at && cycle < pause_at + pause_len) && cycle != quiet_at;
+
+    // Name a load in an extra mismatch verdict from the burst on, a load with a drop mark in half
+    // of them
+    verdict_extra = '0;
+    if (reset_permille > 0 && n_blocks >= burst_from && n_blocks < burst_to + 200 && $urandom_range(
+            999
+        ) < reset_permille) begin
+      int w = $urandom_range(windows.size() - 1);
+      int l = $urandom_range(windows[w].nloads - 1);
+      verdict_extra[WritebackPorts-1].valid = 1'b1;
+      verdict_extra[WritebackPorts-1].entry.set = vp_set_of(va_t'(windows[w].base));
+      verdict_extra[WritebackPorts-1].entry.tag = vp_tag_of(va_t'(windows[w].base));
+      verdict_extra[WritebackPorts-1].offset = offset_t'(windows[w].load_off[l]);
+      if (model_marks.size() > 0 && $urandom_range(1) == 1) begin
+        load_id_t id = model_marks[$urandom_range(model_marks.size()-1)];
+        verdict_extra[WritebackPorts-1].entry.set = vp_set_idx_t'(id.set);
+        verdict_extra[WritebackPorts-1].entry.tag = vp_tag_t'(id.tag);
+        verdict_extra[WritebackPorts-1].offset = offset_t'(id.offset);
+      end
+      n_extra_resets++;
+    end
 
     // Pick the oldest redirect due this cycle: a branch resolves the cycle after it
     // executes, a replay answers the flush request of its load
@@ -874,9 +941,9 @@ module tb_sbp_vp;
       end
     end
 
-    // Commit up to four lanes
+    // Commit up to four lanes, none in the cycle before the quiet pause
     lanes = 0;
-    while (commit_q.size() > 0 && lanes < CommitLanes) begin
+    while (commit_q.size() > 0 && lanes < CommitLanes && cycle + 1 != quiet_at) begin
       lane_t  ln = commit_q.pop_front();
       block_c b = ln.blk;
       if (b.squashed) continue;
@@ -888,7 +955,7 @@ module tb_sbp_vp;
       if (ln.is_load) begin
         commit[lanes].value = b.value[ln.offset];
         n_committed_loads++;
-        if (cycle + 1 == pause_at) pause_discards = 1'b1;
+        if (cycle + 1 >= pause_at && cycle + 1 < pause_at + pause_len) pause_discards = 1'b1;
         if (scenario == "runlimit") begin
           run_released[run_key(load_pc_at(b.win, ln.offset), b.inst[ln.offset])] =
               b.released[ln.offset] && b.rel_value[ln.offset] == b.value[ln.offset];
@@ -1098,6 +1165,7 @@ module tb_sbp_vp;
     rename_req = '0;
     load_wb = '0;
     sweep_req = 1'b0;
+    verdict_extra = '0;
     idle = 0;
     #1 count_drops();
     while (vp_busy && idle < VpRows + 64) begin
@@ -1123,6 +1191,43 @@ module tb_sbp_vp;
         return;
       end
     end
+  endtask
+
+  // Discarded trainings and the sweep that follows them
+  bit stale_model;
+  bit en_vp_prev = 1'b1;
+  int n_queued_discards;
+  int n_stale_picks     [2];
+
+  task automatic check_discards();
+    bit expect_sweep;
+    bit lane_discard;
+    bit head_discard;
+
+    // Mark the block in S3 while a discard waits for its sweep, so that it releases nothing
+    if (stage[3] != null && stale_model) begin
+      stage[3].after_discard = 1'b1;
+      if (quiet_at >= 0 && cycle > quiet_at) n_stale_picks[1]++;
+      else n_stale_picks[0]++;
+    end
+
+    // Expect a sweep in the first cycle with en_vp set after a discard, and in no other
+    expect_sweep = stale_model && cfg.en_vp;
+    if (u_vp.sweep_start != expect_sweep) begin
+      errors++;
+      $display("ERROR: cycle %0d sweep start %0b, expected %0b", cycle, u_vp.sweep_start,
+               expect_sweep);
+    end
+    if (u_vp.sweep_start) n_pause_sweeps++;
+
+    // Note a registered load lane read while en_vp is clear, or a queue head after a cycle with
+    // en_vp clear outside a sweep
+    lane_discard = !cfg.en_vp && u_vp.train_valid != '0;
+    head_discard = !en_vp_prev && u_vp.u_trainq.level_q != '0 && !sweep_busy && !u_vp.sweep_start;
+    if (head_discard && cycle == quiet_at + 1) n_queued_discards++;
+    if (u_vp.sweep_start) stale_model = 1'b0;
+    else if (lane_discard || head_discard) stale_model = 1'b1;
+    en_vp_prev = cfg.en_vp;
   endtask
 
   task automatic check_cycle();
@@ -1218,14 +1323,7 @@ module tb_sbp_vp;
     end
     count_drops();
 
-    // A discard in the paused cycle starts a sweep in the next cycle, and nothing else does
-    if (pause_at >= 0 && u_vp.sweep_start) begin
-      n_pause_sweeps++;
-      if (cycle != pause_at + 1) begin
-        errors++;
-        $display("ERROR: cycle %0d sweep started, expected only in cycle %0d", cycle, pause_at + 1);
-      end
-    end
+    check_discards();
     if (vflush_pending !== exp_pend_valid ||
         (exp_pend_valid && int'(vflush_pending_idx) != exp_pend_idx)) begin
       errors++;
@@ -1322,6 +1420,11 @@ module tb_sbp_vp;
           b.released[release_lanes[l].offset] = 1'b1;
           b.rel_value[release_lanes[l].offset] = release_lanes[l].value;
           b.rel_context[release_lanes[l].offset] = u_vp.s5_lane_q[l].use_context;
+          if (b.after_discard) begin
+            errors++;
+            $display("ERROR: cycle %0d block %0d released offset %0d, picked after a discard",
+                     cycle, b.idx, release_lanes[l].offset);
+          end
           if (int'(release_lanes[l].offset) > b.cut) begin
             n_release_past_cut++;
             errors++;
@@ -1545,6 +1648,69 @@ module tb_sbp_vp;
     $display("tb_sbp_vp: reuse: hazard cycles %0d", hazards);
   endtask
 
+  // Let lookups of the head's bank keep it from fetching, and find the lookups that yield and the
+  // cycle in which the head's fetch starts
+  task automatic wait_pass(int head_set, int second_set, int last_set, output int yield_at,
+                           output int fetch_at, output int yields);
+    yield_at = -1;
+    fetch_at = -1;
+    yields   = 0;
+    reuse_queue.push_back(reuse_train(head_set, 2, longint'(head_set) + 600));
+    if (second_set >= 0)
+      reuse_queue.push_back(reuse_train(second_set, 2, longint'(second_set) + 600));
+    for (int c = 1; c <= HeadWaitBound + 4; c++) begin
+      reuse_cycle(1'b1, c == HeadWaitBound + 1 && last_set >= 0 ? last_set : 76);
+      if (reuse_yield) begin
+        yields++;
+        if (yield_at < 0) yield_at = c;
+      end
+      if (fetch_at < 0 && u_reuse.fill_wait_d && int'(u_reuse.fill_set_d) == head_set) begin
+        fetch_at = c;
+      end
+    end
+    for (int c = 0; c < 64 && (reuse_queue.size() > 0 || reuse_busy); c++) reuse_cycle(1'b0, 0);
+    if (reuse_queue.size() != 0) begin
+      errors++;
+      $display("ERROR: waitbound: the queue did not drain after the head in set %0d", head_set);
+    end
+  endtask
+
+  // Hold a head in bank 0 behind lookups of set 76, which is in the same bank and never buffered
+  // The head waits from the first lookup, so the count reaches the bound at the end of lookup
+  // HeadWaitBound and the next lookup yields its bank to the head's fetch. A fetch for the second
+  // entry does not restart the count, and a lookup of a buffered set never yields.
+  task automatic wait_case();
+    int yield_at;
+    int fetch_at;
+    int yields;
+    while (reuse_sweep_busy) reuse_cycle(1'b0, 0);
+    reuse_queue.push_back(reuse_train(68, 2, 500));
+    for (int c = 0; c < 64 && (reuse_queue.size() > 0 || reuse_busy); c++) reuse_cycle(1'b0, 0);
+    $display("tb_sbp_vp: waitbound: set 68 buffered");
+
+    // Head in set 72 with the second entry in set 73 of bank 1, which fetches at once
+    wait_pass(72, 73, -1, yield_at, fetch_at, yields);
+    $display(
+        "tb_sbp_vp: waitbound: head in set 72, second in set 73, lookup %0d yields (%0d yields), head fetch at lookup %0d",
+        yield_at, yields, fetch_at);
+    if (yield_at != HeadWaitBound + 1 || yields != 1 || fetch_at != HeadWaitBound + 1) begin
+      errors++;
+      $display("ERROR: waitbound: expected exactly lookup %0d to yield and the head to fetch then",
+               HeadWaitBound + 1);
+    end
+
+    // Head in set 80, with a lookup of the buffered set 68 in the cycle at the bound
+    wait_pass(80, -1, 68, yield_at, fetch_at, yields);
+    $display(
+        "tb_sbp_vp: waitbound: head in set 80, buffered set 68 at the bound, %0d yields, head fetch at lookup %0d",
+        yields, fetch_at);
+    if (yields != 0 || fetch_at != HeadWaitBound + 1) begin
+      errors++;
+      $display("ERROR: waitbound: expected no yield and the head to fetch at lookup %0d",
+               HeadWaitBound + 1);
+    end
+  endtask
+
   // Check the buffer rules and the release hold in every cycle
   int n_clean_checked;
   int n_fetch_checked;
@@ -1685,12 +1851,6 @@ module tb_sbp_vp;
     bit flag;
     int pops;
   } mirror_t;
-
-  typedef struct {
-    int set;
-    int tag;
-    int offset;
-  } load_id_t;
 
   bit       model_held            [VpSets];
   int       hold_from             [VpSets];
@@ -1887,6 +2047,180 @@ module tb_sbp_vp;
     end
   end
 
+  // Wait count of the queue head and the lookups that yield to its fetch, compared with the store
+  // in every cycle
+  int model_wait;
+  bit wait_en_prev;
+  int n_wait_yields;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_wait   = 0;
+      wait_en_prev = 1'b1;
+    end else begin
+      vp_train_t   head;
+      vp_set_idx_t s1_set;
+      bit          head_buffered;
+      bit          s1_buffered;
+      bit          yields;
+      bit          expect_look;
+      bit          waits;
+
+      head = u_vp.head;
+      s1_set = vp_set_of(lookup.pc);
+      head_buffered = 1'b0;
+      s1_buffered = 1'b0;
+      for (int i = 0; i < VpWbbSlots; i++) begin
+        if (u_vp.u_store.wbb_valid_q[i] && u_vp.u_store.wbb_set_q[i] == head.set) begin
+          head_buffered = 1'b1;
+        end
+        if (u_vp.u_store.wbb_valid_q[i] && u_vp.u_store.wbb_set_q[i] == s1_set) s1_buffered = 1'b1;
+      end
+      if (int'(u_vp.u_store.fetch_wait_q) != model_wait) begin
+        errors++;
+        $display("ERROR: cycle %0d head wait count %0d, expected %0d", cycle,
+                 u_vp.u_store.fetch_wait_q, model_wait);
+      end
+
+      // A block at the bound leaves an unbuffered set of the head's bank alone
+      yields = model_wait == HeadWaitBound && !s1_buffered && s1_set[1:0] == head.set[1:0];
+      expect_look = lookup.valid && lookup.en.vp && cfg.en_vp && !sweep_busy && !yields;
+      if (u_vp.s1_look != expect_look) begin
+        errors++;
+        $display("ERROR: cycle %0d S1 lookup %0b, expected %0b (head wait %0d)", cycle,
+                 u_vp.s1_look, expect_look, model_wait);
+      end
+      if (lookup.valid && lookup.en.vp && cfg.en_vp && !sweep_busy && yields) n_wait_yields++;
+
+      // Count a cycle in which the head waits and no fetch starts for its set
+      waits = !u_vp.u_store.sweep_busy_q && !u_vp.sweep_start && wait_en_prev && u_vp.head_valid &&
+          !head_buffered && !(u_vp.u_store.fill_wait_q && u_vp.u_store.fill_set_q == head.set) &&
+          !(u_vp.u_store.fill_wait_d && u_vp.u_store.fill_set_d == head.set);
+      model_wait = !waits ? 0 : model_wait < HeadWaitBound ? model_wait + 1 : HeadWaitBound;
+      wait_en_prev = cfg.en_vp;
+    end
+  end
+
+  // Drop marks: set by a drop of a load without one while one is free, carried by every training
+  // of the load that the queue accepts next, and cleared by a sweep. A later drop of a load that
+  // lost its mark in the same cycle finds no free mark either.
+  int n_marks_set;
+  int n_marks_carried;
+  int n_reset_drops;
+  int n_reset_marked;
+
+  function automatic int mark_index(load_id_t id);
+    foreach (model_marks[m]) begin
+      if (model_marks[m].set == id.set && model_marks[m].tag == id.tag &&
+          model_marks[m].offset == id.offset) begin
+        return m;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_marks.delete();
+    end else begin
+      int        free;
+      int        offered;
+      int        held_marks;
+      bit        accepted   [VpEnqueuePorts];
+      bit        taken      [             $];
+      bit        lost       [   CommitLanes];
+      load_id_t  id;
+      vp_train_t op;
+
+      // Compare the marks held
+      held_marks = 0;
+      for (int m = 0; m < VpDropMarks; m++) begin
+        if (u_vp.u_trainq.marks_q[m].valid) begin
+          held_marks++;
+          id.set = int'(u_vp.u_trainq.marks_q[m].set);
+          id.tag = int'(u_vp.u_trainq.marks_q[m].tag);
+          id.offset = int'(u_vp.u_trainq.marks_q[m].offset);
+          if (mark_index(id) < 0) begin
+            errors++;
+            $display("ERROR: cycle %0d drop mark of set %0d tag %0d offset %0d not expected",
+                     cycle, id.set, id.tag, id.offset);
+          end
+        end
+      end
+      if (held_marks != model_marks.size()) begin
+        errors++;
+        $display("ERROR: cycle %0d %0d drop marks, expected %0d", cycle, held_marks,
+                 model_marks.size());
+      end
+
+      // Accept in port order while the level at the start of the cycle leaves room
+      free = VpTrainDepth - int'(u_vp.u_trainq.level_q);
+      offered = 0;
+      taken.delete();
+      foreach (model_marks[m]) taken.push_back(1'b0);
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        op = u_vp.u_trainq.offer[k];
+        id.set = int'(op.set);
+        id.tag = int'(op.tag);
+        id.offset = int'(op.offset);
+        accepted[k] = 1'b0;
+        if (u_vp.u_trainq.offer_valid[k]) begin
+          offered++;
+          accepted[k] = offered <= free;
+          if (accepted[k] && op.op == OP_RESET && mark_index(id) >= 0) n_reset_marked++;
+        end
+        if (u_vp.u_trainq.accept[k] != accepted[k]) begin
+          errors++;
+          $display("ERROR: cycle %0d offer %0d accepted %0b, expected %0b", cycle, k,
+                   u_vp.u_trainq.accept[k], accepted[k]);
+        end
+        if (accepted[k]) begin
+          bit carries;
+          carries = op.op == OP_TRAIN && mark_index(id) >= 0;
+          if (carries) begin
+            taken[mark_index(id)] = 1'b1;
+            n_marks_carried++;
+          end
+          if (u_vp.u_trainq.entry[k].mark != carries) begin
+            errors++;
+            $display("ERROR: cycle %0d accepted offer %0d carries mark %0b, expected %0b", cycle,
+                     k, u_vp.u_trainq.entry[k].mark, carries);
+          end
+        end
+      end
+      for (int m = model_marks.size() - 1; m >= 0; m--) begin
+        if (taken[m]) model_marks.delete(m);
+      end
+
+      // Mark each dropped training of a load without a mark, or lose it when none is free
+      for (int k = 0; k < VpEnqueuePorts; k++) begin
+        op = u_vp.u_trainq.offer[k];
+        id.set = int'(op.set);
+        id.tag = int'(op.tag);
+        id.offset = int'(op.offset);
+        if (k < CommitLanes) lost[k] = 1'b0;
+        if (u_vp.u_trainq.offer_valid[k] && !accepted[k]) begin
+          if (op.op == OP_RESET) begin
+            n_reset_drops++;
+          end else if (mark_index(id) < 0 && model_marks.size() < VpDropMarks) begin
+            model_marks.push_back(id);
+            n_marks_set++;
+          end else if (mark_index(id) < 0 && k < CommitLanes) begin
+            lost[k] = 1'b1;
+          end
+        end
+      end
+      for (int k = 0; k < CommitLanes; k++) begin
+        if (u_vp.u_trainq.lost_o[k] != lost[k]) begin
+          errors++;
+          $display("ERROR: cycle %0d lane %0d lost its mark %0b, expected %0b", cycle, k,
+                   u_vp.u_trainq.lost_o[k], lost[k]);
+        end
+      end
+      if (u_vp.sweep_start) model_marks.delete();
+    end
+  end
+
   // Wide way of the watched window: which load holds it, and how many trainings of the second
   // load landed since the last training of the first
   int n_wide_takeovers;
@@ -1950,6 +2284,48 @@ module tb_sbp_vp;
     end
   endfunction
 
+  // Run fields after a training: a correct stride adds one to run up to its top, a wrong one clears
+  // it and, after a steady stride, copies it into run_limit unless the training follows a drop
+  localparam int RunTop = 2 ** VpRunWidth - 1;
+  int n_run_checked;
+  int n_limit_set;
+
+  function automatic void check_run(vp_row_t row_before, vp_row_t row_after, vp_train_t op);
+    vp_find_t  found_old;
+    vp_find_t  found_new;
+    vp_entry_t old_entry;
+    vp_entry_t new_entry;
+    bit        correct;
+    int        run;
+    int        limit;
+    if (op.op != OP_TRAIN) return;
+    found_old = vp_find(row_before, op.tag, op.offset);
+    found_new = vp_find(row_after, op.tag, op.offset);
+    if (!found_new.hit) return;
+    new_entry = vp_way_entry(row_after, found_new.way);
+    run = 0;
+    limit = RunTop;
+    if (found_old.hit) begin
+      old_entry = vp_way_entry(row_before, found_old.way);
+      correct = old_entry.meta.state != STRIDE_INIT &&
+          longint'(op.value - vp_last_value(old_entry)) == longint'($signed(old_entry.meta.stride));
+      limit = int'(old_entry.meta.run_limit);
+      if (correct) begin
+        run = int'(old_entry.meta.run) == RunTop ? RunTop : int'(old_entry.meta.run) + 1;
+      end else if (old_entry.meta.state == STRIDE_STEADY && !op.mark && !op.unhold) begin
+        limit = int'(old_entry.meta.run);
+        n_limit_set++;
+      end
+    end
+    n_run_checked++;
+    if (int'(new_entry.meta.run) != run || int'(new_entry.meta.run_limit) != limit) begin
+      errors++;
+      $display(
+          "ERROR: cycle %0d training of set %0d offset %0d left run %0d limit %0d, expected %0d %0d",
+          cycle, op.set, op.offset, new_entry.meta.run, new_entry.meta.run_limit, run, limit);
+    end
+  endfunction
+
   // Note each gap in the landed instances of a stride load, which only a dropped training
   // leaves, and the run limit that the training after it writes
   function automatic void watch_run(vp_row_t row_after, vp_train_t op);
@@ -1988,13 +2364,43 @@ module tb_sbp_vp;
       middle = u_vp.u_store.head_pop_o == 2'd2 ? u_vp.u_store.land_head.row :
           u_vp.u_store.wbb_write_row;
       watch_training(u_vp.u_store.land_row, middle, u_vp.u_store.head_i);
+      check_run(u_vp.u_store.land_row, middle, u_vp.u_store.head_i);
       if (u_vp.u_store.head_pop_o == 2'd2) begin
         watch_training(middle, u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
+        check_run(middle, u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
       end
       if (scenario == "runlimit") begin
         watch_run(middle, u_vp.u_store.head_i);
         if (u_vp.u_store.head_pop_o == 2'd2) begin
           watch_run(u_vp.u_store.wbb_write_row, u_vp.u_store.second_i);
+        end
+      end
+    end
+  end
+
+  // Check the stride's use in S4: steady, and no limit or within the length of the last run
+  int n_limit_lanes;
+  int n_limit_stops;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int l = 0; l < VpLoadsPerBlock; l++) begin
+        bit usable;
+        int position;
+        if (!u_vp.s4_lane_q[l].valid) continue;
+        position = int'(u_vp.s4_lane_q[l].run) + int'(u_vp.s4_lane_q[l].count) + 1;
+        usable = u_vp.s4_lane_q[l].steady && (int'(u_vp.s4_lane_q[l].run_limit) == RunTop ||
+                                             position <= int'(u_vp.s4_lane_q[l].run_limit));
+        if (u_vp.s4_lane_q[l].steady && int'(u_vp.s4_lane_q[l].run_limit) != RunTop) begin
+          n_limit_lanes++;
+          if (!usable) n_limit_stops++;
+        end
+        if (u_vp.s5_lane_d[l].stride_ok != usable) begin
+          errors++;
+          $display(
+              "ERROR: cycle %0d S4 lane %0d stride usable %0b, expected %0b (run %0d, count %0d, limit %0d)",
+              cycle, l, u_vp.s5_lane_d[l].stride_ok, usable, u_vp.s4_lane_q[l].run,
+              u_vp.s4_lane_q[l].count, u_vp.s4_lane_q[l].run_limit);
         end
       end
     end
@@ -2131,6 +2537,7 @@ module tb_sbp_vp;
     rename_req = '0;
     load_wb = '0;
     sweep_req = 1'b0;
+    verdict_extra = '0;
     tail = 0;
     next_win = 0;
     next_start = 0;
@@ -2163,6 +2570,7 @@ module tb_sbp_vp;
     end
     $display("tb_sbp_vp: sweep finished after %0d cycles", cycle);
     if (scenario == "reuse") reuse_case();
+    if (scenario == "waitbound") wait_case();
 
     cycle = 0;
     while ((n_blocks < blocks_to_run || ftq.size() > 0) && cycle < MaxCycles) begin
@@ -2225,6 +2633,12 @@ module tb_sbp_vp;
 
     $display("tb_sbp_vp: %s: longest run of full queue cycles %0d, lookups yielded to a fetch %0d",
              scenario, max_full_run, n_yields);
+    $display(
+        "tb_sbp_vp: %s: lookups yielded at the head's wait bound %0d, drop marks set %0d and carried %0d, resets dropped %0d and accepted while their load has a mark %0d",
+        scenario, n_wait_yields, n_marks_set, n_marks_carried, n_reset_drops, n_reset_marked);
+    $display(
+        "tb_sbp_vp: %s: trainings with run fields checked %0d, limits set %0d, S4 lanes under a limit %0d, stopped by it %0d",
+        scenario, n_run_checked, n_limit_set, n_limit_lanes, n_limit_stops);
     if (scenario == "hammerpair" && (max_full_run > 0 || n_yields == 0)) begin
       errors++;
       $display("ERROR: the training queue was full for %0d cycles, %0d lookups yielded",
@@ -2281,17 +2695,21 @@ module tb_sbp_vp;
       errors++;
       $display("ERROR: %0d of %0d holds did not end", n_holds - n_holds_ended, n_holds);
     end
-    if (n_sweep_starts != (pause_at >= 0 ? 1 : 0)) begin
+    if (n_sweep_starts != int'(pause_at >= 0) + int'(quiet_at >= 0)) begin
       errors++;
       $display("ERROR: %0d sweeps started after reset, expected %0d", n_sweep_starts,
-               pause_at >= 0 ? 1 : 0);
+               int'(pause_at >= 0) + int'(quiet_at >= 0));
     end
     if (pause_at >= 0) begin
-      $display("tb_sbp_vp: %s: en_vp clear in cycle %0d, load lanes discarded %0b, sweeps %0d",
-               scenario, pause_at, pause_discards, n_pause_sweeps);
-      if (!pause_discards || n_pause_sweeps != 1) begin
+      $display(
+          "tb_sbp_vp: %s: en_vp clear in cycles %0d to %0d and %0d, load lanes discarded %0b, queued trainings discarded %0d, sweeps %0d, blocks in S3 before a sweep %0d and %0d",
+          scenario, pause_at, pause_at + pause_len - 1, quiet_at, pause_discards,
+          n_queued_discards, n_pause_sweeps, n_stale_picks[0], n_stale_picks[1]);
+      if (!pause_discards || n_queued_discards == 0 || n_pause_sweeps != 2 ||
+          n_stale_picks[0] == 0 || n_stale_picks[1] == 0) begin
         errors++;
-        $display("ERROR: no load lane was discarded, or the sweep after the pause did not start");
+        $display(
+            "ERROR: a pause discarded no load lane or no queued training, or its sweep or a block before it was missing");
       end
     end
     if (scenario == "runlimit") check_run_limit();
@@ -2302,6 +2720,11 @@ module tb_sbp_vp;
       $display(
           "ERROR: of %0d entries (%0d confident) at the first lost mark, %0d were left %0d cycles later",
           snapshot.size(), n_snapshot_confident, n_snapshot_kept, 2 * VpRows);
+    end
+    if (scenario == "markreset" && (n_reset_drops == 0 || n_reset_marked == 0)) begin
+      errors++;
+      $display("ERROR: of %0d extra resets none was dropped (%0d) or accepted with a mark (%0d)",
+               n_extra_resets, n_reset_drops, n_reset_marked);
     end
     if (scenario == "holdpipe" && n_hold_lost_pick == 0) begin
       errors++;
