@@ -475,7 +475,7 @@ Assertions in ``sbp_vp`` check in every cycle that the second pick lies above th
 
 After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
 
-Every scenario fails on a wrong release outside the allowance above and on a used wrong value of a committed load without a flush request. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 82%, widen 81%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 45%, markreset 34%, third 32%, twin 32% and holdpipe 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 37 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. Only hammerpair reaches the head's wait bound among the scenarios with a program, with one yielded lookup on each seed. In flush and twin the run limit stops the stride in 1,491 and 1,980 lanes in S4 on seed 1. The markreset scenario drops 185 and 177 confidence resets on seeds 1 and 2 and accepts 33 and 48 while their load has a drop mark. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
+Every scenario fails on a used wrong value of a committed load without a flush request and on a wrong release of a committed load, with the following allowances. A load with a constant stride gets none. A load whose values jump (flush, twin and twowide) is forgiven for the 64 instances from each of its jumps, the allowance after a change of a load's pattern in the Verification chapter (Tests). The scenarios switch, widen and twowide also keep their limits in the table above. On seed 1 the 16 wrong releases of flush lie at most six instances after a jump, and the 17 of twin and the two of twowide fall on the jump itself. The released shares below count every release of a committed load, right or wrong. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 82%, widen 81%, cross 73%, twowide 65%, runlimit 60%, pairs 55%, wideswap 54%, flush 49%, overflow 45%, markreset 34%, third 32%, twin 32% and holdpipe 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario loses 311 marks and starts 20 holds, which all end, and the 24 entries (all confident) of the first lost mark are all still there 512 cycles later. In holdpipe a confident pick of a load whose mark was lost is in S3 when its set becomes held 37 times on seed 1 and 20 times on seed 2. No training that ended a hold waited more than 15 landings. Only hammerpair reaches the head's wait bound among the scenarios with a program, with one yielded lookup on each seed. In flush and twin the run limit stops the stride in 1,491 and 1,980 lanes in S4 on seed 1. The markreset scenario drops 185 and 177 confidence resets on seeds 1 and 2 and accepts 33 and 48 while their load has a drop mark. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -563,6 +563,8 @@ The mutant table is drawn at random (see the Mutation testing chapter), and no r
      - killed in flush, cycle 379, by the run field check
 
 The ten faults that survived the earlier testbench changed no value that it checked. Only hammerpair reached the wait bound, where a yield one cycle early or late changes no released value. The pause scenario discarded only commit lanes, in a single cycle with ``en_vp`` clear. No scenario offered a confidence reset while drop marks were held. Under a run limit, one release too many is one stride off, which flush and twin allow, and one release too few is not checked. The four models above and the scenarios waitbound and markreset close these gaps. With them ``make test-unit_vp`` took 23.1 s against 22.2 s before, on two cores with the build cached, and the scenarios alone took 35.3 s against 32.9 s in a run on shared cores.
+
+Three more faults were planted in the same way on commit ``62db248`` to probe the allowance of jumping loads, each with the present testbench. When a wrong training keeps its confidence (``sbp_vp_pkg.sv:481``), the constant-stride check kills the fault in overflow at cycle 5152, and in markreset and holdpipe, on both seeds. When a mismatch verdict never becomes a confidence reset (``sbp_vp.sv:348``), markreset kills it on seed 1 by its count of dropped and marked resets. Neither fault puts a wrong release of flush or twin more than six instances after a jump, because a broken stride turns transient and is used again only after the two trainings that follow the jump have landed. The jump allowance therefore cannot kill them, and the confidence reset is a second guard for these loads. When the stride value leaves out the ``+ 1`` of the in-flight count (``sbp_vp.sv:521``), twin, whose two loads both jump, fails first on the release of instance 71, before the first jump at instance 150 (cycle 152 on seed 1), with 31 wrong releases past the allowance on each seed, and flush has 18. The coverage floor of both scenarios fails as well.
 
 Known limitations
 -----------------

@@ -11,6 +11,10 @@ module tb_sbp_vp;
   localparam int MaxCycles = 200000;
   localparam int HeadWaitBound = 8;
 
+  // A wrong release of a jumping load is forgiven for this many instances from its jump, because
+  // 48 FTQ blocks and 16 queued trainings can still hold instances predicted before the jump
+  localparam int SettleInstances = 64;
+
   // Scenario knobs, set by +scenario=
   string scenario;
   int    blocks_to_run;
@@ -93,6 +97,20 @@ module tb_sbp_vp;
       value += longint'(jumps) * pcs[pc].jump_delta;
     end
     return value;
+  endfunction
+
+  // Find the latest jump of a load at or before instance n, -1 before the first
+  function automatic int last_jump(int pc, int n);
+    int jump = -1;
+    int every = pcs[pc].jump_every;
+    int mid = pcs[pc].jump_mid;
+    if (every == 0) return -1;
+    if (n >= every) jump = n / every * every;
+    if (mid > 0 && n >= mid) begin
+      int mid_jump = mid + (n - mid) / every * every;
+      if (mid_jump > jump) jump = mid_jump;
+    end
+    return jump;
   endfunction
 
   // One fetch block in flight
@@ -335,6 +353,8 @@ module tb_sbp_vp;
   int        n_released_committed;
   int        n_release_wrong;
   int        n_release_wrong_strict;
+  int        n_release_wrong_jump;
+  int        max_wrong_reach;
   int        n_used;
   int        n_used_wrong;
   int        n_flush;
@@ -983,15 +1003,23 @@ module tb_sbp_vp;
             end
           end
           if (b.rel_value[ln.offset] != b.value[ln.offset]) begin
-            window_t w = windows[b.win];
+            int pc = load_pc_at(b.win, ln.offset);
+            int inst = b.inst[ln.offset];
+            int jump = last_jump(pc, inst);
+            bit settling = jump >= 0 && inst - jump < SettleInstances;
+            bit jump_failed = pcs[pc].jump_every != 0 && !settling;
             n_release_wrong++;
-            for (int l = 0; l < w.nloads; l++) begin
-              if (w.load_off[l] == ln.offset && strict_pc(w.load_pc[l])) begin
-                n_release_wrong_strict++;
-                if (n_release_wrong_strict <= 5) begin
-                  $display("ERROR: cycle %0d block %0d offset %0d released %0d, committed %0d",
-                           cycle, b.idx, ln.offset, b.rel_value[ln.offset], b.value[ln.offset]);
-                end
+            if (jump >= 0 && inst - jump > max_wrong_reach) max_wrong_reach = inst - jump;
+
+            // Fail a constant stride at once and a jumping load outside the window of its jump
+            if (strict_pc(pc) || jump_failed) begin
+              if (strict_pc(pc)) n_release_wrong_strict++;
+              else n_release_wrong_jump++;
+              if (n_release_wrong_strict + n_release_wrong_jump <= 5) begin
+                $display(
+                    "ERROR: cycle %0d block %0d offset %0d instance %0d (last jump %0d) released %0d, committed %0d",
+                    cycle, b.idx, ln.offset, inst, jump, b.rel_value[ln.offset],
+                    b.value[ln.offset]);
               end
             end
           end
@@ -2597,9 +2625,9 @@ module tb_sbp_vp;
     $display("tb_sbp_vp: %s: %0d cycles, %0d blocks, %0d redirects (%0d replays)", scenario, cycle,
              n_blocks, n_redirects, n_replays);
     $display(
-        "tb_sbp_vp: %s: loads committed %0d, released %0d (%0d%%), wrong %0d (stride-exact %0d)",
+        "tb_sbp_vp: %s: loads committed %0d, released %0d (%0d%%), wrong %0d (stride-exact %0d, jumping past the window %0d, furthest %0d after a jump)",
         scenario, n_committed_loads, n_released_committed, coverage, n_release_wrong,
-        n_release_wrong_strict);
+        n_release_wrong_strict, n_release_wrong_jump, max_wrong_reach);
     $display(
         "tb_sbp_vp: %s: redirects past a load of their block %0d, of them replays in a two-load block %0d",
         scenario, n_cut_own_load, n_replay_two_loads);
@@ -2673,6 +2701,11 @@ module tb_sbp_vp;
     if (n_release_wrong_strict != 0) begin
       errors++;
       $display("ERROR: %0d wrong releases of constant-stride loads", n_release_wrong_strict);
+    end
+    if (n_release_wrong_jump != 0) begin
+      errors++;
+      $display("ERROR: %0d wrong releases of jumping loads outside the %0d instances from a jump",
+               n_release_wrong_jump, SettleInstances);
     end
     if (coverage < min_coverage_pct) begin
       errors++;
