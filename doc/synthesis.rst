@@ -374,6 +374,7 @@ Layout figures
    "``sbp_vpv``, ``Depth 16``", ``49ab6be``, "19,362", 192.7, -3.3, 0, 0, "Fail, hold at the output ``vflush_o[6]``"
    "``sbp_hist``, ``Tables 7 GlobalBits 512``", ``49ab6be``, "32,114", 450.7, 2.0, 0, 0, Pass
    "``sbp_ftq``, ``Depth 16``", ``c92fc6e``, "36,924", 720.7, 38.9, 0, 0, Pass
+   "``sbp_upd``, ``QueueDepth 4 BufferRows 2 TageLanes 4``", ``c6f3254``, "59,185", 199.6, 36.3, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -404,6 +405,8 @@ The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and C
 ``make pnr-hist``, with seven tables over 512 history bits on commit ``49ab6be``, passes. It routed every net with no router DRC violation, and its worst slacks are 450.7 ps setup at WC (from ``redirect_i[38]`` to a flop of ``folds_o[66]``, the restore of a fold on a redirect), 2.0 ps hold at BC (the output ``folds_o[51]``), 1,268.5 ps recovery at WC and 263.9 ps removal at BC. It has 32,114 cells and no macro. The run took 45 s for synthesis, 43 s for the floorplan, 244 s for placement, 67 s for CTS, 1,400 s for routing and 116 s for the finish on four cores, with a peak of 10.8 GB.
 
 ``make pnr-ftq``, at a depth of 16 entries on commit ``c92fc6e`` (the RTL of ``98f00b6``) and the first run with the 50 ps hold margin, passes. It routed every net with no router DRC violation, and its worst slacks are 720.7 ps setup at WC (from ``vflush_pending_idx_i[2]`` to ``fetch_flush_valid_o``, port to port), 38.9 ps hold at BC (from ``head_o[5]`` to a metadata macro), 2,070.2 ps recovery at WC and 212.6 ps removal at BC. It has 36,924 cells and 5 macros. The detailed router went from 13,020 violations after its first iteration to 2,487 and 1,674 after the next two, and to none at the end. The run took 72 s for synthesis, 131 s for the floorplan, 457 s for placement, 117 s for CTS, 3,213 s for routing and 234 s for the finish on four cores, beside a CI run on two others for part of it, with a peak of 16.7 GB.
+
+``make pnr-upd``, with a queue of 4 entries, 2 buffer rows per lane and 4 TAGE lanes on commit ``c6f3254`` (the RTL of ``98f00b6``), passes. It routed every net with no router DRC violation, and its worst slacks are 199.6 ps setup at WC (from ``record_i[403]`` to the queue's flop ``btb_ops_q[430]``, with 600 ps of the budget outside the unit), 36.3 ps hold at BC (from a buffered line of a TAGE lane to the output ``fwd_o[1305]``), 1,650.2 ps recovery at WC and 226.8 ps removal at BC. It has 59,185 cells and no macro. That is half again the 40,000 cells that the reduced sizes aim at, and the run peaked at 19.7 GB, above the 18 GB that a layout is kept to. The copy's size was chosen from its 35,930 generic cells, which were not scaled to ASAP7 cells before the run. The run took 56 s for synthesis, 76 s for the floorplan, 530 s for placement, 174 s for CTS, 2,940 s for routing and 284 s for the finish on four cores, with test builds on two others.
 
 The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
@@ -478,3 +481,4 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``49ab6be``, ``make pnr-hist``, Pass, "450.7 setup at WC, 2.0 hold at BC", "``Tables 7 GlobalBits 512``, 32,114 cells, 10.8 GB"
    ``98f00b6``, ``make synth``, Pass, "329.6, then 329.6", "Every class at least 300 ps, 898,158 cells"
    ``c92fc6e``, ``make pnr-ftq``, Pass, "720.7 setup at WC, 38.9 hold at BC", "``Depth 16``, 36,924 cells, 16.7 GB, hold margin 50 ps"
+   ``c6f3254``, ``make pnr-upd``, Pass, "199.6 setup at WC, 36.3 hold at BC", "``QueueDepth 4 BufferRows 2 TageLanes 4``, 59,185 cells, 19.7 GB"
