@@ -197,7 +197,7 @@ The statuses come from the CI run of commit ``98f00b6`` (``bash .ci/run``), whic
      - high
      - A lost mark holds releases for its set only, from a flop per set, until a training of that set accepted after the loss lands. No sweep is started. The residual risk, one wrong stride value caught by validation after the hold ends, is stated in the value predictor chapter.
      - ``unit_vp`` (``overflow`` and ``holdpipe`` scenarios, in which every hold must end and no sweep may start, ``overflow`` must keep the entries present at its first lost mark, and ``ReleaseHeld_A`` stops a release of a held set), ``top_value_mark_burst`` (in the reference model every hold ends in the cycle after its awaited landing, no held set releases and no sweep starts, and a confident quiet entry survives the burst)
-     - Fixed. Passes in CI, with two known issues that the README lists. A hold has no bound in cycles. ``top_value_mark_burst`` needs one hold that starts with an eligible pick of its set in S4 or S5 and reaches that case only twice.
+     - Fixed. Passes in CI, with two known issues that the README lists. A hold has no bound in cycles. ``top_value_mark_burst`` needs five holds that start with an eligible pick of their set in S4 or S5 and reaches 21, with a count that depends on the pipeline timing.
    * - DR-27
      - A window holds a confident load at offset 2, a stride load at offset 5 whose stride breaks every 90 to 150 instances, and a confident load at offset 9, with many blocks in flight. Each time the middle load falls below full confidence the picks move to the outer loads, and each time it climbs back they move to it again. Older records hold no slot for the load that gains the pick, so it stays uncounted until they retire, and with 48 blocks in flight the middle load is released far less often than under a pick in offset order.
      - medium

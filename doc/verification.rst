@@ -394,8 +394,8 @@ Tests
      - A program that the test builds itself: one window with a wide stride load (the resident) ahead of two loads that turn wide together from narrow entries, one iteration at a time, run at full fetch with at most one load committed a cycle. In six rounds the resident reaches full confidence, and the earlier load then ages it to ``keep`` 0 and confidence 6, so that the later load takes it. In six the resident trains only five times and stays below full confidence, and the later load takes it as the fourth training after the earlier ages ``keep`` to 0. In six more the earlier load alone takes it as the fourth. In the reference model every training that wants the wide way must take it or age the resident by one step as :doc:`units/vp` (Wide way) describes, and a loser must keep no way. Every training that leaves its load in the wide way must set ``keep`` to 3. When the earlier narrow entry loses, the later must be judged on the row that the earlier left. A resident must be taken by exactly the fourth training of other loads after its own last when it was below full confidence then, and by the fifth otherwise. Every new resident of a counted case must be released at least 20 times while it holds the way. No training may be dropped by a full queue, and no used value may be wrong outside the 64 instances after a change.
      - 20 pairs whose earlier entry loses, 10 of them taken by the later only because of that ageing, 10 residents below full confidence taken by the fourth training
    * - ``test-top_value_mark_burst``
-     - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance, and at least one hold must start with an eligible pick of its set in S4 or S5. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
-     - 1 lost mark, 1 hold ended, 1 eligible pick in S4 or S5 at a hold start
+     - Program ``mark_burst``: sixteen windows, each with a constant or stride load and a pointer load with random wide values. The first loads warm up alone, then both loads of every window run at one block a cycle over more sets than the value buffer holds, so that the queue fills and drops lose their marks. Commit stalls in 5% of the cycles vary the number of blocks between a committing block and the block in S3. A quiet stride load in its own window runs before and after the burst and must be used for at least half of its first 100 instances after it. In the reference model no sweep may start after reset, the quiet entry must keep full confidence while it is not trained, nothing of a held set may be released, every hold must end exactly in the cycle after the landing of the first training of its set accepted after its last lost mark, with at most 16 landings from that acceptance up to and including that training, and at least five holds must start with an eligible pick of their set in S4 or S5. That training is told apart from earlier trainings of its load by their number still ahead of it in the queue. Used wrong values may not exceed the releases that the model counts for loads whose hold another load's training ended.
+     - 1 lost mark, 1 hold ended, 5 eligible picks in S4 or S5 at a hold start
    * - ``test-top_value_pause``
      - Program ``stride_one`` at full fetch. ``CTRL.VP_EN`` is cleared over APB eight times, about 1,300 loads apart, and set again after 2 or 3 cycles (2 cycles is the shortest pause that two back-to-back writes give). Each pause starts when an eligible pick at full confidence is in S4 or S5. ``STATUS.VP_SWEEP`` must read clear before every pause. After every pause in which a committed load read its record while ``VP_EN`` was clear, it must read set within four reads after the write that sets ``VP_EN`` and clear again within 272 cycles of that write, and in the reference model nothing may be released from the third cycle after the discard until the sweep ends. No used value may be wrong. The load must be used for at least half of its instances before the first pause and after every sweep, each time counted from 500 instances after the sweep ended.
      - 3 pauses with a discarded training, 3 of them with a confident pick held in S4 or S5
@@ -807,7 +807,7 @@ The outputs in the first cycle of the power-on reset are not checked. Verilator 
 
 The per-program read ratio is reported but no longer checked, because the requirement applies to the whole set.
 
-``top_value_mark_burst`` needs one hold that starts with a confident, eligible pick of the held set in S4 or S5, and it reaches that case only twice. ``top_value_wide_age`` reaches both the earlier of two narrow entries that turn wide losing the wide way and a takeover of a resident below full confidence by the fourth training, but it reads both from the reference model's state. The design is held to them only through the lockstep comparison of its releases and rename answers, and in that test the later entry of a pair always lands as the queue head, never beside one.
+``top_value_mark_burst`` reaches a hold that starts with a confident, eligible pick of the held set in S4 or S5 21 times on its own seed and 9 to 32 times on seeds 1 to 10, against a minimum of 5. The case depends on the number of blocks between the committing block and the block in S3, which the commit stalls spread. With other fixed resolve latencies, tried on a copy, one of 32 runs reached it only 3 times, and in three runs the quiet load's first training after the burst lost its mark, so its coverage check failed. Two warm passes without the quiet block between the burst and the quiet load's return would keep that check clear, but the program has not been changed. ``top_value_wide_age`` reaches both the earlier of two narrow entries that turn wide losing the wide way and a takeover of a resident below full confidence by the fourth training, but it reads both from the reference model's state. The design is held to them only through the lockstep comparison of its releases and rename answers, and in that test the later entry of a pair always lands as the queue head, never beside one.
 
 The unit testbenches were written alongside their RTL, so their models are not independent of the design. The top-level harness and the reference model were written from the documents alone and are the independent check. The micro-BTB testbench (``unit_ubtb``) and its model were written from the micro-BTB chapter and the unit's port list, and the unit's body was read only afterwards, to plant the faults that showed each check can fail.
 

@@ -46,6 +46,14 @@ constexpr int kSweepPolls = 4;
 // operations land; the hold ends in the cycle after that training lands
 constexpr uint64_t kHoldLandings = 16;
 
+// Least holds that start with an eligible pick of the held set in S4 or S5
+constexpr uint64_t kHoldMeets = 5;
+
+// Chance of a commit stall per cycle in top_value_mark_burst. Rare stalls vary
+// the number of blocks between the committing block and the block in S3, so
+// that a block of a newly held set is in S4 or S5 at more than one timing.
+constexpr double kBurstCommitStall = 0.05;
+
 // A load of a program as the value predictor names it
 struct LoadId {
   uint64_t pc = 0;
@@ -372,9 +380,11 @@ struct BurstWatch {
   std::map<ref::VpSetIdx, uint64_t> last_loss;  // clock cycle of the last lost mark of each set
   struct Wait {
     ref::VpTrain train;
+    uint64_t ahead = 0;     // trainings of its load still ahead of it in the queue
     uint64_t landings = 0;  // operations landed since its acceptance
   };
   std::map<ref::VpSetIdx, Wait> waiting;
+  std::map<uint64_t, uint64_t> queued;  // trainings of each load accepted and not yet landed
   uint64_t holds = 0;
   uint64_t holds_ended = 0;
   uint64_t longest = 0;
@@ -418,7 +428,7 @@ void burst_watch(BurstWatch &watch, const Trace &trace, const ref::RefTop &top, 
     watch.quiet_checked++;
     if (conf != ref::VpConfMax) watch.quiet_lost++;
   }
-  if (!quiet_trained || conf == ref::VpConfMax) watch.quiet_confident = conf == ref::VpConfMax;
+  watch.quiet_confident = conf == ref::VpConfMax;
 
   // Follow the loads whose training lost its mark
   auto same = [](const ref::VpTrain &a, const ref::VpTrain &b) {
@@ -456,14 +466,30 @@ void burst_watch(BurstWatch &watch, const Trace &trace, const ref::RefTop &top, 
     }
   }
 
-  // The training that must end a hold: the first of its set accepted after the last lost mark
+  // The training that must end a hold: the first of its set accepted after the last lost mark.
+  // A constant load trains the same value every time, so the trainings of its load ahead of
+  // it are counted off instead of matching the value.
+  auto load_key = [](const ref::VpTrain &op) {
+    return uint64_t{op.set} << 16 | uint64_t{op.tag} << 8 | uint64_t{op.offset};
+  };
   std::map<ref::VpSetIdx, bool> awaited_now;
   for (auto &[set, wait] : watch.waiting) {
-    wait.landings += vp.landed().size();
     for (const ref::VpLanded &note : vp.landed()) {
+      wait.landings++;
       const ref::VpTrain &op = note.op;
-      if (op.op == ref::VpOp::Train && same(op, wait.train) && op.value == wait.train.value) awaited_now[set] = true;
+      if (op.op != ref::VpOp::Train || !same(op, wait.train)) continue;
+      if (wait.ahead == 0) {
+        // Stop here, so that a second entry landing beside it is not counted
+        awaited_now[set] = true;
+        break;
+      }
+      wait.ahead--;
     }
+  }
+  for (const ref::VpLanded &note : vp.landed()) {
+    if (note.op.op != ref::VpOp::Train) continue;
+    uint64_t &queued = watch.queued[load_key(note.op)];
+    if (queued > 0) queued--;
   }
 
   // A hold ends exactly in the cycle after that training lands
@@ -498,9 +524,13 @@ void burst_watch(BurstWatch &watch, const Trace &trace, const ref::RefTop &top, 
 
   // Trainings accepted in the last clock, and marks lost in it
   for (const ref::VpTrain &train : vp.accepted()) {
-    if (train.op != ref::VpOp::Train || watch.waiting.count(train.set)) continue;
+    if (train.op != ref::VpOp::Train) continue;
+    uint64_t &queued = watch.queued[load_key(train)];
     auto lost = watch.last_loss.find(train.set);
-    if (lost != watch.last_loss.end() && cycle - 1 > lost->second) watch.waiting[train.set] = BurstWatch::Wait{train, 0};
+    if (!watch.waiting.count(train.set) && lost != watch.last_loss.end() && cycle - 1 > lost->second) {
+      watch.waiting[train.set] = BurstWatch::Wait{train, queued, 0};
+    }
+    queued++;
   }
   for (const ref::VpTrain &train : vp.lost()) {
     watch.last_loss[train.set] = cycle - 1;
@@ -561,8 +591,8 @@ void add_mark_burst(TestSpec &spec) {
            watch.lost_marks, watch.holds, watch.holds_ended, watch.longest, watch.most_landings, kHoldLandings,
            watch.released_while_held, watch.sweeps_seen);
     printf("  model: %" PRIu64 " picks at full confidence of a newly held set in S4 or S5, %" PRIu64
-           " of them eligible; quiet entry checked in %" PRIu64 " cycles, lost in %" PRIu64 "\n",
-           watch.hold_meets_confident, watch.hold_meets_eligible, watch.quiet_checked, watch.quiet_lost);
+           " of them eligible (at least %" PRIu64 "); quiet entry checked in %" PRIu64 " cycles, lost in %" PRIu64 "\n",
+           watch.hold_meets_confident, watch.hold_meets_eligible, kHoldMeets, watch.quiet_checked, watch.quiet_lost);
     printf("  wrong used values %" PRIu64 ", at most the %" PRIu64 " releases of %" PRIu64
            " loads whose hold another load's training ended\n",
            wrong, watch.exposed_releases, watch.exposed_loads);
@@ -575,11 +605,13 @@ void add_mark_burst(TestSpec &spec) {
     if (watch.sweeps_seen > 0) fail("the value table was swept after reset");
     if (watch.quiet_checked == 0) fail("the quiet entry never reached full confidence");
     if (watch.quiet_lost > 0) fail("the confident quiet entry lost its way or confidence without a training");
-    if (watch.hold_meets_eligible == 0) fail("no hold started with an eligible pick of its set in S4 or S5");
+    if (watch.hold_meets_eligible < kHoldMeets) {
+      fail("fewer than " + std::to_string(kHoldMeets) + " holds started with an eligible pick of its set in S4 or S5");
+    }
   });
 
-  // Hold the core to a steady rhythm, so the burst drops trainings
-  spec.core.commit_stall = 0;
+  // Hold the core to a steady rhythm, so the burst drops trainings, but for rare commit stalls
+  spec.core.commit_stall = kBurstCommitStall;
   spec.core.extra_redirect = 0;
   spec.core.resolve_min = spec.core.resolve_max = 3;
   spec.core.pd_min = spec.core.pd_max = 3;

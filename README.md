@@ -102,7 +102,7 @@ No known issue corrupts data or hangs the block.
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
 - A load that gains the value pick stays uncounted until the blocks in flight retire, so a pick that moves between the loads of a window costs releases. The pattern table gives each load 16 entries, so some value sequences that are not cycles of up to four distinct values lose a context that the earlier index kept (see `doc/units/vp.rst`, Known limitations, and `doc/design_review.rst`, DR-27 to DR-31).
 - The training queue head's wait bound, the hold of releases after a discarded training, the drop marks and the run limit have no row in the drawn mutant table. Fourteen faults planted on them in copies outside the project are all killed by `unit_vp`, ten of them only by its wait count, drop mark, run field and discard models and the `waitbound` and `markreset` scenarios (see `doc/units/vp.rst`, Verification).
-- `top_value_mark_burst` starts only two holds with a confident pick in S4 or S5, and `top_value_wide_age` reads its two wide-way cases from the reference model's state, so the design is held to them only through the lockstep comparison (see `doc/verification.rst`, Known issues).
+- `top_value_mark_burst` starts at least 5 holds with an eligible pick in S4 or S5 (21 on its seed), but the count and its quiet-load check depend on the pipeline timing, and `top_value_wide_age` reads its two wide-way cases from the reference model's state, so the design is held to them only through the lockstep comparison (see `doc/verification.rst`, Known issues).
 - `top_value_index` pins the pattern table index only on the entries of its own eight loads (see `doc/verification.rst`, Known issues).
 - The whole-set misprediction rise with gating depends on the workload seeds (see `doc/units/pwr.rst`, Choice of scheme).
 - Every RTL file with a line a mutant can take has a row in the mutant table. The assertion files, `sbp_ftq_pkg` and the macro models have no such line (see `doc/mutants.rst`).
