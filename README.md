@@ -79,7 +79,7 @@ The test figures come from the CI run of `98f00b6` above, with fixed seeds and t
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.09 | `make test-top_power_reads` |
 | Setup at 333 MHz, before placement | slack not negative | Worst setup slack 329.6 ps as synthesized and after the floorplan repair, no failing endpoint, every path class at least 300 ps | `make synth` on `98f00b6` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `98f00b6` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps) and `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps) pass. `sbp_vpv` at 16 entries misses hold at BC by 3.3 ps, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` and `make pnr-vpv` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps) `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps) and `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps) pass. `sbp_vpv` at 16 entries misses hold at BC by 3.3 ps, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` and `make pnr-vpv` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the CI run of `98f00b6`, and every synthesis and layout run is in `doc/synthesis.rst`, Runs.
@@ -96,7 +96,7 @@ No known issue corrupts data or hangs the block.
 ## Known issues
 
 - The value predictor's landing class has 329.6 ps before placement in `make synth` on `98f00b6`, but it had 256.4 ps on `578edf2` with no change aimed at it, so a later run can fall under the 300 ps aimed at (see `doc/synthesis.rst`, Failing and at-risk paths).
-- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq` and `sbp_upd` only. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the first run of the reduced `sbp_vpv` misses hold at BC by 3.3 ps on an output in the same way. The hold repair now aims 50 ps above the limit, and the reduced `sbp_pwr_filter` and value predictor submodules have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd` and `sbp_pwr_filter` only. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs, and the first run of the reduced `sbp_vpv` misses hold at BC by 3.3 ps on an output in the same way. The hold repair now aims 50 ps above the limit, and the value predictor's four submodules have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried (see `doc/synthesis.rst`, Netlist).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
