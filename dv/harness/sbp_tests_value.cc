@@ -863,6 +863,20 @@ constexpr uint64_t kPickReport = 4000;
 // Least share of the pointer load's instances after the warm-up that must use a prediction
 constexpr double kPickCoverage = 0.90;
 
+// Append one instruction at pc and move pc past it
+void put_inst(Trace &trace, uint64_t &pc, int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
+  Inst inst;
+  inst.pc = pc;
+  inst.size = size;
+  inst.kind = kind;
+  inst.taken = target != 0;
+  inst.target = target;
+  inst.is_load = is_load;
+  inst.value = value;
+  trace.insts.push_back(inst);
+  pc = inst.next_pc();
+}
+
 struct PickProgram {
   Trace trace;
   uint64_t first = 0;    // learning loads at offsets 0 and 2
@@ -879,16 +893,7 @@ PickProgram make_pick_program() {
   std::mt19937_64 rng(75);
   uint64_t pc = kPickBoot;
   auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
-    Inst inst;
-    inst.pc = pc;
-    inst.size = size;
-    inst.kind = kind;
-    inst.taken = target != 0;
-    inst.target = target;
-    inst.is_load = is_load;
-    inst.value = value;
-    trace.insts.push_back(inst);
-    pc = inst.next_pc();
+    put_inst(trace, pc, size, kind, target, is_load, value);
   };
   auto narrow = [&rng] { return static_cast<uint64_t>(static_cast<int64_t>(rng() % 60001) - 30000); };
 
@@ -1113,16 +1118,7 @@ IndexProgram make_index_program() {
   trace.name = "value_index";
   uint64_t pc = kIndexBoot;
   auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
-    Inst inst;
-    inst.pc = pc;
-    inst.size = size;
-    inst.kind = kind;
-    inst.taken = target != 0;
-    inst.target = target;
-    inst.is_load = is_load;
-    inst.value = value;
-    trace.insts.push_back(inst);
-    pc = inst.next_pc();
+    put_inst(trace, pc, size, kind, target, is_load, value);
   };
 
   // Group the loads by window, in table order
@@ -1392,16 +1388,7 @@ Trace make_age_program() {
   std::mt19937_64 rng(77);
   uint64_t pc = kAgeBoot;
   auto put = [&](int size, Kind kind, uint64_t target, bool is_load, uint64_t value) {
-    Inst inst;
-    inst.pc = pc;
-    inst.size = size;
-    inst.kind = kind;
-    inst.taken = target != 0;
-    inst.target = target;
-    inst.is_load = is_load;
-    inst.value = value;
-    trace.insts.push_back(inst);
-    pc = inst.next_pc();
+    put_inst(trace, pc, size, kind, target, is_load, value);
   };
 
   // Values of one load, with a new stride base for every stride run
