@@ -86,7 +86,7 @@ Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the
 
 ## Release 1.0
 
-The release candidate is commit `754d87f`, whose RTL, ASAP7 flows and C header are those of `98f00b6`. Later commits change only documents. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 74 tests, 9 proofs, 44 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, in the CI run of `754d87f` and `make synth` on `98f00b6`. It falls short of the specification's sign-off in two places, each a known issue:
+The release candidate is commit `754d87f`, whose RTL, ASAP7 flows and C header are those of `98f00b6`. Later commits change only documents, except `02e1b63`, which moves the instruction writer of three generated value programs into one function. `top_value_pick`, `top_value_index` and `top_value_wide_age` compare the same cycles and update records after it as in the CI run of `754d87f`. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 74 tests, 9 proofs, 44 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, in the CI run of `754d87f` and `make synth` on `98f00b6`. It falls short of the specification's sign-off in two places, each a known issue:
 
 - `make pnr` does not pass as a whole: `sbp_btb` and `sbp_ittage` miss after two and three attempts, and the four value predictor submodules have not been laid out yet.
 - The gate-level lockstep test (`make netlist-harness`) has no result.
