@@ -79,7 +79,7 @@ The test figures come from the CI run of `754d87f` above, and every figure of th
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.09 | `make test-top_power_reads` |
 | Setup at 333 MHz, before placement | slack not negative | Worst setup slack 329.6 ps as synthesized and after the floorplan repair, no failing endpoint, every path class at least 300 ps | `make synth` on `98f00b6` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `98f00b6` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps) `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps) `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps) `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps) and `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps) pass. `sbp_btb` and `sbp_ittage` miss, the value predictor's submodules have not been laid out, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps) and `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps) pass. `sbp_btb` and `sbp_ittage` miss, the value predictor's submodules have not been laid out, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the CI run of `98f00b6`, which the run of `754d87f` repeats exactly, and every synthesis and layout run is in `doc/synthesis.rst`, Runs.
