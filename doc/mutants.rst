@@ -766,7 +766,7 @@ Mutant 22 (``sbp_vp.sv:173``, ``swap_and_or``, ``if (s3_candidate[v] && s3_way_o
 Known limitations
 -----------------
 
-* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench. Rows 38 to 48 first ran within the CI run of ``f980b86``. Every row of the table, 49 to 53 included, ran within the CI run of ``98f00b6`` that the verification chapter describes, where ``make mutants`` took 1,432 s and ended with ``43 passed, 0 failed`` and mutant 30 reported as known. There the top-level mutants 38, 49 and 51 took 330 s, 334 s and 216 s. A mutant of a top-level test builds the whole harness in its copy. On ``b407caf`` the build took 168 s of the 168 s run of mutant 38 and 161 s of the 167 s run of the drawn test of mutant 42, with a third harness build beside them. On two cores shared with other builds, the harness builds of mutants 49 and 51 took 484 s and 416 s of the 600 s test limit, and a build that runs out the limit is an error, never a kill.
+* Every result above comes from one run of each mutant. The run on ``fcb22b5`` took 752 s within CI on a shared machine, and the one on ``578edf2`` 742 s. Most of each run is the Verilator build of the unit testbench. Rows 38 to 48 first ran within the CI run of ``f980b86``. Every row of the table, 49 to 53 included, ran within the CI run of ``98f00b6``, where ``make mutants`` took 1,432 s and ended with ``43 passed, 0 failed`` and mutant 30 reported as known. There the top-level mutants 38, 49 and 51 took 330 s, 334 s and 216 s. In the CI run of ``754d87f`` that the verification chapter describes, with the stronger ``unit_vp``, ``make mutants`` ended the same way in 1,354 s, and mutants 38, 49 and 51 took 266 s, 267 s and 211 s. A mutant of a top-level test builds the whole harness in its copy. On ``b407caf`` the build took 168 s of the 168 s run of mutant 38 and 161 s of the 167 s run of the drawn test of mutant 42, with a third harness build beside them. On two cores shared with other builds, the harness builds of mutants 49 and 51 took 484 s and 416 s of the 600 s test limit, and a build that runs out the limit is an error, never a kill.
 * A kill is judged from the mutant's own run. The run does not first repeat the test on the unchanged design, which ``make test`` does before ``make mutants`` in CI.
 * The class of a line comes from its keyword and the name it assigns, so a few rows are classed by name rather than by role. Mutant 30 is control by its name but holds a data value.
 * 8 kills come from design assertions that the tests enable (06, 12, 20, 26, 28, 31, 45, 52), 2 from the port checker that ``unit_ittage_ports`` binds into its testbench (09, 10), and 2 from the coverage floor and a cover check of ``unit_vp`` (46, 48).
