@@ -794,7 +794,7 @@ Continuous integration
 
 The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof, Most of these tests are unit testbenches, so such a mutant builds only that testbench from its copy of the RTL, and the three mutants of top-level tests (38, 49 and 51) build the whole harness in their copies. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it, so the mutants' rebuilds of one testbench compile only the files that their changed line touches. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 
-One run of ``bash .ci/run`` on a clean clone of commit ``754d87f`` with an empty HOME, on two cores (``taskset -c 0,1``) of an 8-core machine that ran a layout on four others, took 3,202 s (53.4 minutes) and ended with ``240 passed, 0 failed``. The steps took 24 s (lint), 25 s (elab), 1,439 s (test, 74 passed, including the traces and the coverage harness build), 1 s (coverage, 112 passed), 355 s (formal, 9 passed) and 1,354 s (mutants, 43 passed, with the waived mutant 30 reported as known). The CI run of ``98f00b6`` took 3,202 s as well and ended with ``237 passed, 0 failed``. The later commits change only documents, except one that moves the instruction writer of three generated value programs into one function, after which those three tests compare the same cycles in lockstep.
+One run of ``bash .ci/run`` on a clean clone of commit ``754d87f`` with an empty HOME, on two cores (``taskset -c 0,1``) of an 8-core machine that ran a layout of four threads on the other six, took 3,202 s (53.4 minutes) and ended with ``240 passed, 0 failed``. The steps took 24 s (lint), 25 s (elab), 1,439 s (test, 74 passed, including the traces and the coverage harness build), 1 s (coverage, 112 passed), 355 s (formal, 9 passed) and 1,354 s (mutants, 43 passed, with the waived mutant 30 reported as known). The CI run of ``98f00b6`` took 3,202 s as well and ended with ``237 passed, 0 failed``. The later commits change only documents, except one that moves the instruction writer of three generated value programs into one function, after which those three tests compare the same cycles in lockstep.
 
 Known issues
 ------------
