@@ -221,7 +221,7 @@ A unit of 60,000 cells already needs about 18 GB, so the whole design cannot be 
    ``sbp_vpv``, "75,164", "16 entries instead of 64 (``Depth 16``). The per-entry squash, retire and rename compares and the two chained lowest-free searches are the same logic over fewer entries."
    ``sbp_upd``, "156,013", "A queue of 4 entries, 2 buffer rows per lane and lanes for the first 4 tagged tables (``QueueDepth 4 BufferRows 2 TageLanes 4``). Each lane keeps two rows, so the victim choice, the two-fill limit, the eviction and the request priority are all built. The BTB lane keeps the unit's worst path from the sweep flag through its flush and bank requests, the queue keeps its per-slot storage and next-slot search, and the install pulse keeps four lanes. The work of the tables without a lane is discarded and counted as a discard."
 
-The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. Of these copies the micro-BTB (32,232 ASAP7 cells), the history unit (32,114), the tracker (19,600), the FTQ (36,924), the update engine (59,185) and the presence filter (32,821) have been laid out, and the value predictor's submodules have not. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
+The reduced sizes were chosen from a generic Yosys synthesis of each unit alone (``synth -flatten``), scaled by the unit's ratio of ASAP7 cells to generic cells in the run of ``9239645``. The estimates are about 23,100 cells for ``sbp_ubtb``, 28,400 for ``sbp_hist`` and 21,300 for ``sbp_vpv``. The presence filter has 85,614 generic cells at full size and 21,391 with two tables. Scaled by its ratio in the run of ``d59c67c`` (116,148 ASAP7 cells, 1.36 per generic cell), the copy comes to about 29,000 cells. A filter of fewer than eight tables was checked once by hand, with Verilator's lint and slang's elaboration at one and two tables. Only ``make pnr-pwr_filter`` builds it, and no test simulates it. For the value predictor, the ASAP7 cells of each submodule in the run of ``d59c67c`` are scaled by its ratio of generic cells at reduced and full size, which gives about 36,000 cells for the store, 35,800 for the training queue and 35,300 for the pattern table. The update engine's copy has 35,930 generic cells (127,666 at full size), and ``TageLanes`` 4 is simulated by ``make test-unit_upd_depths`` but not proved. Of these copies the micro-BTB (32,232 ASAP7 cells), the history unit (32,114), the tracker (19,600), the FTQ (36,924), the update engine (59,185) and the presence filter (32,821), the training queue (34,652) and the pattern table (36,520) have been laid out, and the value store's has not. Fewer history tables alone do not reach the limit, because the history buffer's rotate and writes hold most of the cells, and 640 bits of history with 96 bits in flight need a buffer of 1,024 bits. The full-size timing of every unit is measured by ``make synth``.
 
 The flow passes every parameter of ``PNR_PARAMS`` to the top, and the frontend ignores one that the top lacks without a warning. ``make pnr-<unit>`` therefore takes the list ``PNR_PARAMS_<module>`` of a top where it is set and ``PNR_PARAMS_<unit>`` otherwise. The value predictor needs this, because the record and the training queue both take a ``Depth``.
 
@@ -377,6 +377,9 @@ Layout figures
    "``sbp_upd``, ``QueueDepth 4 BufferRows 2 TageLanes 4``", ``c6f3254``, "59,185", 199.6, 36.3, 0, 0, Pass
    "``sbp_pwr_filter``, ``Tables 2``", ``62db248``, "32,821", 552.4, 47.1, 0, 0, Pass
    "``sbp_vpv``, ``Depth 16``", ``754d87f``, "19,600", 184.8, 23.6, 0, 0, Pass
+   "``sbp_vp_trainq``, ``Depth 8``", ``0e8e18f``, "34,652", 457.9, 24.7, 0, 0, Pass
+   "``sbp_vp_pattern``, ``Entries 128``", ``0e8e18f``, "36,520", 689.0, 48.6, 0, 0, Pass
+   "``sbp_vp_record``, full size", ``0e8e18f``, "30,278", 219.8, 25.3, 0, 0, Pass
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
@@ -414,7 +417,9 @@ The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and C
 
 The second run of ``make pnr-vpv``, at 16 entries on commit ``754d87f`` (the RTL of ``98f00b6``) with the 50 ps hold margin, passes. It routed every net with no router DRC violation, and its worst slacks are 184.8 ps setup at WC (from ``load_wb_i[64]`` to the flop ``vflush_pending_idx_o[3]``, with 600 ps of the budget outside the unit), 23.6 ps hold at BC (from the flop ``vflush_o[35]`` to its output port), 2,003.3 ps recovery at WC and 269.9 ps removal at BC. The detailed route again took about 26 ps of hold slack from an output path. It has 19,600 cells and no macro. The run took 26 s for synthesis, 42 s for the floorplan, 159 s for placement, 40 s for CTS, 1,545 s for routing and 105 s for the finish on four cores, with a peak of 8.3 GB. The run of the same unit on ``2d45476`` was lost in routing when the machine's jobs were stopped, and it has no result.
 
-The units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
+The value predictor's training queue at 8 entries, pattern table at 128 entries and record at full size were laid out one at a time on commit ``0e8e18f`` (the RTL of ``98f00b6``) with ``make pnr-vp PNR_TOPS_vp=<top>``, on four cores pinned away from cores 0 and 1, and all three pass. Each routed every net with no router DRC violation. ``sbp_vp_trainq`` has 34,652 cells, 457.9 ps setup slack at WC and 24.7 ps hold slack at BC, and took 46 minutes with a peak of 12.4 GB. ``sbp_vp_pattern`` has 36,520 cells, 689.0 ps setup slack at WC and 48.6 ps hold slack at BC, and took 32 minutes with a peak of 12.6 GB. ``sbp_vp_record`` has 30,278 cells, 219.8 ps setup slack at WC and 25.3 ps hold slack at BC, and took 44 minutes with a peak of 12.1 GB. Their recovery and removal figures are in each run's report and were not copied here. The value store's copy (``Banks 2 WbbSlots 2``) was started after them and has no result yet.
+
+The value store and the units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
 Netlist
 ~~~~~~~
@@ -490,3 +495,6 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``c6f3254``, ``make pnr-upd``, Pass, "199.6 setup at WC, 36.3 hold at BC", "``QueueDepth 4 BufferRows 2 TageLanes 4``, 59,185 cells, 19.7 GB"
    ``62db248``, ``make pnr-pwr_filter``, Pass, "552.4 setup at WC, 47.1 hold at BC", "``Tables 2``, 32,821 cells, 11.5 GB"
    ``754d87f``, ``make pnr-vpv``, Pass, "184.8 setup at WC, 23.6 hold at BC", "``Depth 16``, 19,600 cells, 8.3 GB, hold margin 50 ps"
+   ``0e8e18f``, "``make pnr-vp PNR_TOPS_vp=sbp_vp_trainq``", Pass, "457.9 setup at WC, 24.7 hold at BC", "``Depth 8``, 34,652 cells, 12.4 GB"
+   ``0e8e18f``, "``make pnr-vp PNR_TOPS_vp=sbp_vp_pattern``", Pass, "689.0 setup at WC, 48.6 hold at BC", "``Entries 128``, 36,520 cells, 12.6 GB"
+   ``0e8e18f``, "``make pnr-vp PNR_TOPS_vp=sbp_vp_record``", Pass, "219.8 setup at WC, 25.3 hold at BC", "30,278 cells, 12.1 GB"

@@ -62,7 +62,7 @@ Spike, which the requirements name for the commit logs, is not served by any pac
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit (outside CI) |
 | `make netlist-test` | Simulates the netlist of `make synth` (outside CI) |
 
-`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `754d87f` and two cores it took 3,202 s (53.4 minutes) and ended with `240 passed, 0 failed` (see `doc/verification.rst`, Continuous integration). That misses the half hour aimed at for CI on two cores.
+`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `754d87f` and two cores it took 3,202 s (53.4 minutes) and ended with `240 passed, 0 failed` (see `doc/verification.rst`, Continuous integration). That misses the half hour aimed at for CI on two cores. A later clean-clone run of `0e8e18f`, the last commit before the layouts of the value predictor's submodules were recorded, took 2,726 s on cores 0 and 1 beside those layouts on other cores and ended with `240 passed, 0 failed`; its test figures were not compared with the run of `754d87f`.
 
 ## Measured results
 
@@ -79,7 +79,7 @@ The test figures come from the CI run of `754d87f` above, and every figure of th
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.09 | `make test-top_power_reads` |
 | Setup at 333 MHz, before placement | slack not negative | Worst setup slack 329.6 ps as synthesized and after the floorplan repair, no failing endpoint, every path class at least 300 ps | `make synth` on `98f00b6` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `98f00b6` |
-| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps) and `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps) pass. `sbp_btb` and `sbp_ittage` miss, the value predictor's submodules have not been laid out, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f` |
+| Routed layout | pass | `sbp_pipe` (505.9 ps setup slack at WC, 39.4 ps hold slack at BC), `sbp_tage` (825.2 ps, 18.3 ps), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps) `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps), `sbp_vp_trainq` at 8 entries (457.9 ps, 24.7 ps), `sbp_vp_pattern` at 128 entries (689.0 ps, 48.6 ps) and `sbp_vp_record` (219.8 ps, 25.3 ps) pass. `sbp_btb` and `sbp_ittage` miss, the value store `sbp_vp_store` has not been laid out, and the design as a whole does not pass | `make pnr-pipe` on `c53638f`, `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f`, `make pnr-vp PNR_TOPS_vp=<top>` on `0e8e18f` |
 | Netlist simulation | pass | `make netlist-reset-x` passes, `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the CI run of `98f00b6`, which the run of `754d87f` repeats exactly, and every synthesis and layout run is in `doc/synthesis.rst`, Runs.
@@ -88,7 +88,7 @@ Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, from the
 
 The release candidate is commit `754d87f`, whose RTL, ASAP7 flows and C header are those of `98f00b6`. Later commits change only documents, except `02e1b63`, which moves the instruction writer of three generated value programs into one function. `top_value_pick`, `top_value_index` and `top_value_wide_age` compare the same cycles and update records after it as in the CI run of `754d87f`. It contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 74 tests, 9 proofs, 44 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. Its targets are measured by the make targets under Measured results, in the CI run of `754d87f` and `make synth` on `98f00b6`. It falls short of the specification's sign-off in two places, each a known issue:
 
-- `make pnr` does not pass as a whole: `sbp_btb` and `sbp_ittage` miss after two and three attempts, and the four value predictor submodules have not been laid out yet.
+- `make pnr` does not pass as a whole: `sbp_btb` and `sbp_ittage` miss after two and three attempts, and the value store `sbp_vp_store` has not been laid out yet.
 - The gate-level lockstep test (`make netlist-harness`) has no result.
 
 No known issue corrupts data or hangs the block.
@@ -96,7 +96,7 @@ No known issue corrupts data or hangs the block.
 ## Known issues
 
 - The value predictor's landing class has 329.6 ps before placement in `make synth` on `98f00b6`, but it had 256.4 ps on `578edf2` with no change aimed at it, so a later run can fall under the 300 ps aimed at (see `doc/synthesis.rst`, Failing and at-risk paths).
-- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter` and `sbp_vpv` only. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs with a 20 ps hold margin, in the way the first run of the reduced `sbp_vpv` did before the margin became 50 ps, and the value predictor's four submodules have not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- `make pnr` passes for `sbp_pipe`, `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter`, `sbp_vpv`, `sbp_vp_trainq`, `sbp_vp_pattern` and `sbp_vp_record` only. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. `make pnr-btb` failed twice in global routing, `make pnr-ittage` misses hold at BC by 5.3 ps on an output after three runs with a 20 ps hold margin, in the way the first run of the reduced `sbp_vpv` did before the margin became 50 ps, and the value store `sbp_vp_store` has not been laid out. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried (see `doc/synthesis.rst`, Netlist).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. Drop marks of loads that stop running are never freed, a hold after a lost mark has no bound in cycles, and the load can then release a wrong value or be held back by its run limit (see `doc/units/vp.rst`, Known limitations).
