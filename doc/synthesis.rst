@@ -417,7 +417,7 @@ The first run of ``make pnr-ras``, on commit ``16c5767``, passed placement and C
 
 The second run of ``make pnr-vpv``, at 16 entries on commit ``754d87f`` (the RTL of ``98f00b6``) with the 50 ps hold margin, passes. It routed every net with no router DRC violation, and its worst slacks are 184.8 ps setup at WC (from ``load_wb_i[64]`` to the flop ``vflush_pending_idx_o[3]``, with 600 ps of the budget outside the unit), 23.6 ps hold at BC (from the flop ``vflush_o[35]`` to its output port), 2,003.3 ps recovery at WC and 269.9 ps removal at BC. The detailed route again took about 26 ps of hold slack from an output path. It has 19,600 cells and no macro. The run took 26 s for synthesis, 42 s for the floorplan, 159 s for placement, 40 s for CTS, 1,545 s for routing and 105 s for the finish on four cores, with a peak of 8.3 GB. The run of the same unit on ``2d45476`` was lost in routing when the machine's jobs were stopped, and it has no result.
 
-The value predictor's training queue at 8 entries, pattern table at 128 entries and record at full size were laid out one at a time on commit ``0e8e18f`` (the RTL of ``98f00b6``) with ``make pnr-vp PNR_TOPS_vp=<top>``, on four cores pinned away from cores 0 and 1, and all three pass. Each routed every net with no router DRC violation. ``sbp_vp_trainq`` has 34,652 cells, 457.9 ps setup slack at WC and 24.7 ps hold slack at BC, and took 46 minutes with a peak of 12.4 GB. ``sbp_vp_pattern`` has 36,520 cells, 689.0 ps setup slack at WC and 48.6 ps hold slack at BC, and took 32 minutes with a peak of 12.6 GB. ``sbp_vp_record`` has 30,278 cells, 219.8 ps setup slack at WC and 25.3 ps hold slack at BC, and took 44 minutes with a peak of 12.1 GB. Their recovery and removal figures are in each run's report and were not copied here. The value store's copy (``Banks 2 WbbSlots 2``) was started after them and has no result yet.
+The value predictor's training queue at 8 entries, pattern table at 128 entries and record at full size were laid out one at a time on commit ``0e8e18f`` (the RTL of ``98f00b6``) with ``make pnr-vp PNR_TOPS_vp=<top>``, on four cores pinned away from cores 0 and 1, and all three pass. Each routed every net with no router DRC violation. ``sbp_vp_trainq`` has 34,652 cells, 457.9 ps setup slack at WC and 24.7 ps hold slack at BC, and took 46 minutes with a peak of 12.4 GB. ``sbp_vp_pattern`` has 36,520 cells, 689.0 ps setup slack at WC and 48.6 ps hold slack at BC, and took 32 minutes with a peak of 12.6 GB. ``sbp_vp_record`` has 30,278 cells, 219.8 ps setup slack at WC and 25.3 ps hold slack at BC, and took 44 minutes with a peak of 12.1 GB. Their recovery and removal figures were not recorded from the reports, which the layout leaves outside the repository. The value store's copy (``Banks 2 WbbSlots 2``) was started after them and has no result yet.
 
 The value store and the units not named in this section have not been laid out, and ``make pnr`` as a whole has not been run.
 
