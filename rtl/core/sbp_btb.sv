@@ -345,6 +345,7 @@ module sbp_btb
   assign start_off = offset_of(s3_pc_q);
 
   always_comb begin
+    rsp_o.read         = s3_read_q && !sweep_busy_q;
     rsp_o.hit          = hit;
     rsp_o.way          = hit_way_idx;
     rsp_o.hints        = hit ? hit_hints : '0;
@@ -389,6 +390,8 @@ module sbp_btb
   `SBP_ASSERT(SnoopOneBank_A, $onehot0(snoop_valid_q))
   `SBP_ASSERT_NEVER(GrantDuringSweep_A, sweep_busy_q && ((|bank_gnt_o) || (|tgt_bank_gnt_o)))
   `SBP_ASSERT_NEVER(HitDuringSweep_A, sweep_busy_q && rsp_o.hit)
+  `SBP_ASSERT_NEVER(ReadDuringSweep_A, sweep_busy_q && rsp_o.read)
+  `SBP_ASSERT_NEVER(HitWithoutRead_A, rsp_o.hit && !rsp_o.read)
   `SBP_ASSERT(SweepProgress_A, sweep_busy_q && !sweep_req_i |=> sweep_row_q == $past(sweep_row_q)
                                + 1'b1)
   `SBP_ASSERT(SweepEnds_A, sweep_busy_q && !sweep_req_i && sweep_row_q == '1 |=> !sweep_busy_q)

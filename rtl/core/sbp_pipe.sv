@@ -72,7 +72,6 @@ module sbp_pipe
     block_pred_t             pred;
     logic                    ubtb_hit;
     logic [UbtbIdxWidth-1:0] ubtb_entry;
-    lookup_en_t              en;
   } stage_t;
 
   // S1
@@ -199,8 +198,7 @@ module sbp_pipe
           start_pc: s1_pc,
           pred: s1_pred,
           ubtb_hit: ubtb_rsp_i.hit,
-          ubtb_entry: ubtb_rsp_i.entry,
-          en: s1_en
+          ubtb_entry: ubtb_rsp_i.entry
       };
 
   // Select the next S1 PC
@@ -471,7 +469,8 @@ module sbp_pipe
   // micro-BTB miss gets every hint set, so its next lookup reads every table
   // until a BTB entry exists. Empty hints would skip the direction tables of a
   // newly allocated branch. A micro-BTB hit trains its own entry, and a BTB
-  // miss adds no hint to it.
+  // miss adds no hint to it. A miss that a sweep forced is no read, so the
+  // window keeps the hints it had.
   assign ubtb_train_o = '{
           valid: s3_go && (btb_rsp_i.hit || s3_q.ubtb_hit),
           start_pc: redirect_valid_i ? redirect_i.start_pc : s3_q.start_pc,
@@ -479,7 +478,7 @@ module sbp_pipe
           entry: s3_q.ubtb_entry,
           pred: s3_pred,
           hints: btb_rsp_i.hit ? btb_rsp_i.hints : (s3_q.ubtb_hit ? '0 : '1),
-          hint_valid: s3_go && s3_q.en.btb,
+          hint_valid: s3_go && btb_rsp_i.read,
           drop: ubtb_drop
       };
 

@@ -429,8 +429,10 @@ package sbp_pkg;
     logic [VaWidth-2:0]     target;
   } tgt_entry_t;
 
-  // BTB answer in S3 with targets formed
+  // BTB answer in S3 with targets formed. read is clear when the block read
+  // no macro or a sweep forced the answer to a miss.
   typedef struct packed {
+    logic                     read;
     logic                     hit;
     logic [1:0]               way;
     hints_t                   hints;
