@@ -47,10 +47,12 @@ say "hold_wns_bc [format %.1f [sta::worst_slack -min -corner BC]]"
 say "setup_wns_bc [format %.1f [sta::worst_slack -max -corner BC]]"
 say "hold_wns_wc [format %.1f [sta::worst_slack -min -corner WC]]"
 
-# Report recovery at WC and removal at BC on the reset pins
+# Report recovery and removal on the reset pins at both corners
 # A corner with no timed path to a reset pin writes no line, and the summary
 # fails the run on the missing figure.
-foreach {name delay corner} {recovery_wns_wc max WC removal_wns_bc min BC} {
+foreach {name delay corner} {
+  recovery_wns_wc max WC removal_wns_wc min WC recovery_wns_bc max BC removal_wns_bc min BC
+} {
   set worst ""
   foreach path_end [find_timing_paths -path_delay $delay -corner $corner \
                       -to [all_registers -async_pins] -group_path_count 1] {
@@ -69,6 +71,10 @@ close $report
 set paths $::env(REPORTS_DIR)/sbp_layout_paths.rpt
 report_checks -path_delay max -corner WC -format full_clock_expanded -digits 1 > $paths
 report_checks -path_delay min -corner BC -format full_clock_expanded -digits 1 >> $paths
-report_checks -path_delay max -corner WC -to [all_registers -async_pins] -digits 1 >> $paths
-report_checks -path_delay min -corner BC -to [all_registers -async_pins] -digits 1 >> $paths
+report_checks -path_delay max -corner BC -format full_clock_expanded -digits 1 >> $paths
+report_checks -path_delay min -corner WC -format full_clock_expanded -digits 1 >> $paths
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -to [all_registers -async_pins] -digits 1 >> $paths
+  report_checks -path_delay min -corner $corner -to [all_registers -async_pins] -digits 1 >> $paths
+}
 report_check_types -max_slew -max_capacitance -violators >> $paths

@@ -5,12 +5,19 @@ import os
 import re
 import sys
 
-FIGURES = ("cells", "macros", "unrouted_nets", "setup_wns_wc", "hold_wns_bc",
-           "recovery_wns_wc", "removal_wns_bc")
+# Slack figures that must not be negative, with the check each one names.
+# Every one is required, so a run that lacks one fails.
+SLACKS = (("setup_wns_wc", "setup slack at WC"), ("setup_wns_bc", "setup slack at BC"),
+          ("hold_wns_wc", "hold slack at WC"), ("hold_wns_bc", "hold slack at BC"),
+          ("recovery_wns_wc", "recovery slack at WC"), ("recovery_wns_bc", "recovery slack at BC"),
+          ("removal_wns_wc", "removal slack at WC"), ("removal_wns_bc", "removal slack at BC"))
 
-# Slack figures that must not be negative, with the check each one names
-SLACKS = (("setup_wns_wc", "setup slack at WC"), ("hold_wns_bc", "hold slack at BC"),
-          ("recovery_wns_wc", "recovery slack at WC"), ("removal_wns_bc", "removal slack at BC"))
+FIGURES = ("cells", "macros", "unrouted_nets") + tuple(name for name, _ in SLACKS)
+
+# Columns of the summary line and their headings
+COLUMNS = (("setup_wns_wc", "setup WC"), ("setup_wns_bc", "setup BC"), ("hold_wns_wc", "hold WC"),
+           ("hold_wns_bc", "hold BC"), ("recovery_wns_wc", "recov WC"), ("recovery_wns_bc", "recov BC"),
+           ("removal_wns_wc", "remov WC"), ("removal_wns_bc", "remov BC"))
 
 
 def read_run(work):
@@ -77,16 +84,15 @@ def show(value, form):
 def main():
     if len(sys.argv) < 2:
         sys.exit("usage: summary.py <layout work directory>...")
-    print(f"{'unit':24} {'cells':>8} {'setup WNS WC':>13} {'hold WNS BC':>12} "
-          f"{'recovery WC':>12} {'removal BC':>11} {'DRC':>6} {'unrouted':>9}  result")
+    print(f"{'unit':24} {'cells':>8} " + " ".join(f"{head:>9}" for _, head in COLUMNS) +
+          f" {'DRC':>6} {'unrouted':>9}  result")
     passed = True
     for work in sys.argv[1:]:
         row = read_run(work)
         passed &= row["result"] == "pass"
-        print(f"{row['unit']:24} {show(row.get('cells'), '8.0f')} "
-              f"{show(row.get('setup_wns_wc'), '13.1f')} {show(row.get('hold_wns_bc'), '12.1f')} "
-              f"{show(row.get('recovery_wns_wc'), '12.1f')} {show(row.get('removal_wns_bc'), '11.1f')} "
-              f"{show(row.get('drc'), '6d')} {show(row.get('unrouted_nets'), '9.0f')}  {row['result']}")
+        print(f"{row['unit']:24} {show(row.get('cells'), '8.0f')} " +
+              " ".join(show(row.get(name), "9.1f") for name, _ in COLUMNS) +
+              f" {show(row.get('drc'), '6d')} {show(row.get('unrouted_nets'), '9.0f')}  {row['result']}")
     sys.exit(0 if passed else 1)
 
 
