@@ -92,6 +92,8 @@ A way matches when the block was read, no sweep is running, its ``valid`` bit is
 
    * - Field
      - Value
+   * - ``rsp_o.read``
+     - The block's lookup read the BTB macros, and no sweep is running in its S3 cycle. A clear bit means that the answer is a miss that no read produced.
    * - ``rsp_o.hit``, ``meta_o.hit``
      - A way matched.
    * - ``rsp_o.way``, ``meta_o.way``
@@ -174,7 +176,7 @@ The grant and the choice between sweep, lookup and update at each macro are made
 Sweep
 -----
 
-The sweep clears every row of every macro. It starts when reset is released and again in the cycle after ``sweep_req_i`` is asserted, and a request during a sweep restarts it from row 0. It writes row *r* of all four BTB banks in sweep cycle *r* (0 to 255) and row *r* of both target-table banks in cycles 0 to 127. ``sweep_busy_o`` is high from the first sweep cycle to the last, which makes a sweep 256 cycles long. While it is high, no lookup reads a macro, every S3 answer is a miss (even for a block read before the sweep started), and no update request is granted. A cleared row is all zeros, so every way is invalid.
+The sweep clears every row of every macro. It starts when reset is released and again in the cycle after ``sweep_req_i`` is asserted, and a request during a sweep restarts it from row 0. It writes row *r* of all four BTB banks in sweep cycle *r* (0 to 255) and row *r* of both target-table banks in cycles 0 to 127. ``sweep_busy_o`` is high from the first sweep cycle to the last, which makes a sweep 256 cycles long. While it is high, no lookup reads a macro, every S3 answer is a miss with ``rsp_o.read`` clear (even for a block read before the sweep started), and no update request is granted. A cleared row is all zeros, so every way is invalid.
 
 Power
 -----

@@ -152,7 +152,7 @@ A block in S3 *goes* when S3 is valid and not killed by a redirect. These output
    * - ``ras_s3_pop_o``
      - The block ends with a taken return.
    * - ``ubtb_train_o``
-     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction and the BTB hints. On a BTB miss the hints are 0 when the block hit the micro-BTB in S1 and all ones when it missed. ``hint_valid`` is set for every block that goes and read the BTB, so the window hints are written even when ``valid`` is clear.
+     - ``valid`` when the BTB hit or the micro-BTB hit in S1. Carries the start PC, the final prediction and the BTB hints. On a BTB miss the hints are 0 when the block hit the micro-BTB in S1 and all ones when it missed. ``hint_valid`` is set for every block that goes and read the BTB (``btb_rsp_i.read``), so the window hints are written even when ``valid`` is clear.
    * - ``vp_s3_block_o``
      - FTQ index, start PC, final ``end_off`` and ``taken`` of the block.
 

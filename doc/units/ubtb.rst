@@ -93,7 +93,7 @@ Window hints
 
 The window hint array holds the four kind hints of 1,024 windows in flops (4,096 bits), indexed by PC bits ``[14:5]``, so code within 32 KiB never shares an entry. A second array of 4,096 flops holds PC bits ``[18:15]`` of the window that wrote each entry. A lookup whose PC bits ``[18:15]`` differ from the stored ones gets all ones. Every hint entry is reset to all ones and every tag to 0, so a window that has not reached S3 since reset reads every table.
 
-A block that goes from S3 and read the BTB (``train_i.hint_valid``) writes the entry of its window, hints and tag. The hints are the BTB hints on a BTB hit. On a BTB miss they are all ones when the block missed the micro-BTB in S1 and 0 when it hit, so ``train_i.hints`` is all ones only for a window write. All ones make the next micro-BTB miss of the window read every table until its BTB entry exists. The update engine allocates that entry for every retired block with a CFI or a load, and the next lookup of the window reads the BTB (it is never gated) and writes the real hints. A window that holds neither a CFI nor a load never gets a BTB entry, so its micro-BTB misses read every table. A window whose BTB was not read (``en_btb`` clear) writes nothing.
+A block that goes from S3 and read the BTB (``train_i.hint_valid``) writes the entry of its window, hints and tag. The hints are the BTB hints on a BTB hit. On a BTB miss they are all ones when the block missed the micro-BTB in S1 and 0 when it hit, so ``train_i.hints`` is all ones only for a window write. All ones make the next micro-BTB miss of the window read every table until its BTB entry exists. The update engine allocates that entry for every retired block with a CFI or a load, and the next lookup of the window reads the BTB (it is never gated) and writes the real hints. A window that holds neither a CFI nor a load never gets a BTB entry, so its micro-BTB misses read every table. A window whose BTB was not read (``en_btb`` clear, or a BTB sweep running at any time from its S1 to its S3 cycle) writes nothing and keeps its hints.
 
 Windows 32 KiB apart share an entry. When two such windows alternate, the one that did not write the entry reads every table, so it never reads with hints of the other window. Windows 512 KiB apart have the same tag and still share hints.
 
