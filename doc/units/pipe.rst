@@ -349,5 +349,8 @@ Verification status
    * - ``many_windows``
      - 256 windows (conditional, load, empty, and a jump back), too many for the micro-BTB
      - Every miss in a window seen at S3 reads only the tables its kinds need, and every table when the BTB holds no entry for the window (0.330 of the ungated reads with seeds 1 and 2)
+   * - ``sweep_hints``
+     - The program of ``many_windows`` with four BTB sweeps of 256 cycles, in which every S3 answer is a miss with ``btb_rsp_i.read`` clear
+     - No block answered during a sweep writes its window hints, so every later micro-BTB miss reads with the hints written before the sweep. At least one swept block with a micro-BTB hit and one with a miss, and 100 later misses of swept windows, are required (160, 726 and 638 with seed 1)
 
 This testbench has no model of the micro-BTB contents and replacement, so here the S1 answer on a hit is checked only through the override rule. ``make test-unit_ubtb`` checks the micro-BTB alone against a model of its chapter. It sends a redirect only for an entry that is still live in its own model of the FTQ, as the FTQ does.

@@ -9,6 +9,7 @@ module tb_sbp_pipe;
   localparam int unsigned LoopTable = 1;
   localparam int unsigned ExitTable = 4;
   localparam int unsigned OutageCycles = 40;
+  localparam int unsigned SweepCycles = 256;
   localparam int unsigned WatchdogCycles = 400000;
 
   typedef enum logic [1:0] {
@@ -191,6 +192,8 @@ module tb_sbp_pipe;
   int unsigned        false_present_percent;
   logic               btb_outage;
   logic               btb_outage_done;
+  logic               btb_sweep;
+  logic               swept_window          [   window_t];
   va_t                arch_pc;
   va_t                watch_pc;
 
@@ -229,6 +232,9 @@ module tb_sbp_pipe;
   int unsigned        exits_unread;
   int unsigned        outage_lookups;
   int unsigned        outage_unread;
+  int unsigned        swept_hits;
+  int unsigned        swept_misses;
+  int unsigned        swept_checks;
   int unsigned        size_checks;
   int unsigned        alias_lookups;
   int unsigned        alias_unread;
@@ -366,7 +372,8 @@ module tb_sbp_pipe;
     if (!s3_m.valid) return;
     desc  = window_desc(s3_m.pc);
     count = count_of(s3_m.pc);
-    if (s3_m.en.btb && btb_holds(desc) && !btb_outage) begin
+    btb_rsp.read = s3_m.en.btb && !btb_sweep;
+    if (btb_rsp.read && btb_holds(desc) && !btb_outage) begin
       btb_rsp.hit   = 1'b1;
       btb_rsp.hints = hints_of(desc);
       btb_meta.hit  = 1'b1;
@@ -625,6 +632,7 @@ module tb_sbp_pipe;
         if (ubtb_rsp.hints != expected_hints) begin
           fail($sformatf("miss hints %b, expected %b", ubtb_rsp.hints, expected_hints));
         end
+        if (!btb_sweep && swept_window.exists(window_of(lookup.pc))) swept_checks++;
 
         // A miss in a window that has reached S3 reads exactly what it holds,
         // and one whose BTB missed reads every table. Wrong-path windows never
@@ -737,9 +745,13 @@ module tb_sbp_pipe;
       end
       exec_count[window_of(s3_m.pc)] = count_of(s3_m.pc) + 1;
       arch_pc = actual.next;
-      if (s3_m.en.btb) begin
+      if (btb_rsp.read) begin
         hint_model[s3_m.pc[WindowLsb+:10]] = btb_rsp.hit ? btb_rsp.hints : (s3_m.ubtb_hit ? '0 : '1);
         hint_tag_model[s3_m.pc[WindowLsb+:10]] = s3_m.pc[15+:4];
+      end else if (btb_sweep && s3_m.en.btb) begin
+        swept_window[window_of(s3_m.pc)] = 1'b1;
+        if (s3_m.ubtb_hit) swept_hits++;
+        else swept_misses++;
       end
     end
 
@@ -893,6 +905,11 @@ module tb_sbp_pipe;
     false_present_percent = 12;
     btb_outage = 1'b0;
     btb_outage_done = 1'b0;
+    btb_sweep = 1'b0;
+    swept_window.delete();
+    swept_hits = 0;
+    swept_misses = 0;
+    swept_checks = 0;
     outage_lookups = 0;
     outage_unread = 0;
     size_checks = 0;
@@ -1214,6 +1231,38 @@ module tb_sbp_pipe;
     if (miss_rule_errors != 0) fail("micro-BTB misses read tables their window does not need");
   endtask
 
+  // Blocks answered during a BTB sweep leave the window hints as they were
+  task automatic test_sweep_hints();
+    window_desc_t desc;
+    va_t          base;
+    base = va_t'(48'h70000);
+    program_q.delete();
+    for (int k = 0; k < 256; k++) begin
+      desc = '0;
+      if (k == 255) desc.slot[0] = make_cfi(4'd0, CFI_JUMP, 1'b0, base, DIR_TAKEN);
+      else if (k % 2 == 0) desc.slot[0] = make_cfi(4'd3, CFI_COND, 1'b1, base, DIR_NOT_TAKEN);
+      else if (k % 4 == 1) desc.has_load = 1'b1;
+      program_q[window_of(base)+43'(k)] = desc;
+    end
+    start_test("sweep_hints", base, 1'b1);
+    run_lookups(600);
+    clear_counts();
+    measuring = 1'b1;
+
+    // Sweep four times, each followed by lookups that read the kept hints
+    for (int sweep = 0; sweep < 4; sweep++) begin
+      btb_sweep = 1'b1;
+      run(SweepCycles);
+      btb_sweep = 1'b0;
+      run_lookups(1000);
+    end
+    $display("unit_pipe:   %0d swept blocks with a micro-BTB hit, %0d with a miss, %0d later misses checked",
+             swept_hits, swept_misses, swept_checks);
+    if (swept_hits == 0 || swept_misses == 0) fail("a sweep saw no block of one kind");
+    if (swept_checks < 100) fail("too few micro-BTB misses of swept windows after a sweep");
+    if (miss_rule_errors != 0) fail("micro-BTB misses read tables their window does not need");
+  endtask
+
   //--------------------------------------------------------------------------
   // Main
   //--------------------------------------------------------------------------
@@ -1246,6 +1295,7 @@ module tb_sbp_pipe;
     test_cfi_size();
     test_hint_alias();
     test_many_windows();
+    test_sweep_hints();
 
     if (errors != 0) begin
       $display("unit_pipe: FAIL with %0d errors", errors);
