@@ -244,4 +244,4 @@ A far slot that moves from one slot position to the other keeps no target (see t
 Verification
 ------------
 
-The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Every S3 answer, target, grant, granted read, lookup read report (``lookup``, ``row`` and ``data`` of ``bank_rdata_o``) and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero. One random slot in eight is written with a distance of zero. A directed case then writes rows that pair a zero-distance near slot of each kind with a non-zero one, in both slot positions and from several start offsets, and checks that only the non-zero slot answers a target.
+The testbench in ``dv/unit/btb`` (``make test-unit_btb``) runs on seeds 1, 2 and 3. It writes rows and target entries through the bank ports, offers buffered rows on ``fwd_i``, kills blocks in S1 and S2, disables the unit, and requests sweeps under traffic. Eight of the sweeps start from idle, so that blocks read just before the start are answered during the sweep, and at least four such answers are required. Every S3 answer with its read flag, target, grant, granted read, lookup read report (``lookup``, ``row`` and ``data`` of ``bank_rdata_o``) and chip-enable count is compared with a reference model kept in the testbench, and after the last sweep every row is read back as zero. One random slot in eight is written with a distance of zero. A directed case then writes rows that pair a zero-distance near slot of each kind with a non-zero one, in both slot positions and from several start offsets, and checks that only the non-zero slot answers a target.

@@ -140,6 +140,7 @@ module tb_sbp_btb;
   int errors;
   int checks;
   int hits_seen;
+  int forced_seen;
   int far_seen;
   int near_seen;
   int near_zero_seen;
@@ -168,6 +169,8 @@ module tb_sbp_btb;
       end
     end
     hit = (match >= 0);
+    if (s3_exp.valid && s3_exp.read && sweep_left != 0) forced_seen++;
+    check("rsp.read", 64'(rsp.read), 64'(s3_exp.valid && s3_exp.read && sweep_left == 0));
     check("rsp.hit", 64'(rsp.hit), 64'(hit));
     check("meta.hit", 64'(meta.hit), 64'(hit));
     if (!hit) begin
@@ -688,9 +691,16 @@ module tb_sbp_btb;
     $display("  %0d zero-distance slots checked in the directed case, %0d by the model so far",
              zero_checked, near_zero_seen);
 
+    // Start sweeps from idle under traffic, so that blocks read before each
+    // start meet the sweep in S3
     $display("test: sweep request under traffic");
-    run_cycle(1'b1, 1'b1, 1'b1, 1'b1);
+    for (int sweep = 0; sweep < 8; sweep++) begin
+      while (sweep_left > 0) run_cycle(1'b1, 1'b1, 1'b1, 1'b0);
+      for (int i = 0; i < 20; i++) run_cycle(1'b1, 1'b1, 1'b1, 1'b0);
+      run_cycle(1'b1, 1'b1, 1'b1, 1'b1);
+    end
     for (int i = 0; i < 100; i++) run_cycle(1'b1, 1'b1, 1'b1, 1'b0);
+    $display("  %0d blocks read before a sweep answered during it", forced_seen);
     $display("test: sweep restart");
     run_cycle(1'b1, 1'b1, 1'b1, 1'b1);
     while (sweep_left > 0) run_cycle(1'b1, 1'b1, 1'b1, 1'b0);
@@ -723,11 +733,13 @@ module tb_sbp_btb;
     $display("tb_sbp_btb: %0d lookups took a buffered row", forwarded);
     $display("tb_sbp_btb: %0d lookup reads reported with their row", snoops_checked);
     if (hits_seen < 1000 || near_seen < 500 || far_seen < 100 || reads_checked < 2000 ||
-        forwarded < 500 || snoops_checked < 2000 || near_zero_seen < 100 || zero_checked < 36) begin
+        forwarded < 500 || snoops_checked < 2000 || near_zero_seen < 100 || zero_checked < 36 ||
+        forced_seen < 4) begin
       $display("ERROR: too little coverage: %0d hits, %0d near, %0d far, %0d reads, %0d snoops",
                hits_seen, near_seen, far_seen, reads_checked, snoops_checked);
       $display("ERROR: %0d zero-distance slots checked by the model, %0d in the directed case",
                near_zero_seen, zero_checked);
+      $display("ERROR: %0d blocks read before a sweep answered during it", forced_seen);
       errors++;
     end
     $display("tb_sbp_btb: %0d checks, %0d errors, %0d hits, %0d near, %0d far, %0d reads", checks,
