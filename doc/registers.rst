@@ -109,7 +109,7 @@ Every field of ``CTRL`` is RW.
    * - 4
      - ``RAS_EN``
      - 1
-     - Returns are predicted from the return stack. When clear, the stack is still pushed, popped and repaired.
+     - Returns are predicted from the return stack. When clear, the stack is still pushed, popped and repaired. A return uses the bit as it stands in its block's S3 cycle.
    * - 5
      - ``VP_EN``
      - 1
@@ -123,7 +123,7 @@ Every field of ``CTRL`` is RW.
      - 0
      - Every clock group is enabled in every cycle. When clear, each group is clocked only while it has work (see the power chapter).
 
-``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep what they read. The update engine checks ``BTB_EN``, ``TAGE_EN`` and ``ITTAGE_EN`` when a retire record arrives, so clearing one of them discards the work of that table for records that arrive from the next cycle on, and counts it in ``UPDATE_DISCARD``. Work already queued is still applied. The bimodal base is updated whatever ``BTB_EN`` holds. Clearing ``VP_EN`` discards the value trainings from the next cycle, and setting it again after a training was discarded starts a sweep of the value tables (see `STATUS`_). To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions. ``CLK_FORCE`` is independent of ``GATE_EN``.
+``cfg_o`` is the register itself, so a write applies to lookups in S1 from the cycle after the write completes. Blocks already past S1 keep the read enables they were given, and ``RAS_EN`` acts in S3 as its row states. The update engine checks ``BTB_EN``, ``TAGE_EN`` and ``ITTAGE_EN`` when a retire record arrives, so clearing one of them discards the work of that table for records that arrive from the next cycle on, and counts it in ``UPDATE_DISCARD``. Work already queued is still applied. The bimodal base is updated whatever ``BTB_EN`` holds. Clearing ``VP_EN`` discards the value trainings from the next cycle, and setting it again after a training was discarded starts a sweep of the value tables (see `STATUS`_). To measure the effect of gating, you clear ``GATE_EN`` for one run and set it for the other, and compare ``SRAM_RD_TOTAL`` per 1,000 ``COMMITTED`` instructions. ``CLK_FORCE`` is independent of ``GATE_EN``.
 
 STATUS
 ~~~~~~
@@ -395,7 +395,7 @@ The table gives the outcome of every meeting on one register, and the test that 
      - ``pslverr`` is set, nothing changes and a read returns zero.
      - ``unit_pwr``, ``top_apb``, ``top_random_1`` to ``top_random_4``
    * - Write to ``CTRL`` while blocks are in flight
-     - Lookups in S1 use the new value from the next cycle. Blocks past S1 keep what they read. Records that reach the update engine from the next cycle are judged by the new enables.
+     - Lookups in S1 use the new value from the next cycle. Blocks past S1 keep the read enables they were given, and a return in S3 uses ``RAS_EN`` as it stands. Records that reach the update engine from the next cycle are judged by the new enables.
      - ``top_value_pause``, and the lockstep comparison of every top-level test, each of which writes ``CTRL`` at its start
    * - Write to ``CTRL`` that sets ``VP_EN`` after a training was discarded while it was clear
      - The value tables start a sweep one or two cycles later (see `STATUS`_).

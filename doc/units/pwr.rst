@@ -39,7 +39,7 @@ Every lookup that fires in S1 (``lookup.valid``) carries the read enables ``look
 
 The kind hints (``has_cond``, ``has_ind``, ``has_far``, ``has_load``) come from the micro-BTB answer of the same cycle: from the hit entry on a hit and from the window hint array on a miss. ``present[t]`` comes from the presence filter of the same cycle. The BTB is read for every lookup, because its answer keeps the hints current.
 
-A write to ``CTRL`` applies to lookups in S1 from the cycle after the write completes. Blocks past S1 keep the enables they were given. The presence filter and the hints are kept up to date whatever ``GATE_EN`` holds, so you can toggle the bit with blocks in flight.
+A write to ``CTRL`` applies to lookups in S1 from the cycle after the write completes. Blocks past S1 keep the read enables they were given. ``RAS_EN`` is not one of them (see the registers chapter, CTRL). The presence filter and the hints are kept up to date whatever ``GATE_EN`` holds, so you can toggle the bit with blocks in flight.
 
 Kind hints
 ~~~~~~~~~~
@@ -339,7 +339,7 @@ Clock gating
      - Work
    * - ``PIPE``
      - ``sbp_pipe``, ``sbp_ubtb``, ``sbp_hist``, ``sbp_ras``
-     - S1 not stalled (``stall`` of the pipeline clear), a block in S2 to S5, a redirect, or a retire (FTQ retire or return-stack retire)
+     - S1 not stalled (``stall`` of the pipeline clear), a block in S2 to S5, a redirect, or a retire
    * - ``TABLE``
      - ``sbp_btb``, ``sbp_tage``, ``sbp_ittage``
      - A lookup that fires, a block in S2 or S3, a bank request of the update engine, a sweep in progress, or a sweep request
@@ -353,7 +353,7 @@ Clock gating
      - ``sbp_vpv``
      - A value release, a rename request, a load writeback, a redirect, a retire, a commit lane, a pending value flush, or a value flush request on the port
 
-A sweep in progress is any bit of ``STATUS[4:0]``. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or work of the group in the cycle before. The flop that keeps the work of the cycle before is reset to 0 and runs the same way while ``CLK_FORCE`` is set. A group is therefore enabled for exactly one cycle after its last work.
+A retire is an FTQ retire or a return-stack retire, and a sweep in progress is any bit of ``STATUS[4:0]``. The enable of a group in a cycle is ``CLK_FORCE``, or work of the group in that cycle (the table above), or work of the group in the cycle before. The flop that keeps the work of the cycle before is reset to 0 and runs the same way while ``CLK_FORCE`` is set. A group is therefore enabled for exactly one cycle after its last work.
 
 Every group is also enabled while the synchronized reset is asserted, and so are the clock gates of the counters and of the presence filter. The flops behind the gates then see clock edges during reset and are cleared whatever the enables were when reset arrived, so the reset does not depend on the gate enables. This matters in simulation at power-on. Verilator applies an asynchronous reset on an edge of its net, and a synchronized reset net that starts low has no edge, so a flop whose clock stayed off would keep its random initial value. ``sbp_pwr`` and ``sbp_pwr_filter`` take the reset term from the ``ready_o`` output of the reset synchronizer, a flop copy of its last stage, so the reset net itself reaches only asynchronous pins. The gated-cycle counters are held at 0 during reset, and in the first cycle out of reset the enables follow the work alone, because the flop of the cycle before is still 0.
 

@@ -162,7 +162,7 @@ Lookup and prediction
    * - S5
      - The chooser selects the component, and each pick that may be released appears on ``release_o`` with its set and tag.
 
-A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is neither uncounted nor stale (see Stale entries), no sweep runs and no training has been discarded since the last sweep started. A discarded commit lane still clears its record slot, so until the sweep that follows a discard, the in-flight count of its load can be one short. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
+A pick is *eligible* when all of the following hold at S3: ``conf`` is 7, the way is neither uncounted nor stale (see Stale entries), no sweep runs and no training has been discarded because ``en_vp`` was clear since the last sweep started. A discarded commit lane still clears its record slot, so until the sweep that follows a discard, the in-flight count of its load can be one short. The S3 view of the entry and its count are sampled from the same registered state, so a training that lands in the S3 cycle is in neither of them. The pattern table is read in S4 as it stands at the start of the S4 cycle.
 
 In the formulas below *k* is the in-flight count of the pick.
 
