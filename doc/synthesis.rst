@@ -172,7 +172,7 @@ Layout flow
 
 ``make pnr-<unit>`` runs ``syn/pnr/run.sh`` for each top of the unit. The script records ``git describe --always --dirty`` in ``commit.txt`` and the parameters in ``params.txt``, and lays out a copy of the sources in ``<work>/<top>/src``, because the flow checks the sources again at every step and would start again from synthesis after an edit. It runs the flow's ``synth``, ``floorplan``, ``place``, ``cts``, ``route`` and ``finish`` steps, then ``report``, which loads the routed design with the extracted parasitics and propagated clocks and writes ``sbp_layout.rpt`` and ``sbp_layout_paths.rpt`` in the flow's report directory. A failed or timed-out step ends the run, and the run is still summarized.
 
-``sbp_layout.rpt`` holds one figure a line, with slacks in picoseconds. ``sbp_layout_paths.rpt`` gives the worst setup and hold paths with the clock tree expanded, the worst recovery and removal paths and the slew and capacitance violators.
+``sbp_layout.rpt`` holds one figure a line, with slacks in picoseconds. ``sbp_layout_paths.rpt`` gives the worst setup and hold paths of each corner with the clock tree expanded, the worst recovery and removal paths of each corner and the slew and capacitance violators.
 
 .. csv-table::
    :header-rows: 1
@@ -182,9 +182,8 @@ Layout flow
    ``cells``, "Standard cells, without fill, tap and end cells"
    ``macros``, Macros
    ``unrouted_nets``, Signal nets with two or more pins and no wire
-   "``setup_wns_wc``, ``hold_wns_bc``", "Worst setup slack at WC and worst hold slack at BC"
-   "``setup_wns_bc``, ``hold_wns_wc``", "Worst setup slack at BC and worst hold slack at WC, for information"
-   "``recovery_wns_wc``, ``removal_wns_bc``", "Worst recovery slack at WC and worst removal slack at BC, at the asynchronous reset pins of the registers. A corner with no timed path to those pins writes no line."
+   "``setup_wns_wc``, ``setup_wns_bc``, ``hold_wns_wc``, ``hold_wns_bc``", "Worst setup and hold slack at each corner"
+   "``recovery_wns_wc``, ``recovery_wns_bc``, ``removal_wns_wc``, ``removal_wns_bc``", "Worst recovery and removal slack at each corner, at the asynchronous reset pins of the registers. A corner with no timed path to those pins writes no line."
 
 ``syn/pnr/config.mk`` includes ``syn/orfs/config.mk``, so the layout uses the same macros, corners, mapping script and floorplan size, and changes the following.
 
@@ -234,10 +233,10 @@ A layout run passes when all of these hold on the routed design.
 
 - Every signal net with two or more pins has a wire.
 - The detailed router's last iteration reports no DRC violation, and ``5_route_drc.rpt`` lists the same count.
-- The worst setup slack at WC and the worst hold slack at BC are not negative.
-- The worst recovery slack at WC and the worst removal slack at BC are not negative.
+- The worst setup and hold slacks are not negative at WC and at BC.
+- The worst recovery and removal slacks at the asynchronous reset pins are not negative at WC and at BC.
 
-``syn/pnr/summary.py`` reads each run and prints one line with the unit (and its parameters), the cell count, the worst setup slack at WC, the worst hold slack at BC, the worst recovery slack at WC, the worst removal slack at BC, the DRC count, the unrouted nets and the result. A missing report, a missing figure or a line it cannot parse fails the run, so a run whose report was written before the recovery and removal figures existed fails until its report step is run again on its routed database. Timing fixes for a failing unit go into its RTL. The clock period, the port budgets and the macro timing are requirements and are not eased to make a unit pass.
+``syn/pnr/summary.py`` reads each run and prints one line with the unit (and its parameters), the cell count, the eight slacks, the DRC count, the unrouted nets and the result. A missing report, a missing figure or a line it cannot parse fails the run, so a run whose report was written before all eight slacks were reported fails until its report step is run again on its routed database. The runs before commit ``1fd6bc2`` were judged on setup at WC, hold at BC, recovery at WC and removal at BC alone, and `Layout figures`_ says which of them have the other four figures. Timing fixes for a failing unit go into its RTL. The clock period, the port budgets and the macro timing are requirements and are not eased to make a unit pass.
 
 Unit by unit and at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
