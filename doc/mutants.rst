@@ -850,6 +850,35 @@ Mutant 54 writes the registered landing into the stale arrays in every cycle wit
 
 Mutant 57 survives and is waived (see `Survivors`_).
 
+Row 60 was drawn with seed ``starboard-mutants-13`` and ``--changed-by 11b4f20`` as one control line. That commit gave the BTB answer its read flag and the pipeline its window hint write from that flag, and the draw found one candidate line in it. The line of the pipeline sits in a structure literal, which the script does not take. The mutant was run once with ``make test-mutant_60`` before its row was committed and once after, on commit ``946fb88``, and the table gives the second run, whose unit build came from the compiler cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 18 18 8 8 5
+
+   * - Id
+     - Unit
+     - Line at draw
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Time (s)
+   * - 60
+     - btb
+     - ``sbp_btb.sv:348``
+     - control
+     - reset_value
+     - ``rsp_o.read = s3_read_q && !sweep_busy_q;``
+     - ``rsp_o.read = '0;``
+     - unit_btb
+     - killed
+     - 19
+
+Mutant 60 never reports a read, and the testbench's check of the read flag fails in cycle 260.
+
 Known limitations
 -----------------
 
