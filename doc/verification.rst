@@ -40,7 +40,7 @@ The harness
    * - APB
      - A master with setup and access phases that allows one wait state. The random tests add a random access in 5% of the free cycles: reads of ``ID``, ``VERSION``, ``CTRL``, ``CMD``, ``STATUS`` and counter words, a read of an unmapped address and a write to ``ID`` (both must answer ``pslverr``), a write of ``CTRL`` with its own value and a write of ``CMD`` with ``pstrb`` zero (both change nothing).
    * - Fetch stall
-     - ``test-top_idle`` holds ``fetch_ready_i`` low for 1,000 cycles in mid-traffic. When every transferred block has finished it reads ``STATUS`` until ``IDLE`` is set (the FTQ is full and S1 holds), waits 40 more cycles, reads ``SRAM_RD_TOTAL``, ``LOOKUP``, ``IDLE``, the five gated-cycle counters and ``STATUS``, reads them again just before the stall ends, and in the first cycle after the stall takes a block and starts an APB read.
+     - ``test-top_idle`` holds ``fetch_ready_i`` low for 1,000 cycles in mid-traffic. When every transferred block has finished it reads ``STATUS`` until ``IDLE`` is set (the FTQ is full and S1 holds), waits 40 more cycles, reads ``SRAM_RD_TOTAL``, ``LOOKUP``, ``IDLE``, the five gated-cycle counters and ``STATUS``, reads them again just before the stall ends, and in the first cycle after the stall takes a block and starts an APB read. ``test-top_btb_sweep_hints`` holds ``fetch_ready_i`` low from a cycle that it picks in each sweep until 40 cycles after the sweep ends.
    * - Sweeps
      - ``test-top_sweep`` follows ``STATUS`` through the sweep after reset and writes ``CMD.SWEEP`` in mid-traffic, reading ``UPDATE_DISCARD`` before the write and after the sweep ends.
    * - Reset
@@ -348,6 +348,9 @@ Tests
    * - ``test-top_sweep``
      - ``stride`` and ``mixed``. ``STATUS`` must show every sweep bit early in the sweep after reset and in each of two sweeps requested by ``CMD.SWEEP`` in mid-traffic, and clear them within 272 cycles of the write (256 rows and the read). ``UPDATE_DISCARD`` must rise over every sweep.
      - 10 blocks retiring during every sweep
+   * - ``test-top_btb_sweep_hints``
+     - A program that the test builds itself. Window W holds X, which ends with an always-taken conditional branch to F, 2 MiB away, and Y at offset 8, which ends with a near jump into a chain of 45 near jumps back to X. Once S3 predicts X taken, the micro-BTB cannot hold it, and it keeps Y. Fetch is held until ``STATUS`` shows the sweep after reset over. When the loop runs with X missing the micro-BTB, hitting the BTB and reading the hints of W (``has_cond`` and ``has_far``), the test writes ``CMD.SWEEP`` and holds ``fetch_ready_i`` low until 40 cycles after the sweep, so that the queue fills and S1 holds before X comes round. A write that starts as F enters S1 leaves Y, a micro-BTB hit, as the last block of W in S3 during the sweep. With fetch held from the first chain block on, the last one is X, a micro-BTB miss. Sweeps are written until three of each ending are measured, 16 at most. ``STATUS.BTB_SWEEP`` must read set exactly from the second cycle after the write for 256 cycles, at four reads around the start and the end. W must keep its hints, so ``SRAM_RD_BIM`` must rise by 1 and ``SRAM_RD_ITTAGE`` by 0 between a read during the hold and reads from the cycle after the first lookup of X after the release. The reference model places the sweeps, names the last block of W and finds that lookup, so the test fails with ``+no_ref``. On the RTL of commit ``0051a2c``, before the read flag, the test failed at its first sweep by its own check, with ``SRAM_RD_BIM`` rising by 0, and by the lockstep comparison of that read. A copy of the test that aims its first sweep at X failed there with ``SRAM_RD_ITTAGE`` rising by 3.
+     - 2 sweeps ended by Y and 2 ended by X, each measured
    * - ``test-top_idle``
      - ``mixed`` with fetch stalled for 1,000 cycles in mid-traffic. Over the quiet part of the stall ``SRAM_RD_TOTAL`` and ``LOOKUP`` must not move, ``IDLE`` and every gated-cycle counter must rise by exactly the cycles between their reads, and ``STATUS`` must show ``IDLE`` set and every clock enable low. A block must be taken in the first cycle after the stall, together with an APB read.
      -
@@ -671,7 +674,7 @@ A point is identified by its file, line, column and arm, and its count is summed
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The next three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. The last rows, with the region ``no points``, name the files that hold no coverage point at all: the packages, two property checkers without a procedural statement and ``sbp_top_sva``. The check fails when another shipped file has no point, so a file that drops out of the coverage data cannot pass unseen, and it fails when a file listed there has points. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall``, ``top_value_pause``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age`` print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall``, ``top_value_pause``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age``, and ``top_btb_sweep_hints``, print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1

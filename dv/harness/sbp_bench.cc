@@ -767,6 +767,7 @@ PhaseResult Phase::run() {
     if (spec_.stall_length > 0) idle_step(now);
     if (!spec_.sweeps.empty() || spec_.watch_first_sweep) sweep_step(now);
     if (spec_.apb_step) spec_.apb_step(now, apb_, core_.stats());
+    if (spec_.hold_fetch) core_.stall_fetch = spec_.hold_fetch(now);
     bool stalling = idle_state_ >= 1 && idle_state_ != 5;
     if (spec_.apb_traffic > 0 && !stalling && sweep_state_ == 0 && apb_.idle() &&
         static_cast<double>(rng_() % 1000000) < spec_.apb_traffic * 1000000.0) {

@@ -98,6 +98,8 @@ struct TestSpec {
   std::function<void(const Trace &, const ref::RefTop &, uint64_t)> watch;
   // Register accesses of the test's own, started in every cycle of the run before its inputs are driven
   std::function<void(uint64_t, ApbMaster &, const CoreStats &)> apb_step;
+  // Fetch held in every cycle of the run for which this returns true, asked after apb_step
+  std::function<bool(uint64_t)> hold_fetch;
 
   double min_throughput = 0;
   bool check_latency = false;

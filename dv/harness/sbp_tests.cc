@@ -3,10 +3,15 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <filesystem>
+#include <iterator>
 #include <memory>
 #include <random>
 
+#include <unistd.h>
+
 #include "ref_top.h"
+#include "sbp_apb.h"
 #include "sbp_bench.h"
 #include "sbp_regs.h"
 
@@ -335,6 +340,448 @@ Check self_target_check(std::shared_ptr<const SelfTargetWatch> watch) {
   };
 }
 
+// Window W holds X at its start and Y at offset 8. X ends with an
+// always-taken conditional branch to F, which lies outside the 1 MiB region
+// of W, so the micro-BTB drops X as soon as S3 predicts it taken. F is 2 KiB
+// further on, so that its window hint entry is not the one of W.
+constexpr uint64_t kHintWindow = 0x80010400;
+constexpr uint64_t kHintFar = kHintWindow + 0x200800;
+
+// Near jumps lead from Y back to X, one window each. The last one sits in
+// the window after W, where a lookup of X that is predicted not taken goes.
+// With 45 of them a queue of 47 blocks fills on the chain, both when fetch is
+// held from F and when it is held from the first chain block.
+constexpr unsigned kHintChain = 45;
+constexpr uint32_t kHintIterations = 600;
+
+// Sweeps planned of each ending, the least that must be measured, and the
+// attempts allowed in one run
+constexpr int kHintPlanned = 3;
+constexpr int kHintLeast = 2;
+constexpr int kHintAttempts = 16;
+
+// A sweep is busy for 256 cycles from the second cycle after its CMD write
+// completes, and fetch stays held for 40 cycles after it ends
+constexpr uint64_t kSweepCycles = 256;
+constexpr uint64_t kHintRelease = 40;
+
+// Clean loop iterations and cycles after a release before the next sweep
+constexpr int kHintClean = 5;
+constexpr uint64_t kHintSettle = 300;
+
+// The first lookup of X after a release must come within this many cycles
+constexpr uint64_t kHintMeasureLimit = 600;
+
+// Kind hints of W in the BTB, has_cond and has_far in the order of pack_hints
+constexpr uint8_t kHintsOfW = 0xA;
+
+// Counters read before the release and from the cycle after the first lookup
+// of X. Only the first two are judged. They are captured one and three cycles
+// after that lookup, and a second lookup of X two cycles after the first still
+// reads the hints that the first one read.
+const char *const kHintCounters[] = {"sram_rd_bim", "sram_rd_ittage", "sram_rd_vp",
+                                     "sram_rd_btb", "sram_rd_tage",   "lookup"};
+const int64_t kHintRule[] = {1, 0};
+
+uint32_t counter_address(const char *name) {
+  static const RegMap regs = register_map();
+  return regs.counter_addr(name);
+}
+
+struct HintProgram {
+  Trace trace;
+  uint64_t x = kHintWindow;
+  uint64_t y = kHintWindow + 16;
+  uint64_t f = kHintFar;
+  std::vector<uint64_t> chain;
+};
+
+HintProgram make_hint_program() {
+  HintProgram program;
+  Trace &trace = program.trace;
+  trace.name = "btb_sweep_hints";
+  for (unsigned n = 1; n < kHintChain; n++) program.chain.push_back(kHintWindow + 32 * (n + 1));
+  program.chain.push_back(kHintWindow + 32);
+
+  auto put = [&trace](uint64_t pc, Kind kind, uint64_t target) {
+    Inst inst;
+    inst.pc = pc;
+    inst.size = 4;
+    inst.kind = kind;
+    inst.taken = target != 0;
+    inst.target = target;
+    trace.insts.push_back(inst);
+  };
+  for (uint32_t i = 0; i < kHintIterations; i++) {
+    put(program.x, Kind::None, 0);
+    put(program.x + 4, Kind::Cond, program.f);
+    put(program.f, Kind::Jump, program.y);
+    put(program.y, Kind::None, 0);
+    put(program.y + 4, Kind::Jump, program.chain.front());
+    for (size_t n = 0; n < program.chain.size(); n++) {
+      put(program.chain[n], Kind::Jump, n + 1 < program.chain.size() ? program.chain[n + 1] : program.x);
+    }
+  }
+  trace.build_static();
+  return program;
+}
+
+enum class HintStep { Boot, Warm, Armed, Sweep, Measure, Done };
+enum class HintEnd { None, MicroHit, MicroMiss };
+
+const char *hint_end_name(HintEnd end) {
+  switch (end) {
+    case HintEnd::MicroHit: return "a micro-BTB hit";
+    case HintEnd::MicroMiss: return "a micro-BTB miss";
+    default: return "no block of W";
+  }
+}
+
+// One sweep, from its CMD write to the first lookup of X after the release
+struct HintSweep {
+  bool planned_hit = false;
+  uint64_t written = 0;
+  uint64_t release = 0;
+  uint64_t busy_first = 0;
+  uint64_t busy_last = 0;
+  uint64_t answers_read = 0;  // S3 BTB answers with hit or read set while the sweep runs
+  int blocks = 0;             // blocks of W that went from S3 while the sweep ran
+  HintEnd end = HintEnd::None;
+  const char *last = "none";
+  uint64_t last_cycle = 0;
+  uint64_t late_blocks = 0;   // blocks of W in S3 after the sweep, before the lookup of X
+  uint64_t writes = 0;        // window hint writes of W from the sweep start to the lookup of X
+  uint8_t kept = 0;           // hints of W that X read before the sweep
+  bool x_seen = false;
+  uint64_t x_cycle = 0;
+  bool x_hit = false;
+  uint8_t x_hints = 0;
+  uint64_t sent = 0;          // redirects the core had sent at the release
+  bool quiet = true;          // none sent before the judged counters were captured
+  std::vector<std::pair<uint64_t, uint32_t>> status;  // capture cycle and value
+  std::map<std::string, uint64_t> before;
+  std::map<std::string, uint64_t> after;
+  uint64_t deadline = 0;
+};
+
+struct HintWatch {
+  bool model = false;
+  HintStep step = HintStep::Boot;
+  uint64_t now = 0;
+  uint64_t sent = 0;
+  bool hold = true;
+  uint64_t poll = 0;
+
+  // The loop, from the model
+  uint64_t x_lookups = 0;
+  uint64_t x_micro_hits = 0;
+  uint64_t x_s3 = 0;
+  uint64_t x_btb_hits = 0;
+  bool x_hit = false;
+  uint8_t x_hints = 0;
+  int clean = 0;
+  uint64_t settle = 0;
+
+  // Sweeps
+  bool plan_hit = true;
+  unsigned miss_after = 0;  // chain blocks after Y before fetch is held for a sweep that X ends
+  bool write = false;
+  bool read_after = false;
+  int attempts = 0;
+  HintSweep sweep;
+  std::map<HintEnd, int> measured;
+  int voided = 0;
+  std::vector<std::string> errors;
+};
+
+// Follow the loop, the sweep and the first lookup of X after it in the model
+void hint_watch(HintWatch &watch, const HintProgram &program, const ref::RefTop &top) {
+  const ref::TopWires &wires = top.wires();
+  if (wires.in_reset) return;
+  watch.model = true;
+  const ref::PipeOut &pipe = wires.pipe;
+  const ref::PipeIn &in = wires.pipe_in;
+  const uint64_t now = watch.now;
+  const ref::Window window = ref::window_of(program.x);
+  HintSweep &sweep = watch.sweep;
+  bool following = watch.step == HintStep::Sweep || watch.step == HintStep::Measure;
+  if (wires.redirect.redirect_valid) watch.clean = 0;
+
+  // Check every S3 answer while the sweep runs
+  bool busy = wires.pwr_in.sweep_busy.btb;
+  if (following && busy) {
+    if (!sweep.busy_first) sweep.busy_first = now;
+    sweep.busy_last = now;
+    if (pipe.ctrl.s3_valid && (in.btb_rsp.hit || in.btb_rsp.read)) sweep.answers_read++;
+  }
+
+  // Blocks of W that go from S3, and the window hint writes of W
+  bool w_goes = pipe.ftq_s3_valid && ref::window_of(pipe.vp_s3_block.start_pc) == window;
+  uint64_t start = pipe.vp_s3_block.start_pc;
+  if (following && sweep.busy_first && !sweep.x_seen) {
+    if (w_goes && busy) {
+      sweep.blocks++;
+      sweep.end = pipe.ubtb_train.hit ? HintEnd::MicroHit : HintEnd::MicroMiss;
+      sweep.last = start == program.x ? "X" : start == program.y ? "Y" : "another block";
+      sweep.last_cycle = now;
+    } else if (w_goes) {
+      sweep.late_blocks++;
+    }
+    if (pipe.ubtb_train.hint_valid && ref::window_of(pipe.ubtb_train.start_pc) == window) sweep.writes++;
+  }
+  bool x_good = false;
+  if (w_goes && start == program.x) {
+    const ref::BlockPred &pred = pipe.ftq_s3_write.pred;
+    watch.x_s3++;
+    watch.x_btb_hits += in.btb_rsp.hit ? 1 : 0;
+    x_good = !watch.x_hit && watch.x_hints == kHintsOfW && in.btb_rsp.hit && pred.taken && pred.target == program.f;
+    watch.clean = x_good ? watch.clean + 1 : 0;
+  }
+  if (w_goes && start == program.y && !in.btb_rsp.hit) watch.clean = 0;
+
+  // Lookups of X and Y in S1
+  bool x_lookup = pipe.lookup.valid && pipe.lookup.pc == program.x;
+  if (x_lookup) {
+    watch.x_lookups++;
+    watch.x_micro_hits += wires.ubtb_rsp.hit ? 1 : 0;
+    watch.x_hit = wires.ubtb_rsp.hit;
+    watch.x_hints = ref::pack_hints(wires.ubtb_rsp.hints);
+    if (watch.step == HintStep::Measure && !sweep.x_seen) {
+      sweep.x_seen = true;
+      sweep.x_cycle = now;
+      sweep.x_hit = watch.x_hit;
+      sweep.x_hints = watch.x_hints;
+      watch.read_after = true;
+    }
+  }
+  if (pipe.lookup.valid && pipe.lookup.pc == program.y && !wires.ubtb_rsp.hit) watch.clean = 0;
+
+  // Arm once the loop runs clean. Y ends the sweep when the write starts as F
+  // enters S1, so that F still overrides and Y reaches S3 with the sweep
+  // running. Fetch is held from F on, and the queue fills on the chain before
+  // X comes round. X ends the sweep when fetch is held from the first chain
+  // block on, so that the queue fills just after X.
+  if (watch.step == HintStep::Warm && watch.clean >= kHintClean && now >= watch.settle) watch.step = HintStep::Armed;
+  if (watch.step != HintStep::Armed) return;
+  uint64_t before_hold = watch.miss_after == 0 ? program.y : program.chain[watch.miss_after - 1];
+  bool fire = watch.plan_hit ? x_good && pipe.ftq_s3_override
+                             : pipe.lookup.valid && pipe.lookup.pc == before_hold && wires.ubtb_rsp.hit;
+  if (!fire) return;
+  sweep = HintSweep{};
+  sweep.planned_hit = watch.plan_hit;
+  sweep.kept = watch.x_hints;
+  watch.hold = true;
+  watch.write = true;
+  watch.step = HintStep::Sweep;
+}
+
+// Judge a counter read after the first lookup of X, in the cycle it arrives,
+// so that a run the lockstep comparison stops in that cycle still reports it
+void hint_judge(HintWatch &watch, size_t index) {
+  HintSweep &sweep = watch.sweep;
+  const char *name = kHintCounters[index];
+  if (watch.sent != sweep.sent) sweep.quiet = false;
+  if (sweep.x_hit || !sweep.quiet || sweep.late_blocks > 0 || !sweep.before.count(name)) return;
+  int64_t rise = static_cast<uint32_t>(sweep.after[name] - sweep.before[name]);
+  if (rise == kHintRule[index]) return;
+  watch.errors.push_back("sweep " + std::to_string(watch.attempts + 1) + " ended by " + sweep.last + ", " +
+                         hint_end_name(sweep.end) + ": " + name + " rose by " + std::to_string(rise) +
+                         " over the first lookup of X, at cycle " + std::to_string(sweep.x_cycle) +
+                         ", and the kept hints of W give " + std::to_string(kHintRule[index]));
+  printf("  %s\n", watch.errors.back().c_str());
+}
+
+// Report one sweep and plan the next
+void hint_finish(HintWatch &watch) {
+  HintSweep &sweep = watch.sweep;
+  auto rise = [&sweep](const char *name) -> int64_t {
+    if (!sweep.before.count(name) || !sweep.after.count(name)) return -1;
+    return static_cast<uint32_t>(sweep.after[name] - sweep.before[name]);
+  };
+  watch.attempts++;
+  std::string label = "sweep " + std::to_string(watch.attempts);
+  printf("  %s: written at cycle %" PRIu64 ", BTB busy in cycles %" PRIu64 " to %" PRIu64
+         ", blocks of W in S3 during it %d, the last %s (%s) at cycle %" PRIu64 ", fetch released at cycle %" PRIu64
+         "\n",
+         label.c_str(), sweep.written, sweep.busy_first, sweep.busy_last, sweep.blocks, sweep.last,
+         hint_end_name(sweep.end), sweep.last_cycle, sweep.release);
+  std::string reasons;
+  auto reason = [&reasons](bool bad, const std::string &text) {
+    if (bad) reasons += (reasons.empty() ? "" : ", ") + text;
+  };
+  reason(!sweep.x_seen, "X was not looked up within " + std::to_string(kHintMeasureLimit) + " cycles of the release");
+  reason(sweep.x_hit, "X hit the micro-BTB");
+  reason(!sweep.quiet, "a redirect was sent before the judged counters were captured");
+  reason(sweep.late_blocks > 0, "a block of W went from S3 after the sweep, before the lookup of X");
+  reason(sweep.before.size() + sweep.after.size() < 2 * std::size(kHintCounters), "a counter was not read");
+  if (!reasons.empty()) {
+    watch.voided++;
+    printf("  %s: not measured (%s)\n", label.c_str(), reasons.c_str());
+  } else {
+    watch.measured[sweep.end]++;
+    printf("  %s: X looked up at cycle %" PRIu64 " with hints %x (%x before the sweep), SRAM_RD_BIM +%" PRId64
+           " (rule 1), SRAM_RD_ITTAGE +%" PRId64 " (rule 0); reported only: SRAM_RD_VP +%" PRId64
+           ", SRAM_RD_BTB +%" PRId64 ", SRAM_RD_TAGE +%" PRId64 ", LOOKUP +%" PRId64 "\n",
+           label.c_str(), sweep.x_cycle, sweep.x_hints, sweep.kept, rise("sram_rd_bim"), rise("sram_rd_ittage"),
+           rise("sram_rd_vp"), rise("sram_rd_btb"), rise("sram_rd_tage"), rise("lookup"));
+  }
+
+  // Check the sweep in the model
+  auto model_error = [&watch, &label](bool bad, const std::string &text) {
+    if (bad) watch.errors.push_back(label + ": " + text);
+  };
+  model_error(sweep.busy_first != sweep.written + 2 || sweep.busy_last + 1 != sweep.busy_first + kSweepCycles,
+              "the model's BTB sweep did not run for 256 cycles from the second cycle after the write");
+  model_error(sweep.answers_read > 0,
+              std::to_string(sweep.answers_read) + " S3 BTB answers of the model hit or had read set during the sweep");
+  model_error(sweep.writes > 0, "the model wrote the window hints of W between the sweep start and the lookup of X");
+  model_error(sweep.x_seen && sweep.x_hints != sweep.kept,
+              "X read hints " + hex(sweep.x_hints) + " after the sweep instead of the kept " + hex(sweep.kept));
+  fflush(stdout);
+
+  // Aim the next sweep at the ending that has fewer. Fetch is held one block
+  // later after a sweep meant for X that no block of W ended.
+  int hits = watch.measured[HintEnd::MicroHit];
+  int misses = watch.measured[HintEnd::MicroMiss];
+  if (!sweep.planned_hit && sweep.end == HintEnd::None && watch.miss_after + 1 < kHintChain) watch.miss_after++;
+  watch.plan_hit = hits < misses || (hits == misses && !sweep.planned_hit);
+  watch.clean = 0;
+  watch.settle = watch.now + kHintSettle;
+  bool enough = hits >= kHintPlanned && misses >= kHintPlanned;
+  watch.step = enough || watch.attempts >= kHintAttempts ? HintStep::Done : HintStep::Warm;
+}
+
+// Register accesses and the fetch hold, before the inputs of each cycle
+void hint_step(HintWatch &watch, uint64_t now, ApbMaster &apb, const CoreStats &core) {
+  watch.now = now;
+  watch.sent = core.be_sent + core.pd_sent;
+  HintSweep &sweep = watch.sweep;
+  HintWatch *shared = &watch;
+
+  // Hold fetch until the sweep after reset has ended
+  if (watch.step == HintStep::Boot) {
+    if (!apb.idle() || now < watch.poll) return;
+    watch.poll = ~0ull;
+    apb.read(SBP_STATUS, [shared](uint32_t data, bool error) {
+      if (error) shared->errors.push_back("STATUS read answered with PSLVERR");
+      if (data & SBP_STATUS_SWEEP_MASK) {
+        shared->poll = shared->now + 8;
+        return;
+      }
+      printf("  STATUS shows the sweep after reset over at cycle %" PRIu64 ", fetch released\n", shared->now - 1);
+      shared->hold = false;
+      shared->step = HintStep::Warm;
+      shared->settle = shared->now + kHintSettle;
+    });
+    return;
+  }
+
+  // Write the sweep, read STATUS around its start and end, and read the
+  // counters once it is over
+  if (watch.step == HintStep::Sweep) {
+    if (watch.write && apb.idle()) {
+      watch.write = false;
+      apb.write(SBP_CMD, SBP_CMD_SWEEP, [shared](uint32_t, bool error) {
+        if (error) shared->errors.push_back("CMD write answered with PSLVERR");
+        shared->sweep.written = shared->now;
+        shared->sweep.release = shared->now + 2 + kSweepCycles + kHintRelease;
+      });
+    }
+    if (!sweep.written || !apb.idle()) return;
+    uint64_t since = now - sweep.written;
+    if (since == 1 || since == 3 || since == kSweepCycles + 1 || since == kSweepCycles + 3) {
+      apb.read(SBP_STATUS, [shared](uint32_t data, bool error) {
+        if (error) shared->errors.push_back("STATUS read answered with PSLVERR");
+        shared->sweep.status.push_back({shared->now - 1, data});
+      });
+    }
+    if (since == kSweepCycles + 6) {
+      for (const char *name : kHintCounters) {
+        apb.read(counter_address(name), [shared, name](uint32_t data, bool error) {
+          if (error) shared->errors.push_back(std::string(name) + " read answered with PSLVERR");
+          shared->sweep.before[name] = data;
+        });
+      }
+    }
+    if (now < sweep.release) return;
+
+    // BTB_SWEEP is set from the second cycle after the write, for 256 cycles
+    for (const auto &[captured, data] : sweep.status) {
+      bool want = captured >= sweep.written + 2 && captured < sweep.written + 2 + kSweepCycles;
+      if (((data & SBP_STATUS_BTB_SWEEP) != 0) != want) {
+        watch.errors.push_back("STATUS " + hex(data) + " captured " + std::to_string(captured - sweep.written) +
+                               " cycles after the CMD.SWEEP write, BTB_SWEEP should be " + (want ? "set" : "clear"));
+      }
+    }
+    if (sweep.status.size() != 4) watch.errors.push_back("STATUS was not read four times around a sweep");
+    watch.hold = false;
+    sweep.sent = watch.sent;
+    sweep.deadline = now + kHintMeasureLimit;
+    watch.step = HintStep::Measure;
+    return;
+  }
+
+  // Read the counters from the cycle after the first lookup of X
+  if (watch.step == HintStep::Measure) {
+    if (watch.read_after && apb.idle()) {
+      watch.read_after = false;
+      for (size_t index = 0; index < std::size(kHintCounters); index++) {
+        const char *name = kHintCounters[index];
+        apb.read(counter_address(name), [shared, name, index](uint32_t data, bool error) {
+          if (error) shared->errors.push_back(std::string(name) + " read answered with PSLVERR");
+          shared->sweep.after[name] = data;
+          if (index < std::size(kHintRule)) hint_judge(*shared, index);
+          if (index + 1 == std::size(kHintCounters)) hint_finish(*shared);
+        });
+      }
+    } else if (!sweep.x_seen && now > sweep.deadline) {
+      hint_finish(watch);
+    }
+  }
+}
+
+Check hint_check(std::shared_ptr<const HintWatch> watch) {
+  return [watch](const Trace &, const std::vector<PhaseResult> &, const Fail &fail) {
+    if (!watch->model) {
+      fail("the reference model did not run (+no_ref), so no sweep was placed");
+      return;
+    }
+    auto measured = [&watch](HintEnd end) {
+      auto found = watch->measured.find(end);
+      return found == watch->measured.end() ? 0 : found->second;
+    };
+    printf("  X: %" PRIu64 " lookups, %" PRIu64 " of them micro-BTB hits, %" PRIu64 " BTB hits in %" PRIu64
+           " blocks in S3\n",
+           watch->x_lookups, watch->x_micro_hits, watch->x_btb_hits, watch->x_s3);
+    printf("  sweeps measured: %d ended by a block of W with a micro-BTB hit, %d by one with a miss, %d with no block "
+           "of W; %d not measured, %d written (at least %d of each of the first two)\n",
+           measured(HintEnd::MicroHit), measured(HintEnd::MicroMiss), measured(HintEnd::None), watch->voided,
+           watch->attempts, kHintLeast);
+    for (const std::string &error : watch->errors) fail(error);
+    if (watch->step != HintStep::Done) fail("the trace ended before the planned sweeps were measured");
+    if (measured(HintEnd::MicroHit) < kHintLeast) {
+      fail("fewer than " + std::to_string(kHintLeast) + " measured sweeps ended with a micro-BTB hit");
+    }
+    if (measured(HintEnd::MicroMiss) < kHintLeast) {
+      fail("fewer than " + std::to_string(kHintLeast) + " measured sweeps ended with a micro-BTB miss");
+    }
+  };
+}
+
+// Write a generated program to a trace file of its own and remove it after the check
+void use_program(TestSpec &spec, const Trace &trace) {
+  const std::filesystem::path folder =
+      std::filesystem::temp_directory_path() / ("sbp_" + trace.name + "_" + std::to_string(getpid()));
+  std::filesystem::create_directories(folder);
+  const std::string path = (folder / (trace.name + ".trace")).string();
+  if (!trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
+  spec.programs = {path};
+  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
+    std::error_code ignored;
+    std::filesystem::remove_all(folder, ignored);
+  });
+}
+
 // A random but fixed core for one seed
 void random_core(uint64_t seed, TestSpec &spec) {
   std::mt19937_64 rng(seed * 0x2545f4914f6cdd1dull);
@@ -371,7 +818,8 @@ std::vector<std::string> test_names() {
           "top_gating_loop_exit", "top_gating_ubtb_overflow", "top_idle",          "top_idle_forced",      "top_sweep",
           "top_tage_useful",
           "top_random_1",         "top_random_2",          "top_random_3",         "top_random_4",
-          "top_redirect_race",    "top_value_rename_early", "top_redirect_waiting", "top_ret_no_stack"};
+          "top_redirect_race",    "top_value_rename_early", "top_redirect_waiting", "top_ret_no_stack",
+          "top_btb_sweep_hints"};
 }
 
 bool find_test(const std::string &name, TestSpec &spec) {
@@ -404,6 +852,28 @@ bool find_test(const std::string &name, TestSpec &spec) {
         if (applied != sent) fail("a redirect sent to the block on the fetch port was not applied to it");
       }
     });
+    return true;
+  }
+  // Window hints of the micro-BTB kept over BTB sweeps that a block of W ends,
+  // one that hit the micro-BTB in S1 and one that missed it
+  if (name == "top_btb_sweep_hints") {
+    auto program = std::make_shared<HintProgram>(make_hint_program());
+    auto watch = std::make_shared<HintWatch>();
+    use_program(spec, program->trace);
+    spec.seed = 58;
+    core.fetch_ready = 1.0;
+    core.commit_stall = 0;
+    core.extra_redirect = 0;
+    core.resolve_min = 4;
+    core.resolve_max = 8;
+    spec.watch = [watch, program](const Trace &, const ref::RefTop &top, uint64_t) {
+      hint_watch(*watch, *program, top);
+    };
+    spec.apb_step = [watch](uint64_t now, ApbMaster &apb, const CoreStats &stats) {
+      hint_step(*watch, now, apb, stats);
+    };
+    spec.hold_fetch = [watch](uint64_t) { return watch->hold; };
+    spec.checks.insert(spec.checks.begin(), hint_check(watch));
     return true;
   }
   if (name == "top_zero_bubble") {

@@ -36,6 +36,7 @@ HARNESS_TESTS += top_value_index
 HARNESS_TESTS += top_redirect_waiting
 HARNESS_TESTS += top_ret_no_stack
 HARNESS_TESTS += top_value_wide_age
+HARNESS_TESTS += top_btb_sweep_hints
 include dv/harness/value_tests.mk
 
 # The tests that measure a stated target judge the design alone, so that a

@@ -65,6 +65,7 @@ void RefBtb::evaluate_s3() {
   rsp_ = BtbRsp{};
   meta_ = BtbMeta{};
   if (!s3_.read || sweep_.busy()) return;
+  rsp_.read = true;
 
   // Tag match, lowest way first
   uint16_t tag = tag_of(s3_.pc);

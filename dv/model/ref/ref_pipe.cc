@@ -273,7 +273,7 @@ PipeOut RefPipe::evaluate(const PipeIn &in) const {
     } else if (!s3_.ubtb_hit) {
       train.hints = unpack_hints(0xF);
     }
-    train.hint_valid = s3_.en.btb;
+    train.hint_valid = in.btb_rsp.read;
   }
   if (redirect && in.redirect.src == RedirectSrc::Predecode) {
     train.drop = true;
@@ -321,7 +321,6 @@ void RefPipe::clock(const PipeIn &in, const PipeOut &out) {
     s2_.pred = in.ubtb_rsp.pred;
     s2_.ubtb_hit = in.ubtb_rsp.hit;
     s2_.ubtb_entry = in.ubtb_rsp.entry;
-    s2_.en = out.lookup.en;
   }
 
   boot_ = false;

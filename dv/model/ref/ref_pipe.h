@@ -74,7 +74,6 @@ class RefPipe {
     BlockPred pred;
     bool ubtb_hit = false;
     uint8_t ubtb_entry = 0;
-    LookupEn en;
   };
 
   struct Final {

@@ -442,6 +442,7 @@ struct TgtEntry {
 };
 
 struct BtbRsp {
+  bool read = false;
   bool hit = false;
   uint8_t way = 0;
   Hints hints;
