@@ -235,7 +235,7 @@ The statuses come from the CI run of commit ``03d31c1`` (``bash .ci/run``), whic
      - ``unit_vp`` (``stalestop`` scenario, which fails on the RTL of ``88a9634`` with a release one stride short, and ``stalestall`` scenario with a commit stall of 3,000 cycles after a drop), ``top_value_stale_drop`` and ``top_value_stale_stall``
      - Fixed. Passes in CI. ``top_value_stale_drop`` fails on the RTL of ``88a9634`` with a wrong value used by the fifth load and its value flush. ``unit_vp``'s ``stalestall`` and ``top_value_stale_stall`` pass on that RTL too, because its marks have no timer, and they guard the rule against one.
    * - DR-34
-     - A window holds X, a block with a far conditional that the micro-BTB never holds, and Y, a micro-BTB-resident jump at offset 8. ``CMD.SWEEP`` is written while the loop runs, and the last block of the window in S3 during the sweep is Y. The pipeline wrote the window hints from its S1 enable alone, so Y's forced miss wrote 0 and X's next micro-BTB miss read no bimodal table. When the last block missed the micro-BTB instead, the window got all ones and its next miss read every table.
+     - A window holds X, a block whose taken conditional has a far target, so that the micro-BTB drops it once S3 predicts it taken, and Y, a micro-BTB-resident jump at offset 8. ``CMD.SWEEP`` is written while the loop runs, and the last block of the window in S3 during the sweep is Y. The pipeline wrote the window hints from its S1 enable alone, so Y's forced miss wrote 0 and X's next micro-BTB miss read no bimodal table. When the last block missed the micro-BTB instead, the window got all ones and its next miss read every table.
      - medium
      - The BTB's S3 answer carries a read flag, clear when no macro was read or a sweep forced the miss, and the pipeline writes the window hints only when it is set. The micro-BTB chapter (Window hints) and the BTB chapter (Sweep) state the rule.
      - ``top_btb_sweep_hints`` (three sweeps ended by each kind of block, which fails on the RTL of ``0051a2c`` by its own bimodal read count and by the lockstep comparison), ``unit_pipe`` (``sweep_hints`` scenario), ``unit_btb`` (read flag of every answer, with sweeps that meet blocks read before them), mutant 60
