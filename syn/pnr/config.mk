@@ -49,3 +49,9 @@ export CORE_AREA           = 2 2 126.5 259
 export MACRO_PLACEMENT_TCL = $(SBP_PNR_DIR)/btb_macros.tcl
 export IO_PLACER_H         = M4 M6
 endif
+
+# Let the pipeline's hold repair insert buffers up to 40 % of its instances
+# (see tree_timing.tcl)
+ifeq ($(SBP_TOP),sbp_pipe)
+export SBP_HOLD_BUFFER_PERCENT = 40
+endif

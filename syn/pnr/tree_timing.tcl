@@ -14,3 +14,15 @@ unset_input_delay -clock clk_i [all_inputs -no_clocks]
 unset_output_delay -clock clk_i [all_outputs]
 unset_path_exceptions -from [get_clocks clk_core]
 unset_path_exceptions -to [get_clocks clk_core]
+
+# Let the hold repair insert more buffers where a unit asks for it
+# The flow stops the repair at 20 % of the instances. sbp_pipe has about 400
+# output ports for 5,300 cells, and each output path needs two or three hold
+# buffers against clk_core, so its repair reached that limit with hold met but
+# short of the margin.
+if { [info exists ::env(SBP_HOLD_BUFFER_PERCENT)] && $::env(SBP_HOLD_BUFFER_PERCENT) != "" } {
+  rename repair_timing_helper sbp_flow_repair_timing_helper
+  proc repair_timing_helper { args } {
+    sbp_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(SBP_HOLD_BUFFER_PERCENT)
+  }
+}
