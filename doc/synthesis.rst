@@ -334,6 +334,8 @@ Every run below passed with 87,985 cycles and 18,320 update records compared and
    ``pwr_filter``, "``47c9c1d``, netlist of ``88a9634``", "115,949", 194, 633, "2,245", Pass, 9
    ``upd``, "``1711ea3``, netlist of ``88a9634``", "143,047", 265, 595, "2,920", Pass, 11
    ``vp_trainq``, "``2ab6da4``, netlist of ``1711ea3``", "34,407", 42, 173, 768, Pass, 9
+   ``pipe``, ``1fd6bc2``, "4,578", 22, 219, 581, Pass, 14
+   ``btb``, ``1fd6bc2``, "9,735", 31, 163, 589, Pass, 11
 
 Current figures
 ---------------
@@ -475,6 +477,8 @@ Layout figures
 
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
+The second run of ``make pnr-pipe``, on commit ``1fd6bc2`` with the BTB answer's read flag and the port delays against ``clk_core``, fails in CTS. The hold repair found 409 endpoints with hold violations, the worst -34.3 ps, every one of them an output port (``ubtb_train_o``, ``ctrl_o``, ``lookup_o``, ``ftq_alloc_o`` and ``vp_s3_block_o`` among them). It had met hold at zero slack after 1,079 buffers and stopped on the flow's buffer limit (``RSZ-0060``) after 1,111 buffers with 19.6 ps, short of the 50 ps margin. The limit is 20 % of the instances, and a unit of 5,300 cells with about 400 output ports needs two or three buffers on each output path against the 270 ps of ``clk_core``. ``syn/pnr/tree_timing.tcl`` therefore passes ``-max_buffer_percent`` to the flow's hold repair when ``SBP_HOLD_BUFFER_PERCENT`` is set, and ``syn/pnr/config.mk`` sets it to 40 for ``sbp_pipe`` alone. Run again on the placed design of that run, the CTS step inserted 1,135 buffers and met the 50 ps margin (50.1 ps), which is only a check of the setting, because the third run lays out the unit from synthesis.
+
 ``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue. The flow has since kept eight free tracks on each side of ``clk_i`` (``PRE_IO_PLACEMENT_TCL`` in `Layout flow`_), which the runs of ``sbp_tage`` and ``sbp_btb`` on ``b4abde4`` and ``18392c5`` used.
 
 The third run of ``make pnr-ittage``, on commit ``771aeb0`` with the core clock latency of 270 ps and the free tracks at ``clk_i``, routed every net with no router DRC violation and meets setup with 1,517.2 ps at WC (1,675.7 ps at BC), but it misses hold at BC by 5.3 ps on the output ``meta_o[3]``, and it is listed as a known issue. The path runs from the flop ``meta_o[3]`` through an inverter and the output buffer to the port. The unit's tree reaches that flop 79.7 ps after the clock pin at BC, against the 270 ps of ``clk_core``, so the output needs 190 ps of hold delay that a neighbour with the unit's own tree would not ask for (see `Layout flow`_). The hold repair of CTS inserted 125 buffers and that of the global route 26 more, both with the flow's 20 ps margin, and the detailed route then took the margin of this path below zero. The run took 18 s for synthesis, 36 s for the floorplan, 225 s for placement, 83 s for CTS, 1,194 s for routing and 99 s for the finish on four cores, with a peak of 4.2 GB, and the unit has 6,128 cells and 3 macros.
@@ -502,6 +506,8 @@ The third run of ``make pnr-btb``, the first on the unit's own floorplan (see `F
 In the run, the hold repair of CTS found 1,485 endpoints and inserted 3,317 buffers. The global route ended with no overflow, using 11.3 % of the routing resources, and the repair after it inserted 13 more hold buffers and no slew buffer. The detailed router went from 2,231 violations after its first iteration to 161, 69 and none. The unit routed every net, and its worst slacks are 948.5 ps setup at WC (from the flop ``sweep_busy_o`` to the output ``rsp_o[65]``), 41.3 ps hold at BC (from ``sweep_row_q[0]`` to the address of a bank macro), 1,237.6 ps recovery at WC (``rst_ni`` to ``sweep_busy_o``) and 251.0 ps removal at BC (``rst_ni`` to ``s3_line_q[19]``). Setup at BC has 1,556.6 ps and hold at WC 104.4 ps. It has 17,363 cells and 6 macros, against 9,759 cells as synthesized, because the flow added 3,628 port buffers and 3,330 hold buffers. The run took 20 s for synthesis, 44 s for the floorplan, 540 s for placement, 139 s for CTS, 1,710 s for routing, 144 s for the finish and 15 s for the report on four cores, 43.6 minutes in all, with a peak of 12.2 GB in the detailed router.
 
 On this die the unit's clock tree reaches its flops about 153 ps after the clock pin at BC (``sweep_row_q[0]`` at 152.9 ps) and its bank macros at 183.1 ps, well before the 270 ps of ``clk_core``, which was taken from a flop of the BTB on the earlier die. Its outputs therefore needed hold buffers (the worst output path, to ``bank_rdata_o[794]``, has 47.4 ps), and the BC hold slack of its input paths is optimistic by about 117 ps (see `Layout flow`_).
+
+The fourth run of ``make pnr-btb``, on commit ``1fd6bc2``, laid out the RTL with the BTB answer's read flag on the same floorplan and is the first run judged by the full rule (see `Pass criteria`_). It passes. The hold repair of CTS found 1,524 endpoints and inserted 3,580 buffers, and the detailed router went from 2,269 violations after its first iteration to 237, 123 and none. The unit routed every net, and its worst slacks are 1,055.3 ps setup at WC (from ``s3_tag_q[7]`` to the output ``rsp_o[85]``), 1,562.0 ps setup at BC, 105.3 ps hold at WC, 35.2 ps hold at BC (from ``sweep_busy_o`` to a bank macro), 1,210.3 ps recovery at WC, 1,693.6 ps recovery at BC, 236.2 ps removal at WC and 258.0 ps removal at BC. It has 17,637 cells and 6 macros. The run took 33 s for synthesis, 70 s for the floorplan, 677 s for placement, 302 s for CTS, 2,539 s for routing, 365 s for the finish and 45 s for the report on four cores, beside a CI run on two others for part of it, with a peak of 12.2 GB.
 
 ``make pnr-pwr`` on commit ``18392c5`` has no result. Its die is about 85 um on a side (17,096 cells after CTS, no macro). The hold repair in CTS found no violation, and the global route had no overflow. The detailed router left 4,942 violations after its first iteration and 779 after its second, and the run was stopped in the third, 35 minutes into routing and 42 minutes after the run started, to free the machine. It is the unit's first attempt.
 
