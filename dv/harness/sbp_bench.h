@@ -111,6 +111,9 @@ struct TestSpec {
 bool find_test(const std::string &name, TestSpec &spec);
 std::vector<std::string> test_names();
 
+// Write a generated program to a trace file of its own and remove it after the check
+void use_program(TestSpec &spec, const Trace &trace, const std::string &name);
+
 // Tests of the value predictor's wide way and set holds
 bool find_value_test(const std::string &name, TestSpec &spec);
 std::vector<std::string> value_test_names();

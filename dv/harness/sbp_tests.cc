@@ -3,12 +3,9 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
-#include <filesystem>
 #include <iterator>
 #include <memory>
 #include <random>
-
-#include <unistd.h>
 
 #include "ref_top.h"
 #include "sbp_apb.h"
@@ -768,19 +765,6 @@ Check hint_check(std::shared_ptr<const HintWatch> watch) {
   };
 }
 
-// Write a generated program to a trace file of its own and remove it after the check
-void use_program(TestSpec &spec, const Trace &trace) {
-  const std::filesystem::path folder =
-      std::filesystem::temp_directory_path() / ("sbp_" + trace.name + "_" + std::to_string(getpid()));
-  std::filesystem::create_directories(folder);
-  const std::string path = (folder / (trace.name + ".trace")).string();
-  if (!trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
-  spec.programs = {path};
-  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
-    std::error_code ignored;
-    std::filesystem::remove_all(folder, ignored);
-  });
-}
 
 // A random but fixed core for one seed
 void random_core(uint64_t seed, TestSpec &spec) {
@@ -859,7 +843,7 @@ bool find_test(const std::string &name, TestSpec &spec) {
   if (name == "top_btb_sweep_hints") {
     auto program = std::make_shared<HintProgram>(make_hint_program());
     auto watch = std::make_shared<HintWatch>();
-    use_program(spec, program->trace);
+    use_program(spec, program->trace, program->trace.name);
     spec.seed = 58;
     core.fetch_ready = 1.0;
     core.commit_stall = 0;

@@ -1869,19 +1869,6 @@ void check_no_wrong(const std::vector<uint64_t> &loads, const Trace &trace, cons
   }
 }
 
-// Write a generated program to a trace file of its own and remove it after the check
-void use_program(TestSpec &spec, const Trace &trace, const std::string &name) {
-  const std::filesystem::path folder =
-      std::filesystem::temp_directory_path() / ("sbp_" + name + "_" + std::to_string(getpid()));
-  std::filesystem::create_directories(folder);
-  const std::string path = (folder / (name + ".trace")).string();
-  if (!trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
-  spec.programs = {path};
-  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
-    std::error_code ignored;
-    std::filesystem::remove_all(folder, ignored);
-  });
-}
 
 struct DropWatch {
   bool model = false;
@@ -2316,6 +2303,20 @@ void add_stale_stall(TestSpec &spec) {
 }
 
 }  // namespace
+
+// Write a generated program to a trace file of its own and remove it after the check
+void use_program(TestSpec &spec, const Trace &trace, const std::string &name) {
+  const std::filesystem::path folder =
+      std::filesystem::temp_directory_path() / ("sbp_" + name + "_" + std::to_string(getpid()));
+  std::filesystem::create_directories(folder);
+  const std::string path = (folder / (name + ".trace")).string();
+  if (!trace.save(path)) printf("ERROR cannot write %s\n", path.c_str());
+  spec.programs = {path};
+  spec.checks.push_back([folder](const Trace &, const std::vector<PhaseResult> &, const Fail &) {
+    std::error_code ignored;
+    std::filesystem::remove_all(folder, ignored);
+  });
+}
 
 bool find_value_test(const std::string &name, TestSpec &spec) {
   if (name == "top_value_wide_swap") {

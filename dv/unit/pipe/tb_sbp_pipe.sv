@@ -1199,12 +1199,9 @@ module tb_sbp_pipe;
     if (alias_unread != 0) fail("the loop window read with the hints of the window 32 KiB away");
   endtask
 
-  // Code larger than the micro-BTB reads by window hints
-  task automatic test_many_windows();
+  // 256 windows of conditionals, loads and empty ones, and a jump back
+  task automatic load_many_windows(input va_t base);
     window_desc_t desc;
-    va_t          base;
-    real          ratio;
-    base = va_t'(48'h40000);
     program_q.delete();
     for (int k = 0; k < 256; k++) begin
       desc = '0;
@@ -1213,6 +1210,14 @@ module tb_sbp_pipe;
       else if (k % 4 == 1) desc.has_load = 1'b1;
       program_q[window_of(base)+43'(k)] = desc;
     end
+  endtask
+
+  // Code larger than the micro-BTB reads by window hints
+  task automatic test_many_windows();
+    va_t base;
+    real ratio;
+    base = va_t'(48'h40000);
+    load_many_windows(base);
     start_test("many_windows", base, 1'b1);
     watch_pc = base;
     run_lookups(600);
@@ -1233,17 +1238,9 @@ module tb_sbp_pipe;
 
   // Blocks answered during a BTB sweep leave the window hints as they were
   task automatic test_sweep_hints();
-    window_desc_t desc;
-    va_t          base;
+    va_t base;
     base = va_t'(48'h70000);
-    program_q.delete();
-    for (int k = 0; k < 256; k++) begin
-      desc = '0;
-      if (k == 255) desc.slot[0] = make_cfi(4'd0, CFI_JUMP, 1'b0, base, DIR_TAKEN);
-      else if (k % 2 == 0) desc.slot[0] = make_cfi(4'd3, CFI_COND, 1'b1, base, DIR_NOT_TAKEN);
-      else if (k % 4 == 1) desc.has_load = 1'b1;
-      program_q[window_of(base)+43'(k)] = desc;
-    end
+    load_many_windows(base);
     start_test("sweep_hints", base, 1'b1);
     run_lookups(600);
     clear_counts();
