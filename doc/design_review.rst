@@ -30,7 +30,7 @@ Tests are named as ``make list-tests`` prints them, and you run one with ``make 
    * - No covering test
      - No test or proof checks the case.
 
-The statuses come from the CI run of commit ``03d31c1`` (``bash .ci/run``), which ended with ``247 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set quoted in the rows (reads, mispredictions and dropped updates) come from the same CI run, as printed by ``make test-top_power_reads`` and ``make test-top_power_mispredict``. The other figures come from the chapters that the rows name. Rows that name ``make synth`` give the slacks of the run on ``98f00b6`` after the floorplan repair, with a worst setup slack of 329.6 ps and no class under 300 ps (see :doc:`synthesis`). ``make synth`` on ``2ab6da4``, which has the stale bits of DR-33, also passes, with a worst setup slack of 381.6 ps and no class under 300 ps.
+The statuses come from the CI run of commit ``c37a941`` (``bash .ci/run``), which ended with ``249 passed, 0 failed`` with no test listed in ``dv/known_failures.txt``. The figures of the workload set quoted in the rows (reads, mispredictions and dropped updates) come from the same CI run, as printed by ``make test-top_power_reads`` and ``make test-top_power_mispredict``. The other figures come from the chapters that the rows name. Rows that name ``make synth`` give the slacks of the run on ``98f00b6`` after the floorplan repair, with a worst setup slack of 329.6 ps and no class under 300 ps (see :doc:`synthesis`). ``make synth`` on ``2ab6da4``, which has the stale bits of DR-33, and on ``1fd6bc2``, which has the read flag of DR-34, also pass, each with a worst setup slack of 381.6 ps and no class under 300 ps.
 
 .. list-table::
    :header-rows: 1
@@ -239,4 +239,4 @@ The statuses come from the CI run of commit ``03d31c1`` (``bash .ci/run``), whic
      - medium
      - The BTB's S3 answer carries a read flag, clear when no macro was read or a sweep forced the miss, and the pipeline writes the window hints only when it is set. The micro-BTB chapter (Window hints) and the BTB chapter (Sweep) state the rule.
      - ``top_btb_sweep_hints`` (three sweeps ended by each kind of block, which fails on the RTL of ``0051a2c`` by its own bimodal read count and by the lockstep comparison), ``unit_pipe`` (``sweep_hints`` scenario), ``unit_btb`` (read flag of every answer, with sweeps that meet blocks read before them), mutant 60
-     - Fixed.
+     - Fixed. Passes in CI.

@@ -204,7 +204,7 @@ Layout flow
 
 ``syn/pnr/constraint.sdc`` has the clock, driving cell, load and reset false path of the synthesis constraints. It gives every port the same budget, 600 ps maximum and 100 ps minimum, twice: against the ideal clock ``clk_i`` and against a virtual clock ``clk_core`` of the same period with a source latency of 270 ps. The flops of the surrounding core hang on the same clock tree as the unit's own, so once the tree exists they see its insertion delay too. Against the ideal clock, every input would need a tree's worth of hold buffers that a real neighbour does not impose, and this is what stopped ``make pnr-ittage`` in CTS (see `Layout figures`_).
 
-One figure serves every unit, and the flow repairs hold at both corners against it. The first figure, 118 ps, was the clock latency at a table macro of ``sbp_ittage`` at BC. The CTS runs since then reached the flops and macros much later: ``sbp_btb`` reached its table macros 159 ps to 165 ps and a flop 271 ps after the clock pin at BC (232 ps and 378 ps at WC), and the CTS report of ``sbp_tage`` gives 410 ps at a table macro. Against 118 ps, ``make pnr-tage`` stopped in CTS on the buffer limit and ``make pnr-btb`` needed 3,032 hold buffers. The figure is now 270 ps, the insertion delay of that ``sbp_btb`` flop at BC. For a unit whose tree is faster than that, the BC hold slack of its input paths is optimistic by the difference, and its outputs need hold buffers instead. A figure that follows each corner would need the port delays referred to a pin of the tree, which the flow's constraints do not carry. The run of ``sbp_ittage`` on ``0d736ec`` used the earlier 118 ps, and the run of ``sbp_pipe`` was made before the ports were timed against ``clk_core`` at all, so ``sbp_pipe`` has not been checked against the present figure.
+One figure serves every unit, and the flow repairs hold at both corners against it. The first figure, 118 ps, was the clock latency at a table macro of ``sbp_ittage`` at BC. The CTS runs since then reached the flops and macros much later: ``sbp_btb`` reached its table macros 159 ps to 165 ps and a flop 271 ps after the clock pin at BC (232 ps and 378 ps at WC), and the CTS report of ``sbp_tage`` gives 410 ps at a table macro. Against 118 ps, ``make pnr-tage`` stopped in CTS on the buffer limit and ``make pnr-btb`` needed 3,032 hold buffers. The figure is now 270 ps, the insertion delay of that ``sbp_btb`` flop at BC. For a unit whose tree is faster than that, the BC hold slack of its input paths is optimistic by the difference, and its outputs need hold buffers instead. A figure that follows each corner would need the port delays referred to a pin of the tree, which the flow's constraints do not carry. The run of ``sbp_ittage`` on ``0d736ec`` used the earlier 118 ps, and the first run of ``sbp_pipe``, on ``c53638f``, was made before the ports were timed against ``clk_core`` at all. Its third run, on ``5dc6fb8``, is timed against the present figure.
 
 Until CTS, every path of ``clk_core`` is false and the ports are timed against ``clk_i`` as in synthesis. Placement buffers the reset nets, so the reset false path is needed only up to placement as well. The flow writes the constraints out again after every step and reads that copy in the next, so a condition inside the SDC would be evaluated only once. The hook that runs before CTS therefore removes the reset exception, the ``clk_i`` port delays and the ``clk_core`` exceptions, so that CTS repairs hold, recovery and removal against the real trees, and the hook after CTS propagates the clocks. The changes are kept in the constraints that CTS writes, and every later step, the final report included, times the ports against ``clk_core`` and times recovery and removal with propagated clocks. The global router warns that it skips ``updated_clks.sdc`` because there are two clocks, and STA warns that the virtual clock cannot be propagated. Both warnings are expected.
 
@@ -345,7 +345,9 @@ Every figure below is at the slow corner for setup and the fast corner for hold,
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` on commit ``2ab6da4``, with the stale bits of the value predictor, passes. Its synthesized RTL is that of the present tree, which differs only in assertion code that synthesis leaves out. The Yosys step took 1,190 s, the timing as synthesized 101 s, the floorplan repair 883 s and its timing 111 s, on four cores beside a CI run on two others, with a peak of 5.3 GB. The design has 913,525 cells and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits, the four stale arrays 1,024 bits each). The worst setup slack is 379.4 ps as synthesized and 381.6 ps after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. Every class has at least 300 ps. The worst, ``unit_u_vp``, runs over 72 cells from the training queue's head entry ``u_trainq/head_o`` through the store's landing decision into a write-back buffer row (381.6 ps), ``value_s3`` has 560.9 ps and ``s1_index_hash`` 1,172.1 ps. The table below and the paragraphs that follow it give the run on ``98f00b6``, before the stale bits.
+``make synth`` on commit ``1fd6bc2``, with the BTB answer's read flag, passes. Its RTL is that of the present tree. The Yosys step took 1,987 s, the timing as synthesized 277 s, the floorplan repair 1,666 s and its timing 160 s, on four cores beside a layout and a CI run, with a peak of 5.3 GB. The design has 912,885 cells, 95,643 registers as synthesized (95,451 after the repair) and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits). The worst setup slack is 381.6 ps both as synthesized and after the repair, with no failing endpoint, in the class ``unit_u_vp`` from the training queue's head ``u_trainq/head_o[81]`` to the value store's buffer ``u_store/wbb_narrow_q[119]`` (72 cells). Every other class has 520.1 ps or more after the repair (``unit_u_pwr_filter``, from the BTB's sweep flag). The worst hold slack with ideal clocks is 8.4 ps.
+
+``make synth`` on commit ``2ab6da4``, with the stale bits of the value predictor, passes. Its synthesized RTL differs from the present tree only in the BTB answer's read flag and the window hint write. The Yosys step took 1,190 s, the timing as synthesized 101 s, the floorplan repair 883 s and its timing 111 s, on four cores beside a CI run on two others, with a peak of 5.3 GB. The design has 913,525 cells and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits, the four stale arrays 1,024 bits each). The worst setup slack is 379.4 ps as synthesized and 381.6 ps after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. Every class has at least 300 ps. The worst, ``unit_u_vp``, runs over 72 cells from the training queue's head entry ``u_trainq/head_o`` through the store's landing decision into a write-back buffer row (381.6 ps), ``value_s3`` has 560.9 ps and ``s1_index_hash`` 1,172.1 ps. The table below and the paragraphs that follow it give the run on ``98f00b6``, before the stale bits.
 
 ``make synth`` on commit ``98f00b6`` passes. Its RTL holds the value predictor's confident-first pick, pattern table index and record end, the update engine's busy flag and install pulse, and the BTB's rule that a near slot with a zero distance has no target. The Yosys step took 1,438 s, the timing as synthesized 185 s, the floorplan repair 1,145 s and its timing 196 s, on four cores of a machine that ran a CI run on two others, with a peak of 5.2 GB. The design has 898,158 cells, 92,682 registers as synthesized (92,490 after the repair) and 46 macros, and no flop array is over 4,096 bits (362 arrays and memories, the largest 4,096 bits). The worst setup slack is 329.6 ps both as synthesized and after the floorplan repair, with no failing endpoint, and the worst hold slack with ideal clocks is 8.4 ps. Every class has at least 300 ps (see `Failing and at-risk paths`_).
 
@@ -446,6 +448,18 @@ Each unit was synthesized alone by ``make synth-<unit>`` with 600 ps on every po
 Layout figures
 ~~~~~~~~~~~~~~
 
+The runs below are judged by the full rule of `Pass criteria`_, with every slack in picoseconds.
+
+.. csv-table:: Runs judged by the full rule
+   :header-rows: 1
+   :widths: 10 8 7 7 7 7 7 7 7 7 7 5 6 8
+
+   Unit, Commit, Cells, "Setup, WC", "Setup, BC", "Hold, WC", "Hold, BC", "Recovery, WC", "Recovery, BC", "Removal, WC", "Removal, BC", DRC, Unrouted, Result
+   ``sbp_btb``, ``1fd6bc2``, "17,637", "1,055.3", "1,562.0", 105.3, 35.2, "1,210.3", "1,693.6", 236.2, 258.0, 0, 0, "Pass, own floorplan"
+   ``sbp_pipe``, ``5dc6fb8``, "6,315", 422.8, "1,172.1", 101.1, 29.1, "1,887.0", "2,018.1", 255.2, 308.7, 0, 0, "Pass, hold buffers up to 40 %"
+
+The earlier runs in the next table were judged on setup at WC, hold at BC, recovery at WC and removal at BC alone, and their reports are no longer at hand, so they are not judged by the full rule. No run of that table has a recovery figure at BC or a removal figure at WC. Setup at BC and hold at WC were written down only for ``sbp_tage`` on ``18392c5`` (1,330.2 ps and 65.5 ps), ``sbp_btb`` on ``88a9634`` (1,556.6 ps and 104.4 ps) and ``sbp_ittage`` on ``8914c37`` (1,674.6 ps and 103.2 ps).
+
 .. csv-table::
    :header-rows: 1
    :widths: 14 9 9 9 8 9 8 6 8 20
@@ -478,6 +492,8 @@ Layout figures
 ``make pnr-pipe`` took 46 s for synthesis, 154 s for the floorplan, 522 s for placement, 84 s for CTS and 2,320 s for routing on a shared machine. Its worst setup path runs from ``btb_rsp_i[140]`` to ``ctrl_o[4]``, port to port, and its worst hold path from ``s2_q[24]`` to ``s3_q[24]``. Its worst recovery slack is 2,210.9 ps at WC (``rst_ni`` to ``boot_q``) and its worst removal slack 57.5 ps at BC (``rst_ni`` to ``s1_pc_q[23]``). The finish and report steps of this run were run from its routed database with the flow's ``do-`` targets, because its first finish step found newer sources after a merge and started again from synthesis, which the copy of the sources now prevents.
 
 The second run of ``make pnr-pipe``, on commit ``1fd6bc2`` with the BTB answer's read flag and the port delays against ``clk_core``, fails in CTS. The hold repair found 409 endpoints with hold violations, the worst -34.3 ps, every one of them an output port (``ubtb_train_o``, ``ctrl_o``, ``lookup_o``, ``ftq_alloc_o`` and ``vp_s3_block_o`` among them). It had met hold at zero slack after 1,079 buffers and stopped on the flow's buffer limit (``RSZ-0060``) after 1,111 buffers with 19.6 ps, short of the 50 ps margin. The limit is 20 % of the instances, and a unit of 5,300 cells with about 400 output ports needs two or three buffers on each output path against the 270 ps of ``clk_core``. ``syn/pnr/tree_timing.tcl`` therefore passes ``-max_buffer_percent`` to the flow's hold repair when ``SBP_HOLD_BUFFER_PERCENT`` is set, and ``syn/pnr/config.mk`` sets it to 40 for ``sbp_pipe`` alone. Run again on the placed design of that run, the CTS step inserted 1,135 buffers and met the 50 ps margin (50.1 ps), which is only a check of the setting, because the third run lays out the unit from synthesis.
+
+The third run of ``make pnr-pipe``, on commit ``5dc6fb8`` (the RTL of ``1fd6bc2`` with the buffer limit of ``0c7e717``), passes by the full rule. The hold repair of CTS found the same 409 endpoints and inserted 1,135 buffers, and the detailed router went from 806 violations after its first iteration to 82, 64, 9 and none. The unit routed every net, and its worst slacks are 422.8 ps setup at WC (from ``itt_rsp_i[48]`` to ``s1_next_pc_o[12]``, port to port), 1,172.1 ps setup at BC, 101.1 ps hold at WC, 29.1 ps hold at BC (from ``s3_q[66]`` to the output ``ubtb_train_o[65]``), 1,887.0 ps recovery at WC, 2,018.1 ps recovery at BC (both ``rst_ni`` to ``boot_q``), 255.2 ps removal at WC and 308.7 ps removal at BC. The detailed route took 21 ps of the 50 ps hold margin from that output, as it did from outputs of ``sbp_ittage`` and ``sbp_vpv``. It has 6,315 cells and no macro. The run took 17 s for synthesis, 41 s for the floorplan, 72 s for placement, 33 s for CTS, 332 s for routing, 35 s for the finish and 9 s for the report on four cores, with a peak of 3.0 GB.
 
 ``make pnr-ittage`` on commit ``0d736ec``, the first run with the ports timed against ``clk_core`` from CTS on, passed CTS without hold buffers on the input paths (the hold repair found no violation) and routed every net, and it meets timing at both corners with recovery and removal. It fails on two metal spacing violations on M5 that the detailed router left after its last iteration. Both sit at the bottom edge of the die, between the pin of ``clk_i`` and the pins of ``fwd_i[1222]`` and ``fwd_i[1224]``, which the pin placer put one track away. The unit has over 1,300 ports, which is why the pins are one track apart (see `Layout flow`_). The run took 27 s for synthesis, 94 s for the floorplan, 880 s for placement, 271 s for CTS, 1,283 s for routing and 235 s for the finish on four cores of a shared machine. Its clock tree reaches a flop 146.9 ps after the clock pin at WC (a recovery path to ``s3_entry_q[92]``), and the CTS report gives 203.8 ps at ``sweep_row_q[0]`` and 169.0 ps at a table macro, against the 118 ps BC figure of the constraints. This is the second layout attempt of the unit, so it is listed as a known issue. The flow has since kept eight free tracks on each side of ``clk_i`` (``PRE_IO_PLACEMENT_TCL`` in `Layout flow`_), which the runs of ``sbp_tage`` and ``sbp_btb`` on ``b4abde4`` and ``18392c5`` used.
 
@@ -610,3 +626,9 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``8914c37``, ``make pnr-ittage``, Pass, "1,506.3 setup at WC, 20.1 hold at BC, 1,688.6 recovery at WC, 298.9 removal at BC", "6,483 cells, 4.2 GB, hold margin 50 ps"
    ``88a9634``, ``make pnr-btb``, Pass, "948.5 setup at WC, 41.3 hold at BC, 1,237.6 recovery at WC, 251.0 removal at BC", "Own floorplan, 17,363 cells, 12.2 GB"
    ``47c9c1d``, "``make pnr-vp PNR_TOPS_vp=sbp_vp_store``", Fail, "Detailed router killed out of memory at 23.6 GB in its first iteration", "``Banks 2 WbbSlots 2``, 50,839 cells after CTS"
+   ``1fd6bc2``, ``make pnr-btb``, Pass, "1,055.3 and 1,562.0 setup, 105.3 and 35.2 hold, 1,210.3 and 1,693.6 recovery, 236.2 and 258.0 removal, at WC and BC", "Full rule, own floorplan, 17,637 cells, 12.2 GB"
+   ``1fd6bc2``, ``make pnr-pipe``, Fail in CTS, "19.6 hold after 1,111 buffers, short of the 50 ps margin", "``RSZ-0060`` buffer limit on 409 output endpoints"
+   ``1fd6bc2``, "``SYNTH_STOP_AFTER=yosys make synth-pipe``, ``make netlist-pipe``", Pass, "``top_random_1`` in lockstep", "4,578 cells"
+   ``1fd6bc2``, "``SYNTH_STOP_AFTER=yosys make synth-btb``, ``make netlist-btb``", Pass, "``top_random_1`` in lockstep", "9,735 cells"
+   ``1fd6bc2``, ``make synth``, Pass, "381.6, then 381.6", "Every class at least 300 ps, 912,885 cells, with the read flag"
+   ``5dc6fb8``, ``make pnr-pipe``, Pass, "422.8 and 1,172.1 setup, 101.1 and 29.1 hold, 1,887.0 and 2,018.1 recovery, 255.2 and 308.7 removal, at WC and BC", "Full rule, 6,315 cells, 3.0 GB, hold buffers up to 40 %"

@@ -838,7 +838,9 @@ The build rules above were measured on commit ``88a9634``, with two clean-clone 
 
 The formal step was not changed, so its difference is the load of the machine. The mutants of top-level tests 49 and 51 took 31 s and 21 s instead of 204 s and 217 s, and the unit mutants whose line changes few files took 5 s to 40 s. A mutant that changes the shared header or a package function is compiled in full, and with the coverage flags that takes longer than before (mutant 38 took 208 s against 204 s, mutants 24, 33, 35, 45 and 53 took 111 s to 133 s against 63 s to 97 s). CI still misses the half hour that the requirements aim at.
 
-The latest run, on a clean clone of commit ``03d31c1`` (with the stale bits of the value predictor, their two top-level tests, four more ``unit_vp`` scenarios, the property checkers in five unit testbenches and six more mutants) with an empty HOME on cores 0 and 1, beside a whole-design synthesis and gate-level builds on the other six cores, took 2,801 s (46.7 minutes) and ended with ``247 passed, 0 failed``. The steps took 17 s (lint), 21 s (elab), 1,339 s (test, 76 passed), 1 s (coverage, 112 passed), 277 s (formal, 9 passed) and 1,143 s (mutants, 48 passed, with the waived mutants 30 and 57 reported as known). That is over the 45 minutes aimed at for now. The later commits change documents, the netlist targets, which CI does not run, and one assertion block of ``sbp_vp_store``, after which ``make lint``, ``make elab`` and ``make test-unit_vp`` passed. CI has not run on them.
+The run on a clean clone of commit ``03d31c1`` (with the stale bits of the value predictor, their two top-level tests, four more ``unit_vp`` scenarios, the property checkers in five unit testbenches and six more mutants) with an empty HOME on cores 0 and 1, beside a whole-design synthesis and gate-level builds on the other six cores, took 2,801 s (46.7 minutes) and ended with ``247 passed, 0 failed``. The steps took 17 s (lint), 21 s (elab), 1,339 s (test, 76 passed), 1 s (coverage, 112 passed), 277 s (formal, 9 passed) and 1,143 s (mutants, 48 passed, with the waived mutants 30 and 57 reported as known). That is over the 45 minutes aimed at for now.
+
+The latest run, on a clean clone of commit ``c37a941`` (with the BTB answer's read flag, ``top_btb_sweep_hints``, the ``sweep_hints`` scenario of ``unit_pipe``, the stronger sweep case of ``unit_btb`` and mutant 60) with an empty HOME on cores 0 and 1, beside a layout, the whole-design synthesis and two netlist builds on the other six cores, took 4,957 s (82.6 minutes) and ended with ``249 passed, 0 failed``. The steps took 22 s (lint), 45 s (elab), 2,103 s (test, 77 passed), 2 s (coverage, 112 passed), 419 s (formal, 9 passed) and 2,362 s (mutants, 49 passed, with the waived mutants 30 and 57 reported as known). The test step took 1.6 times and the mutant step 2.1 times as long as on ``03d31c1``. The added test and mutant account for part of that and the load of the other cores for the rest, but the run was not repeated on a quiet machine, so the two parts are not separated. It misses the 45 minutes aimed at for now and the half hour of the requirements. The later commits change documents, the layout settings of ``sbp_pipe`` in ``syn/pnr``, which CI does not use, and two pieces of test code that commit ``bdc74e3`` shares between tests: the writer of generated programs in the harness and the many-window program of ``unit_pipe``. After it, ``unit_pipe``, ``top_btb_sweep_hints``, ``top_value_stale_drop``, ``top_value_stale_stall``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age`` passed with their make targets. CI has not run on it.
 
 Known issues
 ------------
