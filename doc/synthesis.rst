@@ -336,6 +336,7 @@ Every run below passed with 87,985 cycles and 18,320 update records compared and
    ``vp_trainq``, "``2ab6da4``, netlist of ``1711ea3``", "34,407", 42, 173, 768, Pass, 9
    ``pipe``, ``1fd6bc2``, "4,578", 22, 219, 581, Pass, 14
    ``btb``, ``1fd6bc2``, "9,735", 31, 163, 589, Pass, 11
+   ``tage``, ``bdc74e3``, "10,993", 23, 176, 694, Pass, 13
 
 Current figures
 ---------------
@@ -630,5 +631,6 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``1fd6bc2``, ``make pnr-pipe``, Fail in CTS, "19.6 hold after 1,111 buffers, short of the 50 ps margin", "``RSZ-0060`` buffer limit on 409 output endpoints"
    ``1fd6bc2``, "``SYNTH_STOP_AFTER=yosys make synth-pipe``, ``make netlist-pipe``", Pass, "``top_random_1`` in lockstep", "4,578 cells"
    ``1fd6bc2``, "``SYNTH_STOP_AFTER=yosys make synth-btb``, ``make netlist-btb``", Pass, "``top_random_1`` in lockstep", "9,735 cells"
+   ``bdc74e3``, "``SYNTH_STOP_AFTER=yosys make synth-tage``, ``make netlist-tage``", Pass, "``top_random_1`` in lockstep", "10,993 cells, the RTL of ``1fd6bc2``"
    ``1fd6bc2``, ``make synth``, Pass, "381.6, then 381.6", "Every class at least 300 ps, 912,885 cells, with the read flag"
    ``5dc6fb8``, ``make pnr-pipe``, Pass, "422.8 and 1,172.1 setup, 101.1 and 29.1 hold, 1,887.0 and 2,018.1 recovery, 255.2 and 308.7 removal, at WC and BC", "Full rule, 6,315 cells, 3.0 GB, hold buffers up to 40 %"

@@ -82,7 +82,7 @@ The test figures come from the CI run of `c37a941` above, with fixed seeds and t
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `1fd6bc2` |
 | Routed layout, judged by the full rule: setup and hold, recovery and removal, each at WC and at BC | pass | `sbp_btb` on its own floorplan passes, with 1,055.3 and 1,562.0 ps setup, 105.3 and 35.2 ps hold, 1,210.3 and 1,693.6 ps recovery and 236.2 and 258.0 ps removal at WC and BC. `sbp_pipe` passes with 422.8 and 1,172.1 ps setup, 101.1 and 29.1 ps hold, 1,887.0 and 2,018.1 ps recovery and 255.2 and 308.7 ps removal. No other unit has been laid out since the full rule | `make pnr-btb` on `1fd6bc2`, `make pnr-pipe` on `5dc6fb8` |
 | Routed layout, earlier runs, not judged by the full rule | pass | Judged on setup at WC and hold at BC (and recovery at WC and removal at BC from `8914c37` on), and their reports are no longer at hand: `sbp_tage` (825.2 ps setup slack at WC, 18.3 ps hold slack at BC), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps), `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps), `sbp_vp_trainq` at 8 entries (457.9 ps, 24.7 ps), `sbp_vp_pattern` at 128 entries (689.0 ps, 48.6 ps), `sbp_vp_record` (219.8 ps, 25.3 ps) and `sbp_ittage` (1,506.3 ps, 20.1 ps) passed. The value store `sbp_vp_store` at `Banks 2 WbbSlots 2` fails (its detailed router ran out of memory), so the design as a whole does not pass | `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f`, `make pnr-vp PNR_TOPS_vp=<top>` on `0e8e18f` (`sbp_vp_store` on `47c9c1d`), `make pnr-ittage` on `8914c37` |
-| Netlist simulation | pass | `make netlist-reset-x` passes, and `top_random_1` passes in lockstep with 13 of 16 unit netlists in place of their RTL (every unit but the value predictor's pattern table, record and store). The netlists of the pipeline and the BTB are of the present RTL. The other eleven were synthesized before the BTB answer gained its read flag, which changes only the width of one input of `sbp_tage`. `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f`, `make netlist-pipe` and `make netlist-btb` on `1fd6bc2`, the other `make netlist-<unit>` on `88a9634` to `2ab6da4` |
+| Netlist simulation | pass | `make netlist-reset-x` passes, and `top_random_1` passes in lockstep with 13 of 16 unit netlists in place of their RTL (every unit but the value predictor's pattern table, record and store). The netlists of the pipeline, the BTB and TAGE, whose BTB answer input gained the read flag, are of the present RTL. The other ten were synthesized before that change, which touched no other unit. `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f`, `make netlist-pipe` and `make netlist-btb` on `1fd6bc2`, `make netlist-tage` on `bdc74e3`, the other `make netlist-<unit>` on `88a9634` to `2ab6da4` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis, layout and netlist run is in `doc/synthesis.rst`, Runs. `1fd6bc2` has the RTL of the present tree.
 
