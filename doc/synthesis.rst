@@ -458,6 +458,7 @@ The runs below are judged by the full rule of `Pass criteria`_, with every slack
    Unit, Commit, Cells, "Setup, WC", "Setup, BC", "Hold, WC", "Hold, BC", "Recovery, WC", "Recovery, BC", "Removal, WC", "Removal, BC", DRC, Unrouted, Result
    ``sbp_btb``, ``1fd6bc2``, "17,637", "1,055.3", "1,562.0", 105.3, 35.2, "1,210.3", "1,693.6", 236.2, 258.0, 0, 0, "Pass, own floorplan"
    ``sbp_pipe``, ``5dc6fb8``, "6,315", 422.8, "1,172.1", 101.1, 29.1, "1,887.0", "2,018.1", 255.2, 308.7, 0, 0, "Pass, hold buffers up to 40 %"
+   ``sbp_ittage``, ``bdc74e3``, "6,483", "1,506.3", "1,674.6", 103.2, 20.1, "1,688.6", "1,933.4", 243.8, 298.9, 0, 0, Pass
 
 The earlier runs in the next table were judged on setup at WC, hold at BC, recovery at WC and removal at BC alone, and their reports are no longer at hand, so they are not judged by the full rule. No run of that table has a recovery figure at BC or a removal figure at WC. Setup at BC and hold at WC were written down only for ``sbp_tage`` on ``18392c5`` (1,330.2 ps and 65.5 ps), ``sbp_btb`` on ``88a9634`` (1,556.6 ps and 104.4 ps) and ``sbp_ittage`` on ``8914c37`` (1,674.6 ps and 103.2 ps).
 
@@ -501,6 +502,8 @@ The third run of ``make pnr-pipe``, on commit ``5dc6fb8`` (the RTL of ``1fd6bc2`
 The third run of ``make pnr-ittage``, on commit ``771aeb0`` with the core clock latency of 270 ps and the free tracks at ``clk_i``, routed every net with no router DRC violation and meets setup with 1,517.2 ps at WC (1,675.7 ps at BC), but it misses hold at BC by 5.3 ps on the output ``meta_o[3]``, and it is listed as a known issue. The path runs from the flop ``meta_o[3]`` through an inverter and the output buffer to the port. The unit's tree reaches that flop 79.7 ps after the clock pin at BC, against the 270 ps of ``clk_core``, so the output needs 190 ps of hold delay that a neighbour with the unit's own tree would not ask for (see `Layout flow`_). The hold repair of CTS inserted 125 buffers and that of the global route 26 more, both with the flow's 20 ps margin, and the detailed route then took the margin of this path below zero. The run took 18 s for synthesis, 36 s for the floorplan, 225 s for placement, 83 s for CTS, 1,194 s for routing and 99 s for the finish on four cores, with a peak of 4.2 GB, and the unit has 6,128 cells and 3 macros.
 
 The fourth run of ``make pnr-ittage``, on commit ``8914c37`` with the 50 ps hold margin, passes. It routed every net with no router DRC violation, and its worst slacks are 1,506.3 ps setup at WC (from the flop ``sweep_busy_o`` to the output ``rsp_o[17]``), 20.1 ps hold at BC (from the flop ``s3_entry_q[174]`` to the output ``rsp_o[40]``), 1,688.6 ps recovery at WC and 298.9 ps removal at BC (both from ``rst_ni`` to ``s3_entry_q`` flops). Setup at BC has 1,674.6 ps and hold at WC 103.2 ps. The hold repair of CTS found 177 endpoints and inserted 458 buffers, and the repair after the global route found 46 endpoints and inserted 48 more. The unit's tree reaches the flop of the worst hold path 76.0 ps after the clock pin at BC, against the 270 ps of ``clk_core``, and the routed figure is 29.9 ps under the 50 ps that the repair aimed at, as in the second run of ``sbp_vpv``. The detailed router went from 815 violations after its first iteration to none after its fourth. It has 6,483 cells and 3 macros. The run took 14 s for synthesis, 33 s for the floorplan, 169 s for placement, 70 s for CTS, 325 s for routing and 77 s for the finish on four cores, with a peak of 4.2 GB in the detailed router. Its report step was then run again on the routed database with the present ``syn/pnr/report.tcl``, which added the recovery and removal figures and left the others as they were. They agree with the recovery and removal paths in the ``sbp_layout_paths.rpt`` of the run's first report step.
+
+The fifth run of ``make pnr-ittage``, on commit ``bdc74e3``, whose ITTAGE RTL and layout settings are those of ``8914c37``, passes by the full rule. The hold repair of CTS again found 177 endpoints and inserted 458 buffers, and every figure of the fourth run came out the same. Its new figures are 1,933.4 ps recovery at BC and 243.8 ps removal at WC. The run took 17 s for synthesis, 49 s for the floorplan, 327 s for placement, 144 s for CTS, 559 s for routing, 112 s for the finish and 18 s for the report on four cores, with a peak of 4.4 GB.
 
 The earlier run on commit ``3d44577``, with the ports timed against the ideal clock, failed in CTS. The hold repair found 464 endpoints with hold violations, inserted 1,372 hold buffers and stopped on the flow's buffer limit (``RSZ-0060``) with -1.8 ps left at ``s3_entry_q[56]``. The violations come from paths that leave an input port at its 100 ps minimum delay and end at a sink whose propagated clock arrives later, which the port delays, referred to the ideal clock, do not cover. A rerun of CTS on the placed design, stopped before the repair, gives these worst hold paths at BC.
 
@@ -633,4 +636,5 @@ Each row is one run, roughly in the order of the commits. Slacks are the worst s
    ``1fd6bc2``, "``SYNTH_STOP_AFTER=yosys make synth-btb``, ``make netlist-btb``", Pass, "``top_random_1`` in lockstep", "9,735 cells"
    ``bdc74e3``, "``SYNTH_STOP_AFTER=yosys make synth-tage``, ``make netlist-tage``", Pass, "``top_random_1`` in lockstep", "10,993 cells, the RTL of ``1fd6bc2``"
    ``1fd6bc2``, ``make synth``, Pass, "381.6, then 381.6", "Every class at least 300 ps, 912,885 cells, with the read flag"
+   ``bdc74e3``, ``make pnr-ittage``, Pass, "1,506.3 and 1,674.6 setup, 103.2 and 20.1 hold, 1,688.6 and 1,933.4 recovery, 243.8 and 298.9 removal, at WC and BC", "Full rule, 6,483 cells, 4.4 GB"
    ``5dc6fb8``, ``make pnr-pipe``, Pass, "422.8 and 1,172.1 setup, 101.1 and 29.1 hold, 1,887.0 and 2,018.1 recovery, 255.2 and 308.7 removal, at WC and BC", "Full rule, 6,315 cells, 3.0 GB, hold buffers up to 40 %"

@@ -80,8 +80,8 @@ The test figures come from the CI run of `c37a941` above, with fixed seeds and t
 | Dropped updates per 1,000 blocks, gating on and off together | reported | 0.09 | `make test-top_power_reads` |
 | Setup at 333 MHz, before placement | slack not negative | Worst setup slack 381.6 ps as synthesized and after the floorplan repair, no failing endpoint, every path class at least 300 ps | `make synth` on `1fd6bc2` |
 | Flop arrays | at most 4,096 bits each | no flop array over 4,096 bits (362 arrays and memories, the largest 4,096 bits) | `make synth` on `1fd6bc2` |
-| Routed layout, judged by the full rule: setup and hold, recovery and removal, each at WC and at BC | pass | `sbp_btb` on its own floorplan passes, with 1,055.3 and 1,562.0 ps setup, 105.3 and 35.2 ps hold, 1,210.3 and 1,693.6 ps recovery and 236.2 and 258.0 ps removal at WC and BC. `sbp_pipe` passes with 422.8 and 1,172.1 ps setup, 101.1 and 29.1 ps hold, 1,887.0 and 2,018.1 ps recovery and 255.2 and 308.7 ps removal. No other unit has been laid out since the full rule | `make pnr-btb` on `1fd6bc2`, `make pnr-pipe` on `5dc6fb8` |
-| Routed layout, earlier runs, not judged by the full rule | pass | Judged on setup at WC and hold at BC (and recovery at WC and removal at BC from `8914c37` on), and their reports are no longer at hand: `sbp_tage` (825.2 ps setup slack at WC, 18.3 ps hold slack at BC), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps), `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps), `sbp_vp_trainq` at 8 entries (457.9 ps, 24.7 ps), `sbp_vp_pattern` at 128 entries (689.0 ps, 48.6 ps), `sbp_vp_record` (219.8 ps, 25.3 ps) and `sbp_ittage` (1,506.3 ps, 20.1 ps) passed. The value store `sbp_vp_store` at `Banks 2 WbbSlots 2` fails (its detailed router ran out of memory), so the design as a whole does not pass | `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f`, `make pnr-vp PNR_TOPS_vp=<top>` on `0e8e18f` (`sbp_vp_store` on `47c9c1d`), `make pnr-ittage` on `8914c37` |
+| Routed layout, judged by the full rule: setup and hold, recovery and removal, each at WC and at BC | pass | `sbp_btb` on its own floorplan passes, with 1,055.3 and 1,562.0 ps setup, 105.3 and 35.2 ps hold, 1,210.3 and 1,693.6 ps recovery and 236.2 and 258.0 ps removal at WC and BC. `sbp_pipe` passes with 422.8 and 1,172.1 ps setup, 101.1 and 29.1 ps hold, 1,887.0 and 2,018.1 ps recovery and 255.2 and 308.7 ps removal, and `sbp_ittage` with 1,506.3 and 1,674.6 ps setup, 103.2 and 20.1 ps hold, 1,688.6 and 1,933.4 ps recovery and 243.8 and 298.9 ps removal. No other unit has been laid out since the full rule | `make pnr-btb` on `1fd6bc2`, `make pnr-pipe` on `5dc6fb8`, `make pnr-ittage` on `bdc74e3` |
+| Routed layout, earlier runs, not judged by the full rule | pass | Judged on setup at WC and hold at BC (and recovery at WC and removal at BC from `8914c37` on), and their reports are no longer at hand: `sbp_tage` (825.2 ps setup slack at WC, 18.3 ps hold slack at BC), `sbp_ras` (526.1 ps, 9.1 ps), `sbp_pwr` (1,064.9 ps, 35.5 ps), `sbp_ubtb` with 256 hint windows (205.9 ps, 45.7 ps), `sbp_hist` with 7 tables over 512 bits (450.7 ps, 2.0 ps), `sbp_ftq` at 16 entries (720.7 ps, 38.9 ps), `sbp_upd` with a queue of 4 and 4 TAGE lanes (199.6 ps, 36.3 ps), `sbp_pwr_filter` with 2 tables (552.4 ps, 47.1 ps), `sbp_vpv` at 16 entries (184.8 ps, 23.6 ps), `sbp_vp_trainq` at 8 entries (457.9 ps, 24.7 ps), `sbp_vp_pattern` at 128 entries (689.0 ps, 48.6 ps) and `sbp_vp_record` (219.8 ps, 25.3 ps) passed. The value store `sbp_vp_store` at `Banks 2 WbbSlots 2` fails (its detailed router ran out of memory), so the design as a whole does not pass | `make pnr-tage` on `18392c5`, `make pnr-ras` on `f44665f`, `make pnr-pwr` on `5599281`, `make pnr-ubtb` on `f980b86`, `make pnr-hist` on `49ab6be`, `make pnr-ftq` on `c92fc6e`, `make pnr-upd` on `c6f3254`, `make pnr-pwr_filter` on `62db248`, `make pnr-vpv` on `754d87f`, `make pnr-vp PNR_TOPS_vp=<top>` on `0e8e18f` (`sbp_vp_store` on `47c9c1d`) |
 | Netlist simulation | pass | `make netlist-reset-x` passes, and `top_random_1` passes in lockstep with 13 of 16 unit netlists in place of their RTL (every unit but the value predictor's pattern table, record and store). The netlists of the pipeline, the BTB and TAGE, whose BTB answer input gained the read flag, are of the present RTL. The other ten were synthesized before that change, which touched no other unit. `make netlist-harness` has no result | `make netlist-reset-x` on `c53638f`, `make netlist-pipe` and `make netlist-btb` on `1fd6bc2`, `make netlist-tage` on `bdc74e3`, the other `make netlist-<unit>` on `88a9634` to `2ab6da4` |
 
 Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and every synthesis, layout and netlist run is in `doc/synthesis.rst`, Runs. `1fd6bc2` has the RTL of the present tree.
@@ -90,7 +90,7 @@ Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and ever
 
 The release has not been cut. Its earlier candidate, `754d87f`, kept drop marks in the value predictor that a load that stops running never frees, so the value predictor now holds a stale bit per entry instead (see `doc/units/vp.rst`, Stale entries), and the next candidate is a commit after that change. The present tree contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 77 tests, 9 proofs, 51 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. It falls short of the specification's sign-off in two places, each a known issue:
 
-- `make pnr` does not pass as a whole, because the value store `sbp_vp_store` fails its first layout attempt, and only the BTB and the pipeline have been laid out under the full pass rule.
+- `make pnr` does not pass as a whole, because the value store `sbp_vp_store` fails its first layout attempt, and only the BTB, the pipeline and ITTAGE have been laid out under the full pass rule.
 - The value predictor's pattern table, record and store have no gate-level run, and the whole-design netlist does not build in Verilator (`make netlist-harness`).
 
 No known issue corrupts data or hangs the block.
@@ -98,7 +98,7 @@ No known issue corrupts data or hangs the block.
 ## Known issues
 
 - The value predictor's landing class has 381.6 ps before placement in `make synth` on `1fd6bc2` and `2ab6da4` and 329.6 ps on `98f00b6`, but it had 256.4 ps on `578edf2` with no change aimed at it, so a later run can fall under the 300 ps aimed at (see `doc/synthesis.rst`, Failing and at-risk paths).
-- Under the full pass rule (setup and hold, recovery and removal, each at WC and at BC) `make pnr-btb` passes on `1fd6bc2` and `make pnr-pipe` on `5dc6fb8`, in its third run, after the second stopped in CTS on the flow's hold buffer limit. The earlier passing layouts of `sbp_tage`, `sbp_ras`, `sbp_pwr`, `sbp_ittage` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter`, `sbp_vpv`, `sbp_vp_trainq`, `sbp_vp_pattern` and `sbp_vp_record` were judged on setup at WC and hold at BC (with recovery at WC and removal at BC from `8914c37` on), their reports are no longer at hand, and none of them has been run again, so they are listed as not judged by the full rule. The reduced value store `sbp_vp_store` (`Banks 2 WbbSlots 2`, 50,839 cells after CTS) failed its first attempt when the detailed router was killed out of memory at 23.6 GB, and a second attempt needs a smaller copy. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic, by about 117 ps on the BTB's inputs, and gives a small unit's outputs two or three hold buffers each, so `sbp_pipe` lays out with a hold buffer limit of 40 % of its instances instead of the flow's 20 % (see `doc/synthesis.rst`, Layout flow and Layout figures).
+- Under the full pass rule (setup and hold, recovery and removal, each at WC and at BC) `make pnr-btb` passes on `1fd6bc2`, `make pnr-pipe` on `5dc6fb8`, in its third run, after the second stopped in CTS on the flow's hold buffer limit, and `make pnr-ittage` on `bdc74e3`. The earlier passing layouts of `sbp_tage`, `sbp_ras`, `sbp_pwr` and the reduced `sbp_ubtb`, `sbp_hist`, `sbp_ftq`, `sbp_upd`, `sbp_pwr_filter`, `sbp_vpv`, `sbp_vp_trainq`, `sbp_vp_pattern` and `sbp_vp_record` were judged on setup at WC and hold at BC (with recovery at WC and removal at BC from `8914c37` on), their reports are no longer at hand, and none of them has been run again, so they are listed as not judged by the full rule. The reduced value store `sbp_vp_store` (`Banks 2 WbbSlots 2`, 50,839 cells after CTS) failed its first attempt when the detailed router was killed out of memory at 23.6 GB, and a second attempt needs a smaller copy. The reduced `sbp_upd` came to 59,185 cells and 19.7 GB, above the 40,000 cells and 18 GB that a layout is kept to. The one core clock latency of 270 ps makes the BC hold slack of a faster clock tree optimistic, by about 117 ps on the BTB's inputs, and gives a small unit's outputs two or three hold buffers each, so `sbp_pipe` lays out with a hold buffer limit of 40 % of its instances instead of the flow's 20 % (see `doc/synthesis.rst`, Layout flow and Layout figures).
 - `make netlist-harness` has no result, because Verilator's front end does not finish on the whole-design netlist in the time tried. The unit netlists of the value predictor's pattern table, record and store have not been run, and a unit's netlist build leaves out the property checkers that read inside that unit (see `doc/synthesis.rst`, Netlist simulation).
 - The update engine's drain bound is proved only at a queue of 2, and `TageLanes 4` is not proved (see `doc/units/upd.rst`, Known limitations).
 - Two wide loads of one window share the single wide way. A dropped training marks every way of its set stale, so the other loads of the set are not released until their own next trainings land, and a load that stops running after a drop keeps its entry stale until a sweep or a reallocation (see `doc/units/vp.rst`, Known limitations).
