@@ -76,7 +76,7 @@ The predictions, overrides and redirects of each FTQ entry reach the ports as fe
 
 To run a test, you use its usual target, for example ``make test-top_apb``. To run the design alone, you run the simulator command that the target prints and add ``+no_ref``, for example ``build/harness/obj/Vsbp_top +test=top_apb +traces=build/traces +no_ref``. A run in lockstep ends with a line that gives the number of cycles and of update records compared.
 
-Twelve tests take part of their checks from the model's state and fail with ``+no_ref``: ``top_tage_useful``, ``top_value_rename_early``, ``top_ret_no_stack``, ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_wide_age``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall`` and ``top_value_pause`` follow the model's tables or releases, ``top_value_inflight`` counts its ``young_redirects`` cover from the model's pipeline, and ``top_btb_sweep_hints`` places its sweeps and finds the lookups that it measures from the model's pipeline. ``top_value_pick`` and ``top_value_index`` print their model figures only in lockstep and pass without them. ``make test`` runs none of these with ``+no_ref``.
+Thirteen tests take part of their checks from the model's state and fail with ``+no_ref``: ``top_tage_useful``, ``top_value_rename_early``, ``top_ret_no_stack``, ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_wide_age``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall`` and ``top_value_pause`` follow the model's tables or releases, ``top_value_idle_resweep`` checks that the model has a resweep due and runs its sweep while fetch is held, ``top_value_inflight`` counts its ``young_redirects`` cover from the model's pipeline, and ``top_btb_sweep_hints`` places its sweeps and finds the lookups that it measures from the model's pipeline. ``top_value_pick`` and ``top_value_index`` print their model figures only in lockstep and pass without them. ``make test`` runs none of these with ``+no_ref``.
 
 Reading a mismatch report
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -398,8 +398,8 @@ The table gives the outcome of every meeting on one register, and the test that 
      - Lookups in S1 use the new value from the next cycle. Blocks past S1 keep the read enables they were given, and a return in S3 uses ``RAS_EN`` as it stands. Records that reach the update engine from the next cycle are judged by the new enables.
      - ``top_value_pause``, and the lockstep comparison of every top-level test, each of which writes ``CTRL`` at its start
    * - Write to ``CTRL`` that sets ``VP_EN`` after a training was discarded while it was clear
-     - The value tables start a sweep one or two cycles later (see `STATUS`_).
-     - ``top_value_pause``, ``unit_vp`` (``pause`` scenario)
+     - The value tables start a sweep one or two cycles later (see `STATUS`_), also when every clock group was stopped: the discarded trainings alone ask for the value predictor's clock.
+     - ``top_value_pause``, ``top_value_idle_resweep`` (with fetch held and ``CLK_VP`` read clear before the write), ``unit_vp`` (``pause`` scenario)
    * - ``CMD.SWEEP`` pulse and the start of the value tables' own sweep
      - They never fall in one cycle. The own sweep starts one or two cycles after the ``CTRL`` write that sets ``VP_EN`` completes. A ``CMD`` write completes at least two cycles before or after that write, and its pulse follows one cycle later, so the pulse comes at least two cycles before the own sweep starts or at least one cycle after it.
      - Needs no test, because the spacing of APB transfers rules it out

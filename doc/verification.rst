@@ -408,6 +408,9 @@ Tests
    * - ``test-top_value_pause``
      - Program ``stride_one`` at full fetch. ``CTRL.VP_EN`` is cleared over APB eight times, about 1,300 loads apart, and set again after 2 or 3 cycles (2 cycles is the shortest pause that two back-to-back writes give). Each pause starts when an eligible pick at full confidence is in S4 or S5. ``STATUS.VP_SWEEP`` must read clear before every pause. After every pause in which a committed load read its record while ``VP_EN`` was clear, it must read set within four reads after the write that sets ``VP_EN`` and clear again within 272 cycles of that write, and in the reference model nothing may be released from the third cycle after the discard until the sweep ends. No used value may be wrong. The load must be used for at least half of its instances before the first pause and after every sweep, each time counted from 500 instances after the sweep ended.
      - 3 pauses with a discarded training, 3 of them with a confident pick held in S4 or S5
+   * - ``test-top_value_idle_resweep``
+     - Program ``stride_one`` at full fetch. Three times, after 1,500, 5,000 and 8,500 committed loads, ``CTRL.VP_EN`` is cleared over APB and fetch is held from the cycle the write completes. The loads already fetched commit with ``VP_EN`` clear, so their trainings are discarded. ``STATUS`` is then read every 8 cycles until ``CLK_VP`` and every sweep bit read clear, within 2,000 cycles, and ``VP_EN`` is set with fetch still held, so that nothing but the discarded trainings asks for the value predictor's clock. If that write completes in cycle *t*, the first ``STATUS`` capture in cycle *t* + 3 or later must show ``VP_SWEEP`` set, ``VP_SWEEP`` must read clear again within 272 cycles of the write, every read with ``VP_SWEEP`` set must show ``CLK_VP`` set, the sweep must be seen for at least 248 cycles, and ``CLK_VP`` must read clear within 16 cycles after ``VP_SWEEP`` falls. Fetch then resumes. At least one load must commit between the clearing write and the quiet read. No used value may be wrong, and the load must be used for at least half of its instances before the first round and after each sweep, counted from 500 instances after fetch resumed. In the reference model a resweep must be due when ``VP_EN`` is set, the model's sweep must run its 256 cycles while fetch is held and no lookup may be made after the quiet read.
+     - 3 rounds with a discarded training and every clock group stopped before ``VP_EN`` is set
    * - ``test-top_value_pick``
      - A program that the test builds itself: a one-block loop at full fetch, 6,000 iterations, with two loads of random narrow values at offsets 0 and 2 that never become confident, ahead of a next-pointer load at offset 4 that walks a list in steps of 56 bytes. After 500 instances of the pointer load, at least 90% of its committed instances must use a prediction, which needs the confident load to be picked ahead of loads at lower offsets. The learning loads must never be used, and no used value may be wrong. The used share is printed every 4,000 cycles, and in lockstep the model counts the blocks that pick the pointer load at full confidence beside the first learning load.
      - 1 pointer load instance after the warm-up
@@ -674,7 +677,7 @@ A point is identified by its file, line, column and arm, and its count is summed
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason. The first row leaves out the ```ifdef SBP_ASSERT_ON`` blocks of every RTL file: the assertions, the state that only they read, and the whole of ``sbp_top_sva``. The next three leave out the elaboration-only constant functions of ``sbp_hist`` by line range, so they must follow any edit above them. The last rows, with the region ``no points``, name the files that hold no coverage point at all: the packages, two property checkers without a procedural statement and ``sbp_top_sva``. The check fails when another shipped file has no point, so a file that drops out of the coverage data cannot pass unseen, and it fails when a file listed there has points. No unit is left out whole.
 
-The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall``, ``top_value_pause``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age``, and ``top_btb_sweep_hints``, print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
+The cover points are listed in ``dv/coverage/cover_points.tsv``, with the test that must reach each one. Most are read from the line ``<test>: cover <point> = <count> (at least <n>)`` that the harness prints for every cover point of its test. The cover points of ``test-harness_selftest``, ``test-top_tage_useful``, ``test-top_ras_edges`` and ``test-top_sweep`` are printed in other forms and are read with a pattern. A cover line that the list does not name is reported as well and must also be reached. The value tests ``top_value_wide_swap``, ``top_value_wide_pair``, ``top_value_mark_burst``, ``top_value_stale_drop``, ``top_value_stale_stall``, ``top_value_pause``, ``top_value_idle_resweep``, ``top_value_pick``, ``top_value_index`` and ``top_value_wide_age``, and ``top_btb_sweep_hints``, print no cover lines, and each checks the minimum counts of its own cover points in the test itself.
 
 .. list-table::
    :header-rows: 1
@@ -799,7 +802,7 @@ Continuous integration
      - The formal proofs
    * - mutants
      - ``make mutants``
-     - Every mutant of ``dv/mutants/mutants.tsv`` killed, proved equivalent or listed as known
+     - Every mutant of ``dv/mutants/mutants.tsv`` and ``dv/mutants/reported.tsv`` killed, proved equivalent or listed as known
 
 The tests, the proofs and the mutants each run one job per core, with the longest started first so that none is left running alone at the end (``TEST_FIRST`` in the Makefile, ``FORMAL_FIRST`` in ``dv/formal/formal.mk`` and ``MUTANT_SLOW_TESTS`` in ``dv/mutants/tests.mk``). Each mutant runs only the test named in its row, the test added for it or its equivalence proof. Most of these tests are unit testbenches, so such a mutant builds only that testbench from its copy of the RTL, and the three mutants of top-level tests (38, 49 and 51) build the whole harness in their copies. Where ccache is installed, which ``.ci/run`` does, Verilator compiles its C++ through it. Every simulator compiles each generated file by itself, and a mutant's copy is built with the coverage flags of the test step, so the copy compiles only the files that its changed line touches and takes the others from the test step's objects (see :doc:`mutants`). The harness is given its sources and include paths relative to its object folder, so that the compile commands of a copy match those of the project. ``top_power_reads_ref`` repeats the scenario of ``top_power_reads`` in lockstep with the reference model on the first 40,000 instructions of each trace, because the target itself is judged by ``top_power_reads`` on the whole traces.
 

@@ -499,7 +499,7 @@ Four more models are compared with the design in every cycle of every scenario:
 
 Assertions in ``sbp_vp`` check in every cycle that the second pick lies above the first in offset order and that a confident candidate is left out only when both picks are confident.
 
-After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it.
+After its last block every scenario idles the ports and waits for ``busy_o`` to fall. It fails when ``busy_o`` is still set after 320 cycles, when it falls while the queue holds an operation, a sweep runs, ``perf_sram_rd_o`` is not zero or ``perf_train_drop_o`` is set, and when it rises again within eight idle cycles. This checks that the flag drains. It does not check, by stopping the clock, that every state change is covered by it. One term is checked with the clock stopped at the top level: ``top_value_idle_resweep`` clears ``VP_EN``, holds fetch until ``STATUS`` shows the value predictor's clock stopped with discarded trainings pending, and then sets ``VP_EN``, so that only the sweep that must start after discarded trainings can ask for the clock. The sweep must show in ``STATUS`` three cycles after that write at the latest.
 
 Every scenario fails on a used wrong value of a committed load without a flush request and on a wrong release of a committed load, with the following allowances. A load with a constant stride gets none. A load whose values jump (flush, twin and twowide) is forgiven for the 64 instances from each of its jumps, the allowance after a change of a load's pattern in the Verification chapter (Tests). The scenarios switch, widen and twowide also keep their limits in the table above. On seed 1 the 16 wrong releases of flush lie at most six instances after a jump, and the 17 of twin and the two of twowide fall on the jump itself. The released shares below count every release of a committed load, right or wrong. On seed 1 the counter, landing, hammer, tracker, context, cycles and cut scenarios release 97% of committed loads, dual 99%, switch 94%, hammerpair 93%, multiset 89%, pause 82%, widen 81%, cross 73%, twowide 65%, stalestall 61%, runlimit 59%, stalestop 56%, pairs 55%, wideswap 54%, overflow 54%, flush 49%, stalepipe 32%, third 32%, twin 32% and stalereset 31%, and the context scenario releases every value with older instances in flight. The pointer load of third is released on all of its instances from the 500th on, and both loads of cycles are released by the context component on all of theirs from the 1,000th on, on both seeds. The overflow scenario drops 465 trainings on seed 1, and the 24 entries (all confident) at the first drop of the burst are all still there 512 cycles later. In stalepipe a confident, counted pick of a stale way is in S3 in the cycle after its drop 1,265 times on seed 1 and 878 times on seed 2. In stalestop, on both seeds, the four loads that stop lose their last trainings and stay stale, the fifth load drops 246 trainings, 240 of its confident, counted picks find its way stale in S3, and 347 of its instances fetched after the last fresh landing that cleared its way are released. In stalestall, on both seeds, the load is still stale when the stall of 3,000 cycles ends, and 1,336 of its instances fetched after the stall are released. In runlimit all 5 gaps land on a stale entry. Only hammerpair reaches the head's wait bound among the scenarios with a program, with one yielded lookup on each seed. In flush and twin the run limit stops the stride in 1,491 and 1,980 lanes in S4 on seed 1. The stalereset scenario drops 192 and 191 confidence resets on seeds 1 and 2 and accepts 104 and 88 while their load's entry is stale. In wideswap the second load takes the wide way at the fifth of its trainings after the first load's last one, and pairs lands 15,999 pairs with no drop.
 

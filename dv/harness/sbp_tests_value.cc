@@ -766,6 +766,262 @@ void add_vp_pause(TestSpec &spec) {
   spec.apb_step = [watch](uint64_t, ApbMaster &apb, const CoreStats &core) { pause_step(*watch, apb, core); };
 }
 
+// The value sweep after VP_EN is set again while every clock group is stopped
+
+// Committed loads before each round clears VP_EN
+const uint64_t kIdleRounds[] = {1500, 5000, 8500};
+
+// Cycles after the hold starts within which the core must drain and the value predictor's clock stop
+constexpr uint64_t kIdleQuietLimit = 2000;
+
+// If the write that sets VP_EN completes in cycle t, VP_SWEEP reads set from cycle t + 3 at the latest
+constexpr uint64_t kIdleRiseBy = 3;
+
+// After VP_SWEEP falls, CLK_VP must read clear within this many cycles
+constexpr uint64_t kIdleStopLimit = 16;
+
+struct IdleRound {
+  size_t start_pos = 0;         // committed instructions when the clearing write was queued
+  uint64_t clear_done = 0;      // cycle in which the write that clears VP_EN completed
+  uint64_t loads_at_clear = 0;  // committed loads then
+  uint64_t loads_at_quiet = 0;  // and when the clock was read stopped
+  uint64_t quiet = 0;           // capture cycle of the first STATUS with CLK_VP and every sweep bit clear
+  uint32_t quiet_status = 0;
+  uint64_t set_done = 0;        // cycle in which the write that sets VP_EN completed
+  uint64_t first_late = 0;      // first capture at set_done + kIdleRiseBy or later
+  bool first_late_sweep = false;
+  uint64_t rise = 0;            // first capture with VP_SWEEP set
+  uint64_t fall = 0;            // first capture with it clear again
+  uint64_t stopped = 0;         // first capture after the fall with CLK_VP clear
+  uint64_t sweep_reads = 0;     // captures with VP_SWEEP set
+  uint64_t sweep_gated = 0;     // of those, with CLK_VP clear
+  bool model_due = false;       // the model had a resweep due when VP_EN was set
+  uint64_t model_sweep = 0;     // cycles of the hold after the quiet read in which the model's sweep ran
+  uint64_t model_lookups = 0;   // lookups in the model in those cycles
+  size_t resume_pos = 0;        // committed instructions when fetch resumed
+};
+
+struct IdleWatch {
+  bool model = false;
+  uint64_t now = 0;             // the cycle of the last register step
+  bool hold = false;
+  bool busy = false;            // an APB transfer of the test is in flight
+  enum class Step { Wait, Clearing, Draining, Setting, Rising, Falling, Stopping } step = Step::Wait;
+  uint64_t next_read = 0;       // first cycle in which the next poll may start
+  std::vector<IdleRound> rounds;
+  std::vector<std::string> problems;
+};
+
+void idle_watch(IdleWatch &watch, const Trace &, const ref::RefTop &top, uint64_t) {
+  watch.model = true;
+  if (watch.rounds.empty() || !watch.hold) return;
+  IdleRound &round = watch.rounds.back();
+  const ref::VpIn &in = top.wires().vp_in;
+  if (!in.cfg.en_vp) round.model_due = top.vp().resweep_due();
+  if (round.quiet == 0) return;
+  if (top.vp().sweep_busy()) round.model_sweep++;
+  if (in.lookup.valid) round.model_lookups++;
+}
+
+// Clear VP_EN, hold fetch until the clock stops, set VP_EN and follow STATUS through the sweep
+void idle_step(IdleWatch &watch, uint64_t now, ApbMaster &apb, const CoreStats &core) {
+  watch.now = now;
+  if (watch.busy || !apb.idle() || now < watch.next_read) return;
+  const std::string name = "round " + std::to_string(watch.rounds.size());
+  auto status = [&watch](std::function<void(IdleRound &, uint64_t, uint32_t)> seen) {
+    watch.busy = true;
+    return [&watch, seen](uint32_t data, bool error) {
+      watch.busy = false;
+      if (error) watch.problems.push_back("STATUS read answered with PSLVERR in cycle " + std::to_string(watch.now));
+      seen(watch.rounds.back(), watch.now - 1, data);
+    };
+  };
+  auto give_up = [&watch, &core](const std::string &problem) {
+    watch.problems.push_back(problem);
+    watch.rounds.back().resume_pos = core.committed;
+    watch.hold = false;
+    watch.step = IdleWatch::Step::Wait;
+  };
+  switch (watch.step) {
+    case IdleWatch::Step::Wait: {
+      size_t index = watch.rounds.size();
+      if (index >= std::size(kIdleRounds) || core.committed_loads < kIdleRounds[index]) break;
+      watch.rounds.emplace_back();
+      watch.rounds.back().start_pos = core.committed;
+      apb.write(SBP_CTRL, SBP_CTRL_RESET & ~SBP_CTRL_VP_EN, [&watch, &core](uint32_t, bool error) {
+        watch.busy = false;
+        if (error) watch.problems.push_back("CTRL write answered with PSLVERR");
+        IdleRound &round = watch.rounds.back();
+        round.clear_done = watch.now;
+        round.loads_at_clear = core.committed_loads;
+        watch.hold = true;
+        watch.step = IdleWatch::Step::Draining;
+      });
+      watch.busy = true;
+      watch.step = IdleWatch::Step::Clearing;
+      printf("  round %zu: clearing VP_EN after %" PRIu64 " loads, then holding fetch\n", index + 1,
+             core.committed_loads);
+      break;
+    }
+    case IdleWatch::Step::Draining: {
+      IdleRound &round = watch.rounds.back();
+      if (now > round.clear_done + kIdleQuietLimit) {
+        give_up(name + ": CLK_VP did not read clear within " + std::to_string(kIdleQuietLimit) +
+                " cycles of holding fetch");
+        break;
+      }
+      apb.read(SBP_STATUS, status([&watch, &core](IdleRound &round, uint64_t captured, uint32_t data) {
+        if ((data & (SBP_STATUS_CLK_VP | SBP_STATUS_SWEEP_MASK)) != 0) return;
+        round.quiet = captured;
+        round.quiet_status = data;
+        round.loads_at_quiet = core.committed_loads;
+        watch.step = IdleWatch::Step::Setting;
+      }));
+      watch.next_read = now + 8;
+      break;
+    }
+    case IdleWatch::Step::Setting:
+      apb.write(SBP_CTRL, SBP_CTRL_RESET, [&watch](uint32_t, bool error) {
+        watch.busy = false;
+        if (error) watch.problems.push_back("CTRL write answered with PSLVERR");
+        watch.rounds.back().set_done = watch.now;
+        watch.step = IdleWatch::Step::Rising;
+      });
+      watch.busy = true;
+      break;
+    case IdleWatch::Step::Rising:
+      // Read back to back until a capture at the latest cycle of the rise
+      apb.read(SBP_STATUS, status([&watch, &core, name](IdleRound &round, uint64_t captured, uint32_t data) {
+        bool sweep = (data & SBP_STATUS_VP_SWEEP) != 0;
+        if (sweep) {
+          round.sweep_reads++;
+          if (!(data & SBP_STATUS_CLK_VP)) round.sweep_gated++;
+          if (!round.rise) round.rise = captured;
+        }
+        if (captured < round.set_done + kIdleRiseBy) return;
+        round.first_late = captured;
+        round.first_late_sweep = sweep;
+        if (sweep) {
+          watch.step = IdleWatch::Step::Falling;
+        } else {
+          watch.problems.push_back(name + ": VP_SWEEP read clear in cycle " + std::to_string(captured) +
+                                   ", " + std::to_string(captured - round.set_done) +
+                                   " cycles after the write that set VP_EN completed");
+          watch.hold = false;
+          round.resume_pos = core.committed;
+          watch.step = IdleWatch::Step::Wait;
+        }
+      }));
+      break;
+    case IdleWatch::Step::Falling: {
+      IdleRound &round = watch.rounds.back();
+      if (now > round.set_done + kSweepLimit) {
+        give_up(name + ": VP_SWEEP still set " + std::to_string(kSweepLimit) +
+                " cycles after the write that set VP_EN");
+        break;
+      }
+      apb.read(SBP_STATUS, status([&watch](IdleRound &round, uint64_t captured, uint32_t data) {
+        if (data & SBP_STATUS_VP_SWEEP) {
+          round.sweep_reads++;
+          if (!(data & SBP_STATUS_CLK_VP)) round.sweep_gated++;
+          return;
+        }
+        round.fall = captured;
+        watch.step = IdleWatch::Step::Stopping;
+      }));
+      watch.next_read = now + 8;
+      break;
+    }
+    case IdleWatch::Step::Stopping: {
+      IdleRound &round = watch.rounds.back();
+      if (now > round.fall + kIdleStopLimit + 2) {
+        give_up(name + ": CLK_VP did not read clear within " + std::to_string(kIdleStopLimit) +
+                " cycles of the sweep's end");
+        break;
+      }
+      apb.read(SBP_STATUS, status([&watch, &core](IdleRound &round, uint64_t captured, uint32_t data) {
+        if (data & SBP_STATUS_CLK_VP) return;
+        round.stopped = captured;
+        round.resume_pos = core.committed;
+        watch.hold = false;
+        watch.step = IdleWatch::Step::Wait;
+      }));
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+void add_idle_resweep(TestSpec &spec) {
+  auto watch = add_watched<IdleWatch>(spec, "stride_one", 80, idle_watch, [](const IdleWatch &watch,
+                                                                           const Trace &trace,
+                                                                           const PhaseResult &run,
+                                                                           const Fail &fail) {
+    const CoreStats &core = run.core;
+    uint64_t load = 0;
+    if (!marked(trace, "load", load)) {
+      fail("the program marks no load");
+      return;
+    }
+    check_wrong_values(trace, core, fail);
+    for (const std::string &problem : watch.problems) fail(problem);
+    if (watch.rounds.size() != std::size(kIdleRounds)) {
+      fail(std::to_string(watch.rounds.size()) + " rounds started, expected " + std::to_string(std::size(kIdleRounds)));
+    }
+    uint32_t from = kWarmup;
+    for (size_t index = 0; index < watch.rounds.size(); index++) {
+      const IdleRound &round = watch.rounds[index];
+      const std::string name = "round " + std::to_string(index + 1);
+      printf("  %s: VP_EN cleared in cycle %" PRIu64 ", %" PRIu64 " loads committed with fetch held, CLK_VP read "
+             "clear in cycle %" PRIu64 " (STATUS 0x%08x); VP_EN set in cycle %" PRIu64 ", VP_SWEEP read %s in cycle %"
+             PRIu64 ", first set in %" PRIu64 ", clear again in %" PRIu64 ", CLK_VP clear again in %" PRIu64
+             "; %" PRIu64 " reads with VP_SWEEP set, %" PRIu64 " of them with CLK_VP clear\n",
+             name.c_str(), round.clear_done, round.loads_at_quiet - round.loads_at_clear, round.quiet,
+             round.quiet_status, round.set_done, round.first_late_sweep ? "set" : "clear", round.first_late,
+             round.rise, round.fall, round.stopped, round.sweep_reads, round.sweep_gated);
+      if (round.quiet && round.loads_at_quiet <= round.loads_at_clear) {
+        fail(name + ": no load committed after VP_EN was cleared, so no training was discarded");
+      }
+      if (round.sweep_gated > 0) fail(name + ": STATUS showed VP_SWEEP set with CLK_VP clear");
+      if (round.rise && round.fall && round.fall - round.rise < 256 - 8) {
+        fail(name + ": VP_SWEEP was set for fewer than the 256 cycles of a sweep");
+      }
+
+      // Used before the round and again after its sweep
+      const uint32_t to = instance_at(trace, load, round.start_pos);
+      const std::string what = index == 0 ? "load before round 1" : "load after round " + std::to_string(index);
+      const double used = from < to ? coverage_of(trace, core, what, load, from, to) : -1;
+      if (used < 0) fail(what + ": no instance left after the warm-up");
+      if (used >= 0 && used < 0.5) fail(what + ": used for less than half of its instances after the warm-up");
+      const uint32_t resumed = instance_at(trace, load, round.resume_pos);
+      from = resumed == ~0u ? ~0u : resumed + kWarmup;
+    }
+    if (watch.rounds.size() == std::size(kIdleRounds)) {
+      const std::string what = "load after round " + std::to_string(watch.rounds.size());
+      const double used = from != ~0u ? coverage_of(trace, core, what, load, from, ~0u) : -1;
+      if (used < 0) fail(what + ": no instance left after the warm-up");
+      if (used >= 0 && used < 0.5) fail(what + ": used for less than half of its instances after the warm-up");
+    }
+    if (!watch.model) {
+      fail("the reference model did not run (+no_ref), so the discards and the sweeps were not followed");
+      return;
+    }
+    for (size_t index = 0; index < watch.rounds.size(); index++) {
+      const IdleRound &round = watch.rounds[index];
+      const std::string name = "round " + std::to_string(index + 1);
+      printf("  model, %s: resweep %s when VP_EN was set, sweep ran in %" PRIu64 " cycles of the hold after the "
+             "quiet read, %" PRIu64 " lookups then\n",
+             name.c_str(), round.model_due ? "due" : "not due", round.model_sweep, round.model_lookups);
+      if (!round.model_due) fail(name + ": the model discarded no training while VP_EN was clear");
+      if (round.model_lookups > 0) fail(name + ": a lookup was made while fetch was held after the quiet read");
+      if (round.model_sweep < 256) fail(name + ": the model's sweep did not run its 256 cycles while fetch was held");
+    }
+  });
+  spec.apb_step = [watch](uint64_t now, ApbMaster &apb, const CoreStats &core) { idle_step(*watch, now, apb, core); };
+  spec.hold_fetch = [watch](uint64_t) { return watch->hold; };
+}
+
 // A confident pointer load behind two learning loads
 
 // Loop window of the pick program, its loads and the list it walks
@@ -2335,6 +2591,10 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
     add_vp_pause(spec);
     return true;
   }
+  if (name == "top_value_idle_resweep") {
+    add_idle_resweep(spec);
+    return true;
+  }
   if (name == "top_value_pick") {
     add_value_pick(spec);
     return true;
@@ -2360,7 +2620,8 @@ bool find_value_test(const std::string &name, TestSpec &spec) {
 
 std::vector<std::string> value_test_names() {
   return {"top_value_wide_swap", "top_value_wide_pair", "top_value_mark_burst", "top_value_pause", "top_value_pick",
-          "top_value_index", "top_value_wide_age", "top_value_stale_drop", "top_value_stale_stall"};
+          "top_value_index", "top_value_wide_age", "top_value_stale_drop", "top_value_stale_stall",
+          "top_value_idle_resweep"};
 }
 
 }  // namespace sbp

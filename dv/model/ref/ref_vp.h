@@ -102,6 +102,8 @@ class RefVp {
 
   void reset();
   bool sweep_busy() const { return sweep_.busy; }
+  // A training was discarded with VP_EN clear and no sweep has started since
+  bool resweep_due() const { return sweep_.discarded_while_off; }
   bool stale(VpSetIdx set, unsigned way) const { return stale_[set][way]; }
   bool busy(bool en_vp) const;
   void evaluate(const VpIn &in, VpOut &out) const;
