@@ -10,13 +10,13 @@ You run every mutant with::
 
    make mutants
 
-CI runs this target last, after the tests, the coverage check and the proofs, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. The reason starts with the result that the list expects (``survived``), and a listed mutant whose log ends in any other result, such as a build error or a time-out, fails the target. Only ``make mutants`` reads that list.
+CI runs this target last, after the tests, the coverage check and the proofs, and ``make test`` does not run any mutant. The target hands the ``mutant_<id>`` names to ``dv/run_tests.py``, which runs ``make test-mutant_<id>`` for each row of ``dv/mutants/mutants.tsv`` and ``dv/mutants/reported.tsv`` (see `Reported faults`_) and ends with ``N passed, N failed``. A mutant passes when it is killed or proved equivalent. Survivors that are listed with a reason in ``dv/mutants/known_failures.txt`` are reported as known failures and do not fail the target. The reason starts with the result that the list expects (``survived``), and a listed mutant whose log ends in any other result, such as a build error or a time-out, fails the target. Only ``make mutants`` reads that list.
 
 ``make test-mutant_<id>`` runs one mutant through ``dv/mutants/run.py``. The script copies the files that git tracks or does not ignore into ``build/infra/mutants/<id>/`` (under ``BUILD_DIR``), replaces the line that matches the row's old text, and runs ``make test-<test> COVERAGE=1`` inside the copy, so the test builds from the copy's ``rtl/``. It stops with an error when the old text is found other than once in its file.
 
 The copy is built with the coverage flags and in the default folders of the coverage builds of ``make test COVERAGE=1``, so that its compile commands match theirs. Verilator compiles each generated C++ file by itself, and a changed line changes only the files that hold its logic, so ccache serves the other files of the copy from the objects of the test step. A mutant that removes a signal or changes a package function changes the shared header or most of the files and is compiled in full. The coverage data of a mutant's run stays in its copy and is never merged.
 
-A mutant whose test is a top-level test (``top_*``) needs the harness and the workload traces. The script links ``build/traces`` of the project into the copy, builds the harness in the copy with ``make harness-sim COVERAGE=1``, and then runs the test. ``make mutants`` builds the coverage harness in the project first, when the test step has not, so that the three top-level mutants find its objects in the cache. The build and the test share the test limit. A harness that does not build is an error, never a kill. A unit testbench whose Verilator build fails prints ``build failed: <directory>``, and the script counts that as an error too, before it looks for a check message, because the compiler's ``%Error`` lines would otherwise read as one.
+A mutant whose test is a top-level test (``top_*``) needs the harness and the workload traces. The script links ``build/traces`` of the project into the copy, builds the harness in the copy with ``make harness-sim COVERAGE=1``, and then runs the test. ``make mutants`` builds the coverage harness in the project first, when the test step has not, so that the four top-level mutants find its objects in the cache. The build and the test share the test limit. A harness that does not build is an error, never a kill. A unit testbench whose Verilator build fails prints ``build failed: <directory>``, and the script counts that as an error too, before it looks for a check message, because the compiler's ``%Error`` lines would otherwise read as one.
 
 .. list-table::
    :header-rows: 1
@@ -878,6 +878,40 @@ Row 60 was drawn with seed ``starboard-mutants-13`` and ``--changed-by 11b4f20``
      - 19
 
 Mutant 60 never reports a read, and the testbench's check of the read flag fails in cycle 260.
+
+Reported faults
+---------------
+
+``dv/mutants/reported.tsv`` holds one-line faults that were reported against the design because they passed every test, each with the test that was added to find it. Its rows are entered by hand in the columns of ``mutants.tsv``, with the fault's old and new text as reported, and take their ids after the drawn rows. ``draw.py`` reads both tables for the next id and for the lines already taken, and ``make mutants`` and ``run.py`` run the rows of both alike. The operator column gives the draw's name for the change. Where the changed operator is not the first of its kind on the line, as in row 61, the old and new text show which one changed.
+
+Row 61 was reported against commit ``7437311``. The fault turns the third ``||`` of the value predictor's ``busy_o`` into ``&&``, so that ``(stale_q && cfg_i.en_vp)`` counts only while a confidence reset is registered. With the block idle after trainings were discarded while ``VP_EN`` was clear, the write that sets ``VP_EN`` then asks for no clock, and the sweep that must follow it waits for the next lookup or commit. No earlier test set ``VP_EN`` while every clock group was stopped. ``top_value_idle_resweep`` was added for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 14 7 12 18 18 8 8 5
+
+   * - Id
+     - Unit
+     - Line at report
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Time (s)
+   * - 61
+     - vp
+     - ``sbp_vp.sv:709``
+     - control
+     - swap_and_or
+     - ``s4_valid_q || s5_valid_q || reset_valid_q != '0 || (stale_q && cfg_i.en_vp) ||``
+     - ``s4_valid_q || s5_valid_q || reset_valid_q != '0 && (stale_q && cfg_i.en_vp) ||``
+     - top_value_idle_resweep
+     - killed
+     - 289
+
+``make test-mutant_61`` was run once on the working tree of this change, before it was committed. In the first round the first read of ``STATUS`` after the write that sets ``VP_EN`` returns ``0x100`` where the reference model returns ``0x80100`` (``CLK_VP`` set), and the lockstep comparison stops the run in cycle 2,071. The harness build in the copy took most of the 289 s. A second copy with the fault, built by hand and run with ``+no_ref``, fails the test's own check in all three rounds: ``VP_SWEEP`` reads clear in the capture 3 cycles after the write that sets ``VP_EN`` completes.
 
 Known limitations
 -----------------

@@ -11,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+REPORTED = ROOT / "dv" / "mutants" / "reported.tsv"
 
 # Unit of each RTL file of rtl/sbp.f and the test that must catch its mutants.
 # The packages and the top level go to a top-level test, because the unit
@@ -219,7 +220,9 @@ def main():
     table = TABLE.read_text()
     if f"seed {args.seed}\n" in table:
         sys.exit(f"draw: seed {args.seed} was drawn already")
-    fields = [row.split("\t") for row in table.splitlines() if row[:1].isdigit()]
+    # Reported faults take ids and lines as drawn rows do
+    known = table + REPORTED.read_text()
+    fields = [row.split("\t") for row in known.splitlines() if row[:1].isdigit()]
     taken = {(row[2], row[6]) for row in fields}
     rowed = {row[2] for row in fields}
     work = tempfile.TemporaryDirectory()

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply one mutant of the table to a copy of the project and run its test or proof."""
+"""Apply one mutant of the tables to a copy of the project and run its test or proof."""
 
 import argparse
 import os
@@ -109,9 +109,10 @@ def main():
     args = parser.parse_args()
 
     # Look up the row, its added test and its proof
-    row = next((dict(zip(COLUMNS, fields)) for fields in rows("mutants.tsv") if fields[0] == args.id), None)
+    table = rows("mutants.tsv") + rows("reported.tsv")
+    row = next((dict(zip(COLUMNS, fields)) for fields in table if fields[0] == args.id), None)
     if row is None:
-        sys.exit(f"mutant {args.id}: FAILED, not in mutants.tsv")
+        sys.exit(f"mutant {args.id}: FAILED, not in mutants.tsv or reported.tsv")
     added = {fields[0]: fields[1] for fields in rows("added_tests.tsv")}
     proofs = {fields[0]: fields[1:4] for fields in rows("equivalent.tsv")}
     test = row["test"] if args.drawn else added.get(args.id, row["test"])

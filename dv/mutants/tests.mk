@@ -1,15 +1,15 @@
 # Mutants and the tests added for them
 
-MUTANT_TABLE       := dv/mutants/mutants.tsv
+MUTANT_TABLES      := dv/mutants/mutants.tsv dv/mutants/reported.tsv
 MUTANT_BUILD        = $(BUILD_DIR)/mutants
 MUTANT_TEST_LIMIT  := 600
 MUTANT_PROOF_LIMIT := 1200
 MUTANT_RUN_LIMIT   := 1300
 
-MUTANT_IDS := $(shell awk -F'\t' '/^[0-9]/ {print $$1}' $(MUTANT_TABLE))
+MUTANT_IDS := $(shell awk -F'\t' '/^[0-9]/ {print $$1}' $(MUTANT_TABLES))
 
 ifeq ($(strip $(MUTANT_IDS)),)
-$(error no mutants read from $(MUTANT_TABLE))
+$(error no mutants read from $(MUTANT_TABLES))
 endif
 
 # Start the mutants of the longest tests first, in the order of MUTANT_SLOW_TESTS,
@@ -17,10 +17,10 @@ endif
 # builds the whole harness in its copy, which takes the longest, and the pipeline
 # testbench is the slowest unit build. The proofs and the other mutants follow
 # in table order.
-MUTANT_SLOW_TESTS := top_random_1 top_reset unit_pipe unit_vp unit_upd
+MUTANT_SLOW_TESTS := top_random_1 top_reset top_value_idle_resweep unit_pipe unit_vp unit_upd
 MUTANT_PROOFS := $(filter $(MUTANT_IDS),$(shell awk -F'\t' '/^[0-9]/ {print $$1}' dv/mutants/equivalent.tsv))
 MUTANT_SLOW   := $(filter-out $(MUTANT_PROOFS),$(foreach test,$(MUTANT_SLOW_TESTS),\
-                   $(shell awk -F'\t' '/^[0-9]/ && $$9 == "$(test)" {print $$1}' $(MUTANT_TABLE))))
+                   $(shell awk -F'\t' '/^[0-9]/ && $$9 == "$(test)" {print $$1}' $(MUTANT_TABLES))))
 MUTANT_ORDER  := $(MUTANT_SLOW) $(MUTANT_PROOFS) $(filter-out $(MUTANT_PROOFS) $(MUTANT_SLOW),$(MUTANT_IDS))
 
 # Pass only when the mutant is killed or proved equivalent

@@ -56,7 +56,7 @@ Spike, which the requirements name for the commit logs, is not served by any pac
 | `make coverage` | Runs every test with coverage and checks the figures and cover points |
 | `make coverage-report` | Checks the data of the last coverage run without running the tests |
 | `make formal` | Runs the nine SymbiYosys proofs and covers of `dv/formal/` |
-| `make mutants` | Runs every mutant of `dv/mutants/mutants.tsv` |
+| `make mutants` | Runs every mutant of `dv/mutants/mutants.tsv` and `dv/mutants/reported.tsv` |
 | `make traces` | Builds the workloads and turns their QEMU logs into commit traces |
 | `make synth`, `make synth-<unit>` | ASAP7 synthesis and timing (outside CI) |
 | `make pnr`, `make pnr-<unit>` | ASAP7 layout of each unit (outside CI) |
@@ -88,7 +88,7 @@ Per-program figures are in `doc/workloads.rst` and `doc/units/pwr.rst`, and ever
 
 ## Release 1.0
 
-The release has not been cut. Its earlier candidate, `754d87f`, kept drop marks in the value predictor that a load that stops running never frees, so the value predictor now holds a stale bit per entry instead (see `doc/units/vp.rst`, Stale entries), and the next candidate is a commit after that change. The present tree contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 77 tests, 9 proofs, 51 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. It falls short of the specification's sign-off in two places, each a known issue:
+The release has not been cut. Its earlier candidate, `754d87f`, kept drop marks in the value predictor that a load that stops running never frees, so the value predictor now holds a stale bit per entry instead (see `doc/units/vp.rst`, Stale entries), and the next candidate is a commit after that change. The present tree contains every unit of the block diagram (`rtl/sbp.f`), the registers' C header `sw/sbp_regs.h`, the reference model and harness, the 78 tests, 9 proofs, 52 mutants and 112 coverage checks that CI runs, the ASAP7 flows under `syn/` and the user guide. It falls short of the specification's sign-off in two places, each a known issue:
 
 - `make pnr` does not pass as a whole, because the value store `sbp_vp_store` fails its first layout attempt, and only the BTB, the pipeline and ITTAGE have been laid out under the full pass rule.
 - The value predictor's pattern table, record and store have no gate-level run, and the whole-design netlist does not build in Verilator (`make netlist-harness`).
