@@ -63,7 +63,7 @@ Spike, which the requirements name for the commit logs, is not served by any pac
 | `make netlist-test` | Simulates the whole-design netlist of `make synth` (outside CI) |
 | `make netlist-<unit>`, `make netlist-units` | Runs `top_random_1` in lockstep on the RTL top with one unit's netlist of `make synth-<unit>` in place of its RTL, or every unit's in turn (outside CI) |
 
-`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `c37a941` with an empty HOME, on two cores beside a layout, the whole-design synthesis and two netlist builds on six others, it took 4,957 s (82.6 minutes) and ended with `249 passed, 0 failed` (see `doc/verification.rst`, Continuous integration). That misses both the half hour that the requirements aim at and the 45 minutes aimed at for now. Later commits change documents, the layout settings of `sbp_pipe` under `syn/pnr`, which CI does not use, and two pieces of test code that `bdc74e3` shares between tests, after which `make test-unit_pipe`, `make test-top_btb_sweep_hints` and the value tests that write generated programs passed. CI has not run on them.
+`bash .ci/run` installs the Debian packages, runs lint, elab, the tests with coverage, the coverage check, the proofs and the mutants, and ends with one `N passed, N failed` line. On a clean clone of `de583c7` with an empty HOME, on two cores with no other job on the machine, it took 4,612 s (76.9 minutes) and ended with `251 passed, 0 failed` (see `doc/verification.rst`, Continuous integration). That misses both the half hour that the requirements aim at and the 45 minutes aimed at for now.
 
 ## Measured results
 
@@ -114,7 +114,7 @@ No known issue corrupts data or hangs the block.
 - `top_ret_no_stack` counts self-targeted predictions in the reference model, so a design fault shows as a lockstep mismatch rather than as that count (see `doc/verification.rst`, Known issues).
 - The coverage exclusions of `sbp_hist` name line ranges (see `doc/verification.rst`, Coverage).
 - The macro models in `dv/netlist/models` were generated once and are kept as source (see `doc/synthesis.rst`, Netlist simulation).
-- CI took 4,957 s (82.6 minutes) on two cores in its last run, beside a layout, the whole-design synthesis and netlist builds on the other cores, against 2,801 s on `03d31c1`. That is over the 45 minutes aimed at for now and the half hour that the requirements aim at. The added test and mutant and the load of the other cores both lengthened it, and the run was not repeated on a quiet machine to separate them (see `doc/verification.rst`, Continuous integration).
+- CI took 4,612 s (76.9 minutes) on two cores in its last run, with no other job on the machine, against 2,801 s on `03d31c1`. That is over the 45 minutes aimed at for now and the half hour that the requirements aim at. The test step (2,128 s) took as long as in the earlier run beside layouts, so the two cores set the time (see `doc/verification.rst`, Continuous integration).
 - The unit testbenches are not independent of the RTL, unlike the top-level harness and reference model. The micro-BTB's testbench was written from its chapter, but its faults were planted after reading the unit's body (see `doc/verification.rst`, Known issues).
 
 ## Documents
