@@ -118,6 +118,16 @@ double coverage_of(const Trace &trace, const CoreStats &core, const std::string 
   return part.committed ? part.coverage() : -1;
 }
 
+// A load must be used for at least half of its instances in a range that starts after a warm-up
+void check_half_used(const Trace &trace, const CoreStats &core, const std::string &what, uint64_t pc, uint32_t from,
+                     uint32_t to, const Fail &fail) {
+  if (from >= to) {
+    fail(what + ": no instance left after the warm-up");
+  } else if (coverage_of(trace, core, what, pc, from, to) < 0.5) {
+    fail(what + ": used for less than half of its instances after the warm-up");
+  }
+}
+
 // Run one generated program at full fetch under light commit stalls and
 // redirects, with a watch that follows the reference model in every cycle
 template <typename Watch>
@@ -733,11 +743,7 @@ void add_vp_pause(TestSpec &spec) {
     for (size_t index = 0; index <= watch.pauses.size(); index++) {
       uint32_t to = index < watch.pauses.size() ? instance_at(trace, load, watch.pauses[index].start_pos) : ~0u;
       std::string what = index == 0 ? "load before pause 1" : "load after pause " + std::to_string(index);
-      if (from >= to) {
-        fail(what + ": no instance left after the warm-up");
-      } else if (coverage_of(trace, core, what, load, from, to) < 0.5) {
-        fail(what + ": used for less than half of its instances after the warm-up");
-      }
+      check_half_used(trace, core, what, load, from, to, fail);
       if (index == watch.pauses.size()) break;
 
       const Pause &pause = watch.pauses[index];
@@ -989,19 +995,13 @@ void add_idle_resweep(TestSpec &spec) {
       }
 
       // Used before the round and again after its sweep
-      const uint32_t to = instance_at(trace, load, round.start_pos);
       const std::string what = index == 0 ? "load before round 1" : "load after round " + std::to_string(index);
-      const double used = from < to ? coverage_of(trace, core, what, load, from, to) : -1;
-      if (used < 0) fail(what + ": no instance left after the warm-up");
-      if (used >= 0 && used < 0.5) fail(what + ": used for less than half of its instances after the warm-up");
+      check_half_used(trace, core, what, load, from, instance_at(trace, load, round.start_pos), fail);
       const uint32_t resumed = instance_at(trace, load, round.resume_pos);
       from = resumed == ~0u ? ~0u : resumed + kWarmup;
     }
     if (watch.rounds.size() == std::size(kIdleRounds)) {
-      const std::string what = "load after round " + std::to_string(watch.rounds.size());
-      const double used = from != ~0u ? coverage_of(trace, core, what, load, from, ~0u) : -1;
-      if (used < 0) fail(what + ": no instance left after the warm-up");
-      if (used >= 0 && used < 0.5) fail(what + ": used for less than half of its instances after the warm-up");
+      check_half_used(trace, core, "load after round " + std::to_string(watch.rounds.size()), load, from, ~0u, fail);
     }
     if (!watch.model) {
       fail("the reference model did not run (+no_ref), so the discards and the sweeps were not followed");
