@@ -845,7 +845,7 @@ The run on a clean clone of commit ``03d31c1`` (with the stale bits of the value
 
 The run on a clean clone of commit ``c37a941`` (with the BTB answer's read flag, ``top_btb_sweep_hints``, the ``sweep_hints`` scenario of ``unit_pipe``, the stronger sweep case of ``unit_btb`` and mutant 60) with an empty HOME on cores 0 and 1, beside a layout, the whole-design synthesis and two netlist builds on the other six cores, took 4,957 s (82.6 minutes) and ended with ``249 passed, 0 failed``. The steps took 22 s (lint), 45 s (elab), 2,103 s (test, 77 passed), 2 s (coverage, 112 passed), 419 s (formal, 9 passed) and 2,362 s (mutants, 49 passed, with the waived mutants 30 and 57 reported as known). The test step took 1.6 times and the mutant step 2.1 times as long as on ``03d31c1``. The added test and mutant account for part of that and the load of the other cores for the rest, but the run was not repeated on a quiet machine, so the two parts are not separated. It misses the 45 minutes aimed at for now and the half hour of the requirements.
 
-The latest run, on a clean clone of commit ``de583c7`` (with ``top_value_idle_resweep`` and mutant 61 of the reported faults) with an empty HOME on cores 0 and 1 and no other job on the machine, took 4,612 s (76.9 minutes) and ended with ``251 passed, 0 failed``. The steps took 20 s (lint), 29 s (elab), 2,128 s (test, 78 passed), 2 s (coverage, 112 passed), 426 s (formal, 9 passed) and 2,007 s (mutants, 50 passed, with the waived mutants 30 and 57 reported as known). Mutant 61 took 274 s and the two mutants of ``top_random_1`` that are simulated (38 and 49) 475 s and 473 s of their 600 s limit. On a quiet machine the test step took as long as beside the layouts of the ``c37a941`` run, so the two cores themselves, not the load of the others, set the time. It misses the 45 minutes aimed at for now and the half hour of the requirements.
+The latest run, on a clean clone of commit ``de583c7`` (with ``top_value_idle_resweep`` and mutant 61 of the reported faults) with an empty HOME on cores 0 and 1 and no other job on the machine, took 4,612 s (76.9 minutes) and ended with ``251 passed, 0 failed``. The steps took 20 s (lint), 29 s (elab), 2,128 s (test, 78 passed), 2 s (coverage, 112 passed), 426 s (formal, 9 passed) and 2,007 s (mutants, 50 passed, with the waived mutants 30 and 57 reported as known). Mutant 61 took 274 s and the two mutants of ``top_random_1`` that are simulated (38 and 49) 475 s and 473 s of their 600 s limit. On a quiet machine the test step took as long as beside the layouts of the ``c37a941`` run, so the two cores themselves, not the load of the others, set the time. It misses the 45 minutes aimed at for now and the half hour of the requirements. The later commits change documents and share one check of the harness between ``top_value_pause`` and ``top_value_idle_resweep``, after which both passed with their make targets.
 
 Known issues
 ------------
